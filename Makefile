@@ -1,0 +1,174 @@
+SHELL := /bin/bash
+
+RTL_F ?= rtl/brg.f
+TOP ?= $(if $(wildcard rtl/top/brg_top.sv),brg_top)
+WAIVERS := rtl/lint_waivers.vlt
+
+BUILD_DIR := build
+SIM_DIR := $(BUILD_DIR)/sim
+ELAB_DIR := $(BUILD_DIR)/elab
+
+TEST_LIST := dv/tests.txt
+KNOWN_FAILING := dv/known_failing.txt
+TEST_TIMEOUT ?= 1200
+VERILATOR_JOBS ?= 2
+MEMORY_LIMIT_BITS := 4096
+
+export TMPDIR := /tmp
+
+HASH := $(shell printf '\043')
+
+.PHONY: lint elab test format FORCE
+
+# lint
+# Without a top level, every library module in the file list is linted on its own.
+LIB_TOPS := $(basename $(notdir $(filter rtl/lib/%.sv,$(shell cat $(RTL_F) 2>/dev/null))))
+
+lint:
+	@status=0; \
+	if [ ! -f $(RTL_F) ]; then echo "lint: $(RTL_F) is missing"; exit 1; fi; \
+	for top in $(if $(TOP),$(TOP),$(LIB_TOPS)); do \
+	  echo "verilator lint: $$top"; \
+	  verilator --lint-only -Wall $(WAIVERS) -f $(RTL_F) --top-module $$top || status=1; \
+	done; \
+	echo "slang: $(if $(TOP),$(TOP),every top level)"; \
+	slang -Werror -f $(RTL_F) $(if $(TOP),--top $(TOP)) || status=1; \
+	if [ $$status -ne 0 ]; then echo "lint FAILED"; else echo "lint passed"; fi; \
+	exit $$status
+
+# elaboration
+# The RAM wrappers are read with their arrays, which stay memory cells and keep the
+# run short. Arrays over the limit must carry the wrappers' brg_ram_array attribute.
+# The frontend ties an undriven variable to x through a $$buf cell, and a partly
+# driven one through a module-level connect with x bits, so both are searched for in
+# the netlist as read.
+ELAB_LOG := $(ELAB_DIR)/elab.log
+ELAB_READ := $(ELAB_DIR)/read.rtlil
+ELAB_MEMORIES := $(ELAB_DIR)/memories.rtlil
+ELAB_SCRIPT := read_slang -D SYNTHESIS --ignore-assertions -f $(RTL_F) $(if $(TOP),--top $(TOP)); \
+  hierarchy -check $(if $(TOP),-top $(TOP)); \
+  write_rtlil $(ELAB_READ); \
+  proc; \
+  flatten; \
+  check; \
+  select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr; \
+  memory_collect; \
+  tee -q -o $(ELAB_MEMORIES) dump t:$$mem_v2 a:brg_ram_array %d; \
+  stat
+
+elab:
+	@mkdir -p $(ELAB_DIR)
+	@rm -f $(ELAB_LOG) $(ELAB_READ) $(ELAB_MEMORIES)
+	@status=0; \
+	timeout 900 yosys -q -l $(ELAB_LOG) -p '$(ELAB_SCRIPT)' > /dev/null || { echo "elab: yosys failed"; status=1; }; \
+	if [ ! -s $(ELAB_LOG) ]; then \
+	  echo "elab: no log"; status=1; \
+	else \
+	  grep -q 'End of script' $(ELAB_LOG) || { echo "elab: script did not finish"; status=1; }; \
+	  grep -q 'Found and reported 0 problems' $(ELAB_LOG) || { echo "elab: check did not report a clean design"; status=1; }; \
+	  grep -E '^ERROR|^Warning:|: warning:|[Ll]atch inferred' $(ELAB_LOG) && status=1; \
+	fi; \
+	if [ ! -s $(ELAB_READ) ]; then \
+	  echo "elab: no netlist"; status=1; \
+	else \
+	  awk -v quote="'" ' \
+	    /^  cell / { cell = $$2; name = $$3 } \
+	    /^  end/ { cell = "" } \
+	    cell == "$$buf" && $$1 == "connect" && $$2 == "\\A" && $$3 ~ ("^[0-9]+" quote "x+$$") { \
+	      print "elab: undriven variable behind " name; bad = 1 } \
+	    /^  connect / && $$0 ~ ("[0-9]+" quote "[01xz]*x") { print "elab: partly undriven: " $$0; bad = 1 } \
+	    END { exit bad }' $(ELAB_READ) || status=1; \
+	fi; \
+	if [ ! -f $(ELAB_MEMORIES) ]; then \
+	  echo "elab: no memory report"; status=1; \
+	else \
+	  awk -v limit=$(MEMORY_LIMIT_BITS) ' \
+	    $$1 == "cell" && $$2 == "$$mem_v2" { name = $$3; size = 0; width = 0 } \
+	    $$1 == "parameter" && $$2 == "\\SIZE" { size = $$3 } \
+	    $$1 == "parameter" && $$2 == "\\WIDTH" { width = $$3 } \
+	    $$1 == "end" && name != "" { \
+	      if (size * width > limit) { print "elab: memory " name " has " size * width " bits outside brg_ram_1p/brg_ram_2p"; bad = 1 } \
+	      name = "" } \
+	    END { exit bad }' $(ELAB_MEMORIES) || status=1; \
+	fi; \
+	if [ $$status -ne 0 ]; then echo "elab FAILED, see $(ELAB_LOG)"; else echo "elab passed"; fi; \
+	exit $$status
+
+# simulation
+# A test line is "<tb_dir> <test> <seed>", with tb_dir relative to dv/.
+NORMALIZE_LINE := NF { sub(/^dv\//, "", $$1); sub(/\/$$/, "", $$1); $$1 = $$1; if (!seen[$$0]++) print }
+TEST_LINES = $(wildcard $(TEST_LIST) $(KNOWN_FAILING))
+TEST_RESULTS := $(shell cat $(TEST_LINES) /dev/null | sed -e 's/$(HASH).*//' | \
+  awk 'NF == 3 { dir = $$1; sub(/^dv\//, "", dir); sub(/\/$$/, "", dir); \
+  print "$(SIM_DIR)/" dir "/" $$2 "." $$3 ".result" }' | sort -u)
+SIM_SOURCES := $(shell find rtl dv -type f \( -name '*.sv' -o -name '*.svh' -o -name '*.f' \
+  -o -name '*.vlt' -o -name 'top.txt' \) 2>/dev/null)
+VERILATOR_SIM_FLAGS := --binary --timing --assert --x-initial unique -O2 -CFLAGS -O2 \
+  -j $(VERILATOR_JOBS)
+
+# build status is "ok" or "failed", and a failed build is dated back so that it is retried
+$(SIM_DIR)/%/build.status: $(SIM_SOURCES) Makefile
+	@mkdir -p $(@D)
+	@top=$$(cat dv/$*/top.txt 2>/dev/null | awk 'NF { print $$1; exit }'); \
+	rm -f $(@D)/sim.bin; \
+	echo "building dv/$* ($$top)"; \
+	echo "dv/$* needs tb.f and top.txt" > $(@D)/build.log; \
+	if [ -n "$$top" ] && [ -f dv/$*/tb.f ] && \
+	   verilator $(VERILATOR_SIM_FLAGS) -f dv/$*/tb.f --top-module $$top \
+	     -Mdir $(@D) -o sim.bin > $(@D)/build.log 2>&1; then \
+	  echo ok > $@; \
+	else \
+	  echo "build of dv/$* failed, see $(@D)/build.log"; \
+	  echo failed > $@; touch -d @0 $@; \
+	fi
+
+.PRECIOUS: $(SIM_DIR)/%/build.status
+
+.SECONDEXPANSION:
+$(SIM_DIR)/%.result: $$(dir $$@)build.status FORCE
+	@dir=$(@D); name=$(notdir $*); test=$${name%.*}; seed=$${name##*.}; \
+	log=$(SIM_DIR)/$*.log; \
+	rm -f $$log $@; \
+	if [ "$$(cat $$dir/build.status)" != ok ] || [ ! -x $$dir/sim.bin ]; then \
+	  echo "FAIL build failed" > $@; exit 0; \
+	fi; \
+	timeout $(TEST_TIMEOUT) $$dir/sim.bin +test=$$test +seed=$$seed \
+	  +verilator+rand+reset+2 +verilator+seed+$$seed > $$log 2>&1; \
+	rc=$$?; \
+	if [ $$rc -eq 124 ]; then verdict="FAIL time-out"; \
+	elif [ ! -s $$log ]; then verdict="FAIL no log"; \
+	elif [ $$rc -ne 0 ]; then verdict="FAIL exit code $$rc"; \
+	elif grep -qE '^(%Error|%Fatal|FAIL)' $$log; then verdict="FAIL error in log"; \
+	elif ! grep -qx 'TEST PASSED' $$log; then verdict="FAIL no TEST PASSED line"; \
+	else verdict=PASS; fi; \
+	echo "$$verdict" > $@
+
+FORCE:
+
+test: $(TEST_RESULTS)
+	@if [ ! -f $(TEST_LIST) ]; then echo "test: $(TEST_LIST) is missing"; exit 1; fi; \
+	known=$$(cat $(wildcard $(KNOWN_FAILING)) /dev/null | sed -e 's/$(HASH).*//' | awk '$(NORMALIZE_LINE)'); \
+	passed=0; failed=0; known_failed=0; \
+	while read -r dir test seed extra; do \
+	  line="$$dir $$test $$seed"; \
+	  if [ -z "$$seed" ] || [ -n "$$extra" ]; then \
+	    echo "FAIL        malformed line: $$dir $$test $$seed $$extra"; failed=$$((failed + 1)); continue; \
+	  fi; \
+	  result=$$(cat $(SIM_DIR)/$$dir/$$test.$$seed.result 2>/dev/null || echo "FAIL no result"); \
+	  if [ "$$result" = PASS ]; then \
+	    if grep -qxF "$$line" <<< "$$known"; then echo "PASS        $$line (listed as known failing)"; \
+	    else echo "PASS        $$line"; fi; \
+	    passed=$$((passed + 1)); \
+	  elif grep -qxF "$$line" <<< "$$known"; then \
+	    echo "KNOWN FAIL  $$line: $${result#FAIL }"; failed=$$((failed + 1)); known_failed=$$((known_failed + 1)); \
+	  else \
+	    echo "FAIL        $$line: $${result#FAIL }, log $(SIM_DIR)/$$dir/$$test.$$seed.log"; failed=$$((failed + 1)); \
+	  fi; \
+	done < <(cat $(TEST_LIST) $(wildcard $(KNOWN_FAILING)) | sed -e 's/$(HASH).*//' | awk '$(NORMALIZE_LINE)'); \
+	if [ $$((passed + failed)) -eq 0 ]; then echo "test: no tests listed"; exit 1; fi; \
+	if [ $$known_failed -ne 0 ]; then echo "$$known_failed of the failures are listed in $(KNOWN_FAILING)"; fi; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$((failed - known_failed)) -eq 0 ]
+
+format:
+	verible-verilog-format --inplace $$(find rtl dv -type f \( -name '*.sv' -o -name '*.svh' \))

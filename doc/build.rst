@@ -1,0 +1,87 @@
+Build and test flow
+===================
+
+The design is described by one file list, ``rtl/brg.f``, with paths relative to
+the repository root in compile order. Every target below is run from the
+repository root and writes only below ``build/``. Continuous integration runs
+``.ci/run``, which installs the Debian packages it needs, checks that Verilator,
+slang, Yosys and Icarus Verilog are present, and then runs ``lint``, ``test``
+and ``elab``. All three always run, and the script fails if any of them fails.
+
+Make targets
+------------
+
+=========  ====================================================================
+Target     Action
+=========  ====================================================================
+lint       Verilator ``--lint-only -Wall`` and slang with ``-Werror`` on
+           ``rtl/brg.f``. The top level is ``brg_top``. Until
+           ``rtl/top/brg_top.sv`` exists, Verilator lints each library module
+           of the file list as its own top level.
+elab       Yosys reads the whole design with ``read_slang``, then runs
+           ``hierarchy``, ``proc``, ``flatten`` and ``check``.
+test       Builds every testbench named in ``dv/tests.txt`` and runs each
+           listed test.
+format     Formats the SystemVerilog files in ``rtl/`` and ``dv/`` in place
+           with ``verible-verilog-format``. It is not part of CI.
+=========  ====================================================================
+
+Lint fails on any warning. Verilator waivers are kept in
+``rtl/lint_waivers.vlt``, and every waiver carries a comment that gives its
+reason.
+
+Elaboration fails on any of the following:
+
+* an inferred latch, a combinational loop, or a net with several drivers,
+* an undriven or partly undriven variable, or an unconnected input port,
+* a memory over 4,096 bits outside ``brg_ram_1p`` and ``brg_ram_2p``,
+* a Yosys error or warning, a slang warning, or a log that is missing or does
+  not reach the end of the script.
+
+The RAM wrappers are read with their behavioral arrays. Those arrays carry the
+``brg_ram_array`` attribute, which is how the memory rule tells them apart.
+The log is kept in ``build/elab/elab.log``.
+
+Tests
+-----
+
+``dv/tests.txt`` holds one test per line in the form
+``<tb_dir> <test_name> <seed>``. Text after ``#`` is a comment, and blank lines
+are ignored. A line with any other number of fields is reported as a failure.
+``<tb_dir>`` is a folder below ``dv/`` (for example ``unit/lib``) that
+contains two files:
+
+=========  ====================================================================
+File       Contents
+=========  ====================================================================
+tb.f       Verilator file list with paths relative to the repository root. It
+           can include ``-f rtl/brg.f`` or name the files it needs.
+top.txt    Name of the testbench top module.
+=========  ====================================================================
+
+Each testbench folder is built once into ``build/sim/<tb_dir>`` with
+``--binary --timing --assert --x-initial unique -O2`` and at most two compile
+jobs. Different folders can be built in parallel with ``make -j``. A test is
+run as
+
+.. code-block:: none
+
+   sim.bin +test=<test_name> +seed=<seed> +verilator+rand+reset+2 +verilator+seed+<seed>
+
+with a limit of 20 minutes. Its log is written to
+``build/sim/<tb_dir>/<test_name>.<seed>.log``. Seeds should be nonzero,
+because Verilator draws a random seed for zero.
+
+A test passes only if all of the following hold:
+
+* the testbench was built,
+* the binary exits with status 0 within the time limit,
+* the log contains the line ``TEST PASSED``,
+* no line of the log starts with ``%Error``, ``%Fatal`` or ``FAIL``.
+
+A crash, a time-out or a missing log is a failure. At the end the target
+prints one result per test and the line ``N passed, N failed``.
+
+Tests listed in ``dv/known_failing.txt``, in the same format, are run and
+reported as known failures. They are counted as failed, but they do not make
+the target fail. Any other failure does.

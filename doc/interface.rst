@@ -1,0 +1,631 @@
+Bergamo-RTR interface specification
+===================================
+
+Bergamo-RTR connects two host DMA streams in each direction to four fabric
+links. It runs on one clock, ``i_clk`` (575 MHz), with one synchronous
+active-low reset, ``i_rst_n``. Every port of the block is synchronous to
+``i_clk``. This document states what is seen at the ports and registers of
+``brg_top``. It is the specification that the reference model and the
+testbench are written from.
+
+Sizes
+-----
+
+The sizes below are the parameters of ``brg_pkg``. The formal configuration
+uses 2 ports, 2 VCs, 8 flows, 4 posted and 4 unexpected entries.
+
+=====================  ==========  ==============================================
+Parameter              Value       Meaning
+=====================  ==========  ==============================================
+NUM_PORTS              4           fabric ports
+NUM_STREAMS            2           host streams in each direction
+NUM_CLASSES            8           traffic classes
+NUM_FLOWS              4,096       ordered-flow table entries
+NUM_PKT_IDS            4,096       end-to-end packet IDs, 4-bit generation each
+INGRESS_FLITS          256         flits per ingress port, 16 reserved per VC
+EGRESS_FLITS           192         flits per egress port
+HOSTTX_FLITS           256         flits per host injection stream
+NUM_CTX                256         matching contexts (0 to 255)
+POSTED_ENTRIES         8,192       posted receives
+UNEXP_ENTRIES          8,192       unexpected headers
+MATCH_BINS             2,048       bins per hashed index
+CHAIN_LIMIT            16          longest chain before hand-off
+=====================  ==========  ==============================================
+
+A flit is 512 bits (64 bytes). A packet is one header flit and 0 to 64
+payload flits (up to 4,096 bytes of payload).
+
+Ports
+-----
+
+Vectors indexed by stream or port are packed, with index 0 in the lowest bits.
+
+Host injection (two AXI4-Stream slaves):
+
+=====================  =====  ======  ===============================================
+Port                   Dir    Width   Meaning
+=====================  =====  ======  ===============================================
+i_inj_tvalid           in     2       beat valid, per stream
+o_inj_tready           out    2       beat accepted
+i_inj_tdata            in     2x512   payload data
+i_inj_tkeep            in     2x64    byte enables (ignored, the declared length governs)
+i_inj_tlast            in     2       last beat of a packet
+i_inj_tuser            in     2x128   send command, read on the first beat only
+o_inj_room             out    2x8     per stream and class: a maximum-size packet fits
+=====================  =====  ======  ===============================================
+
+Host ejection (two AXI4-Stream masters):
+
+=====================  =====  ======  ===============================================
+Port                   Dir    Width   Meaning
+=====================  =====  ======  ===============================================
+o_ej_tvalid            out    2       beat valid, per stream
+i_ej_tready            in     2       beat accepted
+o_ej_tdata             out    2x512   header beat, then payload
+o_ej_tkeep             out    2x64    byte enables
+o_ej_tlast             out    2       last beat of a packet
+o_ej_tuser             out    2       framing error, on the last beat only
+=====================  =====  ======  ===============================================
+
+Host receive commands, events and interrupt:
+
+=====================  =====  ======  ===============================================
+Port                   Dir    Width   Meaning
+=====================  =====  ======  ===============================================
+i_cmd_tvalid           in     1       receive command valid
+o_cmd_tready           out    1       receive command accepted
+i_cmd_tdata            in     128     receive command
+o_evt_tvalid           out    1       event valid
+i_evt_tready           in     1       event accepted
+o_evt_tdata            out    128     event record
+o_irq                  out    1       level interrupt
+=====================  =====  ======  ===============================================
+
+The receive command and event channels carry one record per beat and have no
+tlast.
+
+AXI4-Lite slave, 32-bit data, 16-bit byte address. The protection signals
+are not present. Only 32-bit aligned accesses are defined. Write strobes are
+honoured per byte.
+
+=====================  =====  ======
+Port                   Dir    Width
+=====================  =====  ======
+i_axil_awvalid         in     1
+o_axil_awready         out    1
+i_axil_awaddr          in     16
+i_axil_wvalid          in     1
+o_axil_wready          out    1
+i_axil_wdata           in     32
+i_axil_wstrb           in     4
+o_axil_bvalid          out    1
+i_axil_bready          in     1
+o_axil_bresp           out    2
+i_axil_arvalid         in     1
+o_axil_arready         out    1
+i_axil_araddr          in     16
+o_axil_rvalid          out    1
+i_axil_rready          in     1
+o_axil_rdata           out    32
+o_axil_rresp           out    2
+=====================  =====  ======
+
+Fabric ports:
+
+=====================  =====  ======  ===============================================
+Port                   Dir    Width   Meaning
+=====================  =====  ======  ===============================================
+o_tx_valid             out    4       flit valid, per port
+o_tx_data              out    4x512   flit
+o_tx_side              out    4x6     flit sideband (below)
+i_tx_ready             in     4       the MAC/PCS takes the flit (line-rate pacing)
+i_rx_valid             in     4       flit valid, per port
+i_rx_data              in     4x512   flit
+i_rx_side              in     4x6     flit sideband
+i_link_up              in     4       link status from the MAC/PCS
+=====================  =====  ======  ===============================================
+
+A transmitted flit is transferred in a cycle with ``o_tx_valid`` and
+``i_tx_ready`` both high; the flit and its sideband hold until then. Received
+flits have no ready signal, because flow control is by credits.
+
+Fabric link
+-----------
+
+Sideband
+~~~~~~~~
+
+======  ======  ===============================================================
+Bits    Field   Meaning
+======  ======  ===============================================================
+5       ctrl    control flit (never buffered, uses no credit)
+4:3     vc      virtual channel: 0 request, 1 response, 2 ack
+2       head    first flit of a packet
+1       tail    last flit of a packet
+0       pool    0 a reserved credit of this VC was spent, 1 a shared credit
+======  ======  ===============================================================
+
+Flit formats
+~~~~~~~~~~~~
+
+A data packet is a header flit followed by ``ceil(len / 64)`` payload flits.
+Header and ack flits carry their fields in bits 255:0, the header CRC in bits
+287:256 and zero above. The header CRC is CRC-32 with polynomial 04C11DB7,
+initial value all ones, processed from bit 255 down to bit 0, without
+reflection or final inversion (``brg_pkg::hdr_crc``). A receiver checks it on
+every header and ack flit.
+
+Header flit:
+
+========  =========  ==========================================================
+Bits      Field      Meaning
+========  =========  ==========================================================
+255:148   rsvd       zero
+147:128   dst_nid    destination node ID
+127:108   src_nid    source node ID
+107:105   cls        traffic class
+104       ordered    packet belongs to an ordered flow
+103:101   opcode     0 DATA (delivered without matching), 1 MSG (tag-matched)
+100:85    ctx        matching context
+84:61     rank       source rank
+60:29     tag        message tag
+28:16     len        payload length in bytes, 0 to 4,096
+15:4      pkt_id     end-to-end packet ID
+3:0       gen        packet ID generation
+========  =========  ==========================================================
+
+Ack flit (VC 2, head and tail set, one flit):
+
+========  =========  ==========================================================
+Bits      Field      Meaning
+========  =========  ==========================================================
+255:172   rsvd       zero
+171:152   dst_nid    node the acks are for (the original sender)
+151:132   src_nid    acking node
+131:128   count      number of valid pairs, 1 to 8
+127:0     pairs      pair i in bits 16i+15:16i, packet ID in the upper 12 bits
+                     and generation in the lower 4
+========  =========  ==========================================================
+
+Control flit (ctrl set; VC, head, tail and pool are zero and ignored):
+
+========  =============  ======================================================
+Bits      Field          Meaning
+========  =============  ======================================================
+255:54    rsvd           zero
+53        init           the return fields are absolute free space (INIT)
+52:49     init_seq       INIT sequence number
+48        init_ack       acknowledges the INIT with sequence init_ack_seq
+47:44     init_ack_seq   sequence number being acknowledged
+43:36     hint           congestion hint of the first-hop switch (Bergamo sends 0)
+35:27     ret_shared     shared credits returned, or free shared space with init
+26:0      ret_rsv        per VC, reserved credits returned (VC v in bits 9v+8:9v),
+                         or free reserved space with init
+========  =============  ======================================================
+
+One control flit may carry returns, an INIT_ACK and an INIT at once.
+
+Credits
+~~~~~~~
+
+The sender of data keeps, per port, one reserved counter per VC and one shared
+counter. It spends a reserved credit of the flit's VC when one is left and a
+shared credit otherwise, and marks the pool bit accordingly. A VC with neither
+does not send. The receiver stores the pool bit with the flit and returns the
+credit to that pool when the flit leaves its buffer, or at once when it drops
+the flit. Credits are conserved per port, VC and pool, and never go negative.
+
+Bergamo's ingress has 16 reserved flits per VC and 208 shared flits. It sends
+a control flit when 16 returns are pending, or 8 cycles after the first pending
+return, whichever comes first.
+
+Packets of one VC never interleave on a link. Flits of different VCs may
+interleave, and a control flit may appear between any two flits. Bergamo sends
+ack flits first, then response and request flits round-robin per flit, and a
+due control flit before data.
+
+INIT
+~~~~
+
+After reset, whenever ``i_link_up`` rises, and when the peer is seen to
+restart, each ingress sends INIT: a control flit with init set, a new 4-bit
+sequence number and its free reserved space per VC and free shared space in
+the return fields. It repeats the INIT every 1,024 cycles until an INIT_ACK
+with that sequence number arrives. Every data flit that arrives between
+sending the INIT and receiving the matching INIT_ACK is dropped and its credit
+is not returned, because it was sent under the old credit view. The next data
+flit expected after the INIT_ACK is a head flit.
+
+An egress answers every INIT with an INIT_ACK carrying its sequence number and
+sets (does not add) its counters from the INIT. An egress that has had no
+INIT since reset or since its link went down has zero credits and sends only
+control flits. An INIT that reaches an egress that has already been
+initialized means the peer restarted: the egress abandons the packet it was
+sending (the rest of that packet is discarded and its ID later times out),
+starts again at a head flit, and its own ingress closes any open packet and
+sends a fresh INIT.
+
+Link down
+~~~~~~~~~
+
+While ``i_link_up`` is low a port sends nothing and ignores what it receives.
+When a link goes down, the egress discards its queued packets (their IDs stay
+allocated and later time out), its ack records, and its credits. The ingress
+closes an open packet (see Receive path) and keeps the complete packets it
+holds, which are still delivered. The port is masked from port choice within
+8 cycles of the falling edge and a PORT_DOWN event is raised. When the link
+comes up, PORT_UP is raised and the INIT handshake runs.
+
+Host injection
+--------------
+
+Send command
+~~~~~~~~~~~~
+
+The command is read from ``i_inj_tuser`` on the first beat of a packet.
+
+========  =========  ==========================================================
+Bits      Field      Meaning
+========  =========  ==========================================================
+127:108   dst_nid    destination node ID
+107:105   cls        traffic class
+104       ordered    ordered flow
+103:88    ctx        matching context
+87:64     rank       source rank
+63:32     tag        message tag
+31:29     opcode     0 DATA, 1 MSG, others are errors
+28:16     len        payload length in bytes, 0 to 4,096
+15:0      cookie     send cookie, returned in ACK, TIMEOUT and ERROR events
+========  =========  ==========================================================
+
+A packet with a payload of ``len`` bytes is ``max(1, ceil(len / 64))`` beats
+on the stream. The first beat carries payload bytes 0 to 63 (its data is
+ignored when len is 0). The class is mapped to the request or the response VC
+by the CLASS_VC register.
+
+The declared length governs. A packet whose tlast comes before its declared
+length is padded with zero payload flits. One whose tlast comes later is cut,
+and its extra beats are accepted and discarded. Both are sent and raise an
+ERROR event (LEN_MISMATCH) with the cookie. A packet with an opcode other than
+DATA or MSG (BAD_OPCODE), or with a length above 4,096 (BAD_LENGTH), is
+accepted from the stream and dropped with an ERROR event.
+
+Host room
+~~~~~~~~~
+
+``o_inj_room[s][c]`` is high when class c of stream s can take a
+maximum-size packet (65 flits) in full. A host that offers the first beat of a
+packet only while its class's room bit is high never sees tready fall inside
+that packet for lack of space, so a stalled class never blocks another class
+of the same stream. Each stream reserves room for one maximum-size packet of
+the response classes, so a response class with nothing queued always shows
+room, whatever the request classes hold. A host that ignores the room bit may
+see tready fall inside a packet; this stalls only that stream.
+
+Ordering and dispatch
+~~~~~~~~~~~~~~~~~~~~~
+
+A flow is the pair (dst_nid, cls). Ordered packets of one flow are delivered
+to the destination host in the order in which their first beats were accepted,
+across both streams; when both streams accept a first beat in one cycle,
+stream 0 is first. Unordered packets may be delivered in any order, each
+exactly once.
+
+Each ordered flow maps to one entry of the flow table by
+``brg_pkg::flow_hash``: ``nid[11:0] ^ {4'b0, nid[19:12]} ^ {cls, 9'b0}``. Flows
+that hash to one entry (aliases) share its state. An entry holds a pinned
+port, an outstanding count and a frozen bit. A packet of a flow whose count is
+zero takes the port chosen by port choice and pins it; otherwise it uses the
+pinned port. The count rises at dispatch and falls when the packet is acked or
+times out.
+
+A packet of a frozen flow is dropped with ERROR FROZEN_DROP and its cookie. A
+packet whose pinned port is down (link down or disabled) is dropped with ERROR
+PIN_DOWN_DROP and its cookie, and the flow is frozen. A timeout freezes the
+flow and keeps it on its pinned port even when its count reaches zero, because
+count zero after a timeout no longer means that earlier packets were delivered.
+Software resume clears the frozen bit. A resume with the re-pin flag also
+releases the kept pin; software sets it only after confirming with the
+destination that earlier packets were delivered or lost.
+
+Port choice
+~~~~~~~~~~~
+
+An unordered packet, and an ordered packet whose flow is free to move, takes
+the cheapest port that is not masked. The cost of a port is
+``(depth << WQ) + (missing << WC) + (hint << WH)``, where depth is the flit
+occupancy of the port's egress buffer, missing is the credit deficit summed
+over VCs against the last INIT, and hint is the last congestion hint received
+on the port. The weights are in ADAPT_WEIGHT. Ties go to a rotating pointer. A
+port is masked while its link is down, it is disabled in PORT_ENABLE, its
+credits have not been initialized, or its egress buffer cannot take the whole
+packet. Ack flits use the same choice among ports whose ack record queue has
+room.
+
+End-to-end tracking
+~~~~~~~~~~~~~~~~~~~
+
+Every dispatched packet gets a packet ID and generation. The receiver acks each
+delivered packet (after its last beat is accepted by the host) to the sender
+NID, coalescing up to eight IDs per ack flit; a record is sent when it is
+full, when ACK_TIMER cycles have passed since its first ID, or when its slot is
+needed. A packet delivered with a framing error is not acked.
+
+An ack whose ID is live with the same generation frees the ID, decrements the
+flow count of an ordered packet and reports the cookie in an ACK event (up to
+seven cookies per event, when enabled). An ack with a stale generation is
+counted and ignored. An ID older than TIMEOUT ticks (1,024 cycles each) is
+freed with its generation advanced, its flow is frozen if it was ordered, and
+a TIMEOUT event carries cookie, destination, ID and generation. An ID is freed
+exactly once, whichever of ack and timeout comes first; the other is ignored.
+Timeouts are detected within 4,096 cycles of expiring. The timeout must exceed
+the fabric's packet lifetime.
+
+After reset, arriving acks are dropped and nothing is dispatched until QUIET
+ticks have passed since the end of the init sweep, so that acks from before the
+reset cannot free a new packet.
+
+Receive path
+------------
+
+Checks
+~~~~~~
+
+An arriving packet whose header CRC is wrong, or whose dst_nid is not
+LOCAL_NID, is dropped before it is stored, its credits are returned at once,
+it is counted and an ERROR event (HDR_CRC or DST_NID, source = port) is raised.
+A flit that arrives without the credit its pool bit claims is dropped and
+counted, ERROR OVERRUN is raised, and the packet it belonged to is closed as a
+framing error.
+
+A packet whose header has been stored is always delivered. If its tail is lost
+(link down, peer restart, an overrun body flit, or a head where a body was
+expected) it is closed at the flits received so far, ERROR FRAMING is raised,
+it is delivered with its own match result and tuser high on its last beat, and
+it is not acked. The host sees fewer payload beats than len declares.
+
+Host stream
+~~~~~~~~~~~
+
+A packet is delivered on host stream ``brg_pkg::stream_hash(src_nid, cls)``,
+the parity of {src_nid, cls}, so an ordered flow always uses one stream.
+Responses and acks never wait behind requests stalled on host ejection: a
+stalled stream holds only its own requests, and a packet starts before its
+tail has arrived only if its port and VC hold no flits for the other stream.
+
+Ejection format
+~~~~~~~~~~~~~~~
+
+A packet with N payload flits is N+1 beats. The first beat is the header beat:
+
+========  =========  ==========================================================
+Bits      Field      Meaning
+========  =========  ==========================================================
+511:291   rsvd       zero
+290:259   handle     MATCHED: post cookie; UNEXPECTED: arrival stamp; else 0
+258:256   status     0 NONE, 1 MATCHED, 2 UNEXPECTED, 3 HANDED_OFF,
+                     4 NOT_MATCHED
+255:0     hdr        the header flit fields as received
+========  =========  ==========================================================
+
+Status NONE is given to DATA packets and to every packet on the response VC.
+tkeep is all ones except on the last payload beat, which keeps ``len mod 64``
+bytes (all 64 when that is zero). Packets follow back to back with no idle beat
+while their flits are present.
+
+Matching
+--------
+
+A message is a request-VC packet with opcode MSG. Its key is (ctx, rank, tag).
+A posted receive has the same key, where rank can be ANY_SOURCE and tag can be
+ANY_TAG, and a 32-bit cookie. Contexts 0 to 255 are matched once enabled. A
+message to a disabled or out-of-range context is delivered NOT_MATCHED.
+
+A message matches the oldest eligible posted receive of its context, which is
+consumed: status MATCHED, handle = the post's cookie. With no match it is
+stored as unexpected and delivered UNEXPECTED with its 32-bit arrival stamp as
+handle. A post takes the oldest eligible unexpected header of its context,
+which is removed, and a MATCH event carries the post's cookie and the header's
+stamp; with no match the post is stored silently. Each entry is consumed at
+most once. Operations of one context take effect in the order in which the
+block takes them; messages of one context that arrive on different ports, and
+a post and a message of one context that arrive at the same time, may be taken
+in either order.
+
+Each posted receive sits on one chain of one of four hashed indexes, and each
+unexpected header on three chains and on its context's age list. The bin of
+each chain is an 11-bit fold: ``fold(k)`` is the XOR of the 11-bit slices of
+the 80-bit value k, starting at bit 0 (the last slice holds 3 bits).
+
+================  ==================================  =========================
+Index             Key k                               Holds
+================  ==================================  =========================
+exact             {8'h00, ctx, rank, tag}             exact posts, every header
+ANY_SOURCE        {8'h5a, 24'h0, ctx, tag}            posts with ANY_SOURCE,
+                                                      every header
+ANY_TAG           {8'ha5, 32'h0, ctx, rank}           posts with ANY_TAG, every
+                                                      header
+both wildcards    {8'h3c, 56'h0, ctx}                 posts with both wildcards
+================  ==================================  =========================
+
+A chain holds every entry of its bin, of every context whose key folds to it.
+Its length is what the chain limit counts.
+
+Posts are ordered by a 32-bit per-context post sequence, starting at the value
+given at context enable. Post a is older than post b when ``a - b`` is
+negative as a signed 32-bit number. This holds while the live posts of a
+context span fewer than 2^31 sequence numbers, which is a limit of the block.
+
+A context hands off to software when an append would make a chain longer than
+16 entries or a store has no free entry. The triggering operation is not
+applied: a message is delivered HANDED_OFF and a post is reported
+POST_REJECTED, and a HANDOFF event marks the cut. While a context is handed
+off, its messages are delivered HANDED_OFF and its posts are rejected.
+
+Receive commands
+~~~~~~~~~~~~~~~~
+
+========  =========  ==========================================================
+Bits      Field      Meaning
+========  =========  ==========================================================
+127:110   rsvd       zero
+109       repin      RESUME_FLOW: release the kept pin too
+108       any_src    POST: rank is ANY_SOURCE
+107       any_tag    POST: tag is ANY_TAG
+106:91    ctx        context
+90:67     rank       POST: source rank; RESUME_FLOW: bits 19:0 are the dst_nid
+66:35     tag        POST: tag; RESUME_FLOW: bits 2:0 are the class
+34:3      cookie     POST and CANCEL: post cookie; CTX_ENABLE: first post sequence
+2:0       op         0 POST, 1 CANCEL, 2 CTX_ENABLE, 3 CTX_DISABLE,
+                     4 RESUME_CTX, 5 RESUME_FLOW
+========  =========  ==========================================================
+
+Events
+------
+
+The event stream carries one 128-bit record per beat, with the type in bits
+127:124. Events of one source leave in the order they were raised; the order
+between sources is free. No event is lost: a source stalls while the event
+queue is full. An event type whose bit in EVENT_ENABLE is clear is discarded.
+
+=======  ==============  ======================================================
+Type     Name            Body fields (bits of the record)
+=======  ==============  ======================================================
+0        ACK             count 114:112 (1 to 7); cookie i in 16i+15:16i
+1        TIMEOUT         gen 51:48, pkt_id 47:36, dst_nid 35:16, cookie 15:0
+2        MATCH           stamp 79:48, cookie 47:16, ctx 15:0
+3        HANDOFF         reason 19:16 (1 chain, 2 posted full, 3 unexpected
+                         full), ctx 15:0
+4        HANDOFF_DONE    ctx 15:0
+5        DISABLE_DONE    ctx 15:0
+6        RESUME_DONE     ctx 15:0
+7        POST_REJECTED   cookie 47:16, ctx 15:0
+8        CANCEL_DONE     cookie 47:16, ctx 15:0
+9        CANCEL_MISS     cookie 47:16, ctx 15:0
+10       PORT_DOWN       port 1:0
+11       PORT_UP         port 1:0
+12       ERROR           detail 59:28, cookie 27:12, source 11:8, code 7:0
+=======  ==============  ======================================================
+
+Error codes:
+
+====  ===============  ========================================================
+Code  Name             Source field
+====  ===============  ========================================================
+1     HDR_CRC          port
+2     DST_NID          port
+3     OVERRUN          port
+4     FRAMING          port
+5     LEN_MISMATCH     stream
+6     FROZEN_DROP      stream
+7     PIN_DOWN_DROP    stream
+8     BAD_OPCODE       stream
+9     BAD_COMMAND      receive command channel (source 15)
+10    CTX_STATE        receive command channel (source 15)
+11    BAD_LENGTH       stream
+====  ===============  ========================================================
+
+Registers
+---------
+
+Registers are 32 bits wide. Reserved bits read as zero and ignore writes. An
+access to an unlisted address completes with SLVERR; a read of it returns
+zero. A read and a write that arrive in the same cycle are performed write
+first. Counters are 32 bits, wrap, and are read-only.
+
+=======  ==============  ======  ==========  ==================================
+Offset   Name            Access  Reset       Fields
+=======  ==============  ======  ==========  ==================================
+0x0000   ID              RO      0x42524754  block identifier
+0x0004   VERSION         RO      0x00010000  major 31:16, minor 15:0
+0x0008   CONTROL         RW      0           0: ENABLE
+0x000C   LOCAL_NID       RW      0           19:0 node ID
+0x0010   CLASS_VC        RW      0xF0        bit c set: class c uses the response VC
+0x0014   ADAPT_WEIGHT    RW      0x201       3:0 WQ, 7:4 WC, 11:8 WH
+0x0018   PORT_ENABLE     RW      0xF         bit p: port p may be chosen
+0x001C   PORT_STATUS     RO      0           3:0 link up, 7:4 credits initialized
+0x0020   TIMEOUT         RW      0x800       15:0 ticks of 1,024 cycles
+0x0024   QUIET           RW      0x800       15:0 ticks of 1,024 cycles
+0x0028   ACK_TIMER       RW      0x40        15:0 cycles
+0x002C   EVENT_ENABLE    RW      0x1FFF      bit t: events of type t are sent
+0x0030   IRQ_CAUSE       W1C     0           bit t: an event of type t was queued
+0x0034   IRQ_ENABLE      RW      0           bit t: cause t drives o_irq
+0x0038   ID_STATUS       RO      0x1000      12:0 free packet IDs
+0x003C   STORE_STATUS    RO      0           13:0 free posted, 29:16 free unexpected
+0x0100   port counters   RO      0           port p at 0x0100 + 0x40 p, below
+0x0200   ERR_COUNT       RO      0           ERROR events raised
+0x0210   ERR_LAST0..3    RO      0           last ERROR record, bits 31:0 at 0x0210
+                                             up to 127:96 at 0x021C
+=======  ==============  ======  ==========  ==================================
+
+Port counters, at 0x0100 + 0x40 p plus:
+
+=======  ==========  =========================================================
+Offset   Name        Counts
+=======  ==========  =========================================================
+0x00     RX_PKT      data packets stored
+0x04     RX_ACK      ack flits stored
+0x08     CRC_ERR     packets dropped for header CRC
+0x0C     NID_ERR     packets dropped for dst_nid
+0x10     OVERRUN     flits dropped for credit overrun
+0x14     FRAMING     packets closed as framing errors
+0x18     TX_PKT      data packets sent
+0x1C     TX_ACK      ack flits sent
+0x20     TX_CTRL     control flits sent
+0x24     DISCARD     packets discarded on link down or peer restart
+=======  ==========  =========================================================
+
+CONTROL.ENABLE gates the host injection streams and the ports: while it is 0,
+the injection streams accept nothing and every port is held as if its link
+were down. The receive command channel, the ejection streams and the registers
+work regardless. LOCAL_NID must be set before ENABLE.
+
+IRQ_CAUSE bit t is set when an event of type t is queued for the event stream. A
+write of one clears a bit; an event of the same type in the same cycle leaves
+it set. ``o_irq`` is high while ``IRQ_CAUSE & IRQ_ENABLE`` is not zero.
+
+Reset
+-----
+
+``i_rst_n`` is sampled on the rising edge of ``i_clk``. While it is low, and
+after it rises until the internal init sweep ends (fewer than 5,000 cycles),
+every tready of the host injection and command channels, the AXI4-Lite ready
+signals and the event and ejection valids stay low, received flits are ignored
+and no flit is sent. An access presented in the first cycle after reset ends
+is held by its ready signal and completes after the sweep. All control state is
+reset or swept; RAM contents are not. After the sweep the ports come up through
+the INIT handshake once ENABLE is set, and dispatch waits for the quiet time.
+
+The block has one clock domain, so there is no reset of part of the block. A
+reset of one of two connected blocks is seen by the other as a peer restart.
+
+Performance targets
+-------------------
+
+=======================================  ====================================
+Figure                                   Target
+=======================================  ====================================
+injection, idle port with credits        host first beat to fabric first flit
+                                         within 14 cycles unordered, 16 ordered
+ejection without matching                fabric first flit to host header beat
+                                         within 10 cycles
+ejection with matching                   16 cycles with chains of at most 2
+                                         entries, 36 cycles at 16 entries
+match rate                               one decision per 4 cycles over 64
+                                         contexts with chains of at most 2
+adaptive injection                       at least 95% of 588.8 Gb/s offered
+                                         (uniform, unordered) delivered over
+                                         20,000 cycles with one port's credit
+                                         return cut to a quarter
+dispatch                                 one packet per cycle for both streams
+                                         together, full host rate in two-flit
+                                         packets
+=======================================  ====================================
+
+Limits
+------
+
+- The timeout must exceed the fabric's packet lifetime; ordering after a
+  timeout relies on it only through the kept pin described above.
+- The live posts of one context must span fewer than 2^31 post sequence
+  numbers.

@@ -1,0 +1,2 @@
+-f rtl/brg.f
+dv/csr/tb_csr.sv

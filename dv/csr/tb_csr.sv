@@ -1,0 +1,319 @@
+
+module tb_csr;
+
+  localparam int PORTS = 4;
+  localparam int WATCHDOG = 200000;
+
+  // expected register table of the specification
+  typedef struct {
+    logic [15:0] addr;
+    logic [31:0] reset;
+    logic [31:0] writable;
+    string       name;
+  } reg_t;
+
+  reg_t regs[$];
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  logic          awvalid, awready, wvalid, wready, bvalid, bready;
+  logic   [15:0] awaddr, araddr;
+  logic   [31:0] wdata, rdata;
+  logic   [ 3:0] wstrb;
+  logic   [ 1:0] bresp, rresp;
+  logic          arvalid, arready, rvalid, rready;
+  logic          evt_tvalid, evt_tready, irq;
+  logic [127:0] evt_tdata;
+  logic [PORTS-1:0] link_up;
+
+  int errors = 0;
+  int checks = 0;
+  int cycle = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  brg_top u_dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_inj_tvalid  ('0),
+      .o_inj_tready  (),
+      .i_inj_tdata   ('0),
+      .i_inj_tkeep   ('0),
+      .i_inj_tlast   ('0),
+      .i_inj_tuser   ('0),
+      .o_inj_room    (),
+      .o_ej_tvalid   (),
+      .i_ej_tready   ('1),
+      .o_ej_tdata    (),
+      .o_ej_tkeep    (),
+      .o_ej_tlast    (),
+      .o_ej_tuser    (),
+      .i_cmd_tvalid  (1'b0),
+      .o_cmd_tready  (),
+      .i_cmd_tdata   ('0),
+      .o_evt_tvalid  (evt_tvalid),
+      .i_evt_tready  (evt_tready),
+      .o_evt_tdata   (evt_tdata),
+      .o_irq         (irq),
+      .i_axil_awvalid(awvalid),
+      .o_axil_awready(awready),
+      .i_axil_awaddr (awaddr),
+      .i_axil_wvalid (wvalid),
+      .o_axil_wready (wready),
+      .i_axil_wdata  (wdata),
+      .i_axil_wstrb  (wstrb),
+      .o_axil_bvalid (bvalid),
+      .i_axil_bready (bready),
+      .o_axil_bresp  (bresp),
+      .i_axil_arvalid(arvalid),
+      .o_axil_arready(arready),
+      .i_axil_araddr (araddr),
+      .o_axil_rvalid (rvalid),
+      .i_axil_rready (rready),
+      .o_axil_rdata  (rdata),
+      .o_axil_rresp  (rresp),
+      .o_tx_valid    (),
+      .o_tx_data     (),
+      .o_tx_side     (),
+      .i_tx_ready    ('1),
+      .i_rx_valid    ('0),
+      .i_rx_data     ('0),
+      .i_rx_side     ('0),
+      .i_link_up     (link_up)
+  );
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $display("FAIL %s", what);
+    end
+  endtask
+
+  task automatic write(input logic [15:0] addr, input logic [31:0] data, input logic [3:0] strb,
+                       output logic [1:0] resp);
+    awvalid <= 1'b1;
+    awaddr  <= addr;
+    wvalid  <= 1'b1;
+    wdata   <= data;
+    wstrb   <= strb;
+    do @(posedge clk); while (!(awready && wready));
+    awvalid <= 1'b0;
+    wvalid  <= 1'b0;
+    bready  <= 1'b1;
+    do @(posedge clk); while (!bvalid);
+    resp = bresp;
+    bready <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  task automatic read(input logic [15:0] addr, output logic [31:0] data, output logic [1:0] resp);
+    arvalid <= 1'b1;
+    araddr  <= addr;
+    do @(posedge clk); while (!arready);
+    arvalid <= 1'b0;
+    rready  <= 1'b1;
+    do @(posedge clk); while (!rvalid);
+    data = rdata;
+    resp = rresp;
+    rready <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  task automatic reset_block();
+    rst_n   <= 1'b0;
+    awvalid <= 1'b0;
+    wvalid  <= 1'b0;
+    bready  <= 1'b0;
+    arvalid <= 1'b0;
+    rready  <= 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  // an access presented in the first cycle after reset ends
+  task automatic test_first_cycle();
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    rst_n   <= 1'b0;
+    awvalid <= 1'b0;
+    wvalid  <= 1'b0;
+    arvalid <= 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    read(16'h0000, data, resp);
+    check(data == 32'h4252_4754 && resp == 2'b00, $sformatf("first-cycle read of ID gave %h/%0d", data, resp));
+    reset_block();
+    write(16'h000C, 32'h000A_BCDE, 4'hF, resp);
+    check(resp == 2'b00, "first-cycle write response");
+    read(16'h000C, data, resp);
+    check(data == 32'h000A_BCDE, $sformatf("first-cycle write of LOCAL_NID read back %h", data));
+  endtask
+
+  task automatic test_regs();
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    reset_block();
+    foreach (regs[i]) begin
+      read(regs[i].addr, data, resp);
+      check(data == regs[i].reset && resp == 2'b00,
+            $sformatf("%s reset %h, expected %h", regs[i].name, data, regs[i].reset));
+    end
+    foreach (regs[i]) begin
+      logic [31:0] value;
+      value = $urandom();
+      write(regs[i].addr, value, 4'hF, resp);
+      check(resp == 2'b00, $sformatf("%s write response %0d", regs[i].name, resp));
+      read(regs[i].addr, data, resp);
+      check(data == ((value & regs[i].writable) | (regs[i].reset & ~regs[i].writable)),
+            $sformatf("%s wrote %h read %h", regs[i].name, value, data));
+      write(regs[i].addr, regs[i].reset, 4'hF, resp);
+    end
+    // byte strobes
+    write(16'h0020, 32'h0000_1234, 4'hF, resp);
+    write(16'h0020, 32'h0000_AB00, 4'b0010, resp);
+    read(16'h0020, data, resp);
+    check(data == 32'h0000_AB34, $sformatf("TIMEOUT after byte write %h", data));
+    // unlisted addresses
+    read(16'h0040, data, resp);
+    check(resp == 2'b10 && data == 0, $sformatf("unlisted read gave %h/%0d", data, resp));
+    write(16'h4000, 32'hFFFF_FFFF, 4'hF, resp);
+    check(resp == 2'b10, "unlisted write response");
+    read(16'h0124, data, resp);
+    check(resp == 2'b00 && data == 0, "port 0 DISCARD counter readable and zero");
+    read(16'h0128, data, resp);
+    check(resp == 2'b10, "past the last port counter is unlisted");
+    read(16'h021C, data, resp);
+    check(resp == 2'b00 && data == 0, "ERR_LAST3 readable and zero");
+    read(16'h0200, data, resp);
+    check(resp == 2'b00 && data == 0, "ERR_COUNT zero");
+  endtask
+
+  // a read and a write arriving in one cycle: the write goes first
+  task automatic test_same_cycle();
+    logic [31:0] data;
+    reset_block();
+    @(posedge clk);
+    awvalid <= 1'b1;
+    awaddr  <= 16'h0028;
+    wvalid  <= 1'b1;
+    wdata   <= 32'h0000_0077;
+    wstrb   <= 4'hF;
+    arvalid <= 1'b1;
+    araddr  <= 16'h0028;
+    bready  <= 1'b1;
+    rready  <= 1'b1;
+    fork
+      begin
+        do @(posedge clk); while (!(awready && wready));
+        awvalid <= 1'b0;
+        wvalid  <= 1'b0;
+      end
+      begin
+        do @(posedge clk); while (!arready);
+        arvalid <= 1'b0;
+        do @(posedge clk); while (!rvalid);
+        data = rdata;
+      end
+    join
+    bready <= 1'b0;
+    rready <= 1'b0;
+    repeat (3) @(posedge clk);
+    check(data == 32'h77, $sformatf("same-cycle read saw %h, write first expects 77", data));
+  endtask
+
+  // port up events, interrupt cause and enable
+  task automatic test_events();
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    int seen[PORTS];
+    reset_block();
+    link_up <= 4'b0101;
+    evt_tready <= 1'b0;
+    write(16'h000C, 32'h1, 4'hF, resp);
+    write(16'h0034, 32'h0000_0800, 4'hF, resp);
+    repeat (20) @(posedge clk);
+    check(!evt_tvalid, "no event before ENABLE");
+    check(!irq, "no interrupt before ENABLE");
+    write(16'h0008, 32'h1, 4'hF, resp);
+    repeat (20) @(posedge clk);
+    read(16'h0030, data, resp);
+    check(data == 32'h0000_0800, $sformatf("IRQ_CAUSE after port up %h", data));
+    check(irq, "interrupt with PORT_UP enabled");
+    read(16'h001C, data, resp);
+    check(data[3:0] == 4'b0101, $sformatf("PORT_STATUS link bits %h", data));
+    evt_tready <= 1'b1;
+    foreach (seen[p]) seen[p] = 0;
+    for (int n = 0; n < 50; n++) begin
+      @(posedge clk);
+      if (evt_tvalid) begin
+        check(evt_tdata[127:124] == 4'd11, $sformatf("event type %0d, expected PORT_UP", evt_tdata[127:124]));
+        seen[evt_tdata[1:0]]++;
+      end
+    end
+    check(seen[0] == 1 && seen[2] == 1 && seen[1] == 0 && seen[3] == 0, "one PORT_UP for ports 0 and 2");
+    write(16'h0030, 32'h0000_0800, 4'hF, resp);
+    read(16'h0030, data, resp);
+    check(data == 0, $sformatf("IRQ_CAUSE after write one to clear %h", data));
+    repeat (3) @(posedge clk);
+    check(!irq, "interrupt low after clear");
+    // link down of port 2, with the event type disabled: nothing sent, no cause
+    write(16'h002C, 32'h0000_1BFF, 4'hF, resp);
+    link_up <= 4'b0001;
+    repeat (20) @(posedge clk);
+    check(!evt_tvalid, "disabled PORT_DOWN not sent");
+    read(16'h0030, data, resp);
+    check(data == 0, "disabled event sets no cause");
+    write(16'h002C, 32'h0000_1FFF, 4'hF, resp);
+    link_up <= 4'b0000;
+    for (int n = 0; n < 30 && !evt_tvalid; n++) @(posedge clk);
+    check(evt_tvalid && evt_tdata[127:124] == 4'd10 && evt_tdata[1:0] == 2'd0, "PORT_DOWN of port 0");
+  endtask
+
+  initial begin
+    string test;
+    regs = '{
+        '{16'h0000, 32'h4252_4754, 32'h0, "ID"},
+        '{16'h0004, 32'h0001_0000, 32'h0, "VERSION"},
+        '{16'h0008, 32'h0, 32'h1, "CONTROL"},
+        '{16'h000C, 32'h0, 32'h000F_FFFF, "LOCAL_NID"},
+        '{16'h0010, 32'hF0, 32'hFF, "CLASS_VC"},
+        '{16'h0014, 32'h201, 32'hFFF, "ADAPT_WEIGHT"},
+        '{16'h0018, 32'hF, 32'hF, "PORT_ENABLE"},
+        '{16'h001C, 32'h0, 32'h0, "PORT_STATUS"},
+        '{16'h0020, 32'h800, 32'hFFFF, "TIMEOUT"},
+        '{16'h0024, 32'h800, 32'hFFFF, "QUIET"},
+        '{16'h0028, 32'h40, 32'hFFFF, "ACK_TIMER"},
+        '{16'h002C, 32'h1FFF, 32'hFFFF, "EVENT_ENABLE"},
+        '{16'h0034, 32'h0, 32'hFFFF, "IRQ_ENABLE"},
+        '{16'h003C, 32'h0, 32'h0, "STORE_STATUS"}
+    };
+    link_up = '0;
+    evt_tready = 1'b1;
+    if (!$value$plusargs("test=%s", test)) test = "csr_regs";
+    fork
+      begin
+        case (test)
+          "csr_regs": begin
+            test_first_cycle();
+            test_regs();
+            test_same_cycle();
+          end
+          "csr_events": test_events();
+          default: check(0, {"unknown test ", test});
+        endcase
+      end
+      begin
+        while (cycle < WATCHDOG) @(posedge clk);
+        check(0, "cycle watchdog");
+      end
+    join_any
+    $display("%0d checks, %0d errors", checks, errors);
+    if (errors == 0 && checks > 10) $display("TEST PASSED");
+    else $display("FAIL %0d errors in %0d checks", errors, checks);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,488 @@
+module brg_csr
+  import brg_pkg::*;
+#(
+    parameter int NUM_PORTS   = brg_pkg::NUM_PORTS,
+    parameter int NUM_EVT_SRC = 3 + brg_pkg::NUM_PORTS,
+    parameter int NUM_INIT    = 4,
+    parameter int EVT_DEPTH   = 16
+) (
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    // AXI4-Lite
+    input  logic                            i_axil_awvalid,
+    output logic                            o_axil_awready,
+    input  logic [                    15:0] i_axil_awaddr,
+    input  logic                            i_axil_wvalid,
+    output logic                            o_axil_wready,
+    input  logic [                    31:0] i_axil_wdata,
+    input  logic [                     3:0] i_axil_wstrb,
+    output logic                            o_axil_bvalid,
+    input  logic                            i_axil_bready,
+    output logic [                     1:0] o_axil_bresp,
+    input  logic                            i_axil_arvalid,
+    output logic                            o_axil_arready,
+    input  logic [                    15:0] i_axil_araddr,
+    output logic                            o_axil_rvalid,
+    input  logic                            i_axil_rready,
+    output logic [                    31:0] o_axil_rdata,
+    output logic [                     1:0] o_axil_rresp,
+    // configuration and run
+    output cfg_t                            o_cfg,
+    input  logic [            NUM_INIT-1:0] i_init_done,
+    output logic                            o_run,
+    output logic [           NUM_PORTS-1:0] o_port_live,
+    // events
+    input  logic [         NUM_EVT_SRC-1:0] i_evt_valid,
+    input  evt_t [         NUM_EVT_SRC-1:0] i_evt,
+    output logic [         NUM_EVT_SRC-1:0] o_evt_ready,
+    output logic                            o_evt_tvalid,
+    input  logic                            i_evt_tready,
+    output logic [               EVT_W-1:0] o_evt_tdata,
+    output logic                            o_irq,
+    // status and counters
+    input  logic [           NUM_PORTS-1:0] i_link_up,
+    input  logic [           NUM_PORTS-1:0] i_cr_ready,
+    input  logic [              PKT_ID_W:0] i_ids_free,
+    input  logic [                    13:0] i_posted_free,
+    input  logic [                    13:0] i_unexp_free,
+    input  ing_cnt_t [       NUM_PORTS-1:0] i_ing_cnt,
+    input  egr_cnt_t [       NUM_PORTS-1:0] i_egr_cnt
+);
+
+  localparam logic [31:0] ID_VALUE = 32'h4252_4754;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam int NUM_CNT = 10;
+  localparam int NUM_ARB = NUM_EVT_SRC + 1;
+  localparam int ARB_W = (NUM_ARB > 1) ? $clog2(NUM_ARB) : 1;
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+
+  // register offsets
+  localparam logic [15:0] A_ID = 16'h0000;
+  localparam logic [15:0] A_VERSION = 16'h0004;
+  localparam logic [15:0] A_CONTROL = 16'h0008;
+  localparam logic [15:0] A_LOCAL_NID = 16'h000C;
+  localparam logic [15:0] A_CLASS_VC = 16'h0010;
+  localparam logic [15:0] A_ADAPT_WEIGHT = 16'h0014;
+  localparam logic [15:0] A_PORT_ENABLE = 16'h0018;
+  localparam logic [15:0] A_PORT_STATUS = 16'h001C;
+  localparam logic [15:0] A_TIMEOUT = 16'h0020;
+  localparam logic [15:0] A_QUIET = 16'h0024;
+  localparam logic [15:0] A_ACK_TIMER = 16'h0028;
+  localparam logic [15:0] A_EVENT_ENABLE = 16'h002C;
+  localparam logic [15:0] A_IRQ_CAUSE = 16'h0030;
+  localparam logic [15:0] A_IRQ_ENABLE = 16'h0034;
+  localparam logic [15:0] A_ID_STATUS = 16'h0038;
+  localparam logic [15:0] A_STORE_STATUS = 16'h003C;
+  localparam logic [15:0] A_PORT_BASE = 16'h0100;
+  localparam logic [15:0] A_ERR_COUNT = 16'h0200;
+  localparam logic [15:0] A_ERR_LAST = 16'h0210;
+
+  // reset values
+  localparam logic [31:0] R_CLASS_VC = 32'h0000_00F0;
+  localparam logic [31:0] R_ADAPT_WEIGHT = 32'h0000_0201;
+  localparam logic [31:0] R_TIMEOUT = 32'h0000_0800;
+  localparam logic [31:0] R_QUIET = 32'h0000_0800;
+  localparam logic [31:0] R_ACK_TIMER = 32'h0000_0040;
+  localparam logic [31:0] R_EVENT_ENABLE = 32'h0000_1FFF;
+
+  // run after every init sweep
+  logic run_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_r <= 1'b0;
+    end else if (&i_init_done) begin
+      run_r <= 1'b1;
+    end
+  end
+  assign o_run = run_r;
+
+  // register file
+  logic                   enable_r;
+  logic [NID_W-1:0]       local_nid_r;
+  logic [NUM_CLASSES-1:0] class_rsp_r;
+  logic [11:0]            weight_r;
+  logic [NUM_PORTS-1:0]   port_enable_r;
+  logic [TIMER_W-1:0]     timeout_r;
+  logic [TIMER_W-1:0]     quiet_r;
+  logic [TIMER_W-1:0]     ack_timer_r;
+  logic [15:0]            evt_enable_r;
+  logic [15:0]            irq_cause_r;
+  logic [15:0]            irq_cause_nxt;
+  logic [15:0]            irq_enable_r;
+  logic [31:0]            err_count_r;
+  logic [EVT_W-1:0]       err_last_r;
+
+  // write channel: address and data taken together
+  logic        wr_fire;
+  logic [15:0] wr_addr;
+  logic [31:0] wr_mask;
+  logic [31:0] wr_data;
+  logic        wr_hit;
+  logic        bvalid_r;
+  logic [1:0]  bresp_r;
+
+  assign wr_fire = run_r && i_axil_awvalid && i_axil_wvalid && !bvalid_r;
+  assign o_axil_awready = wr_fire;
+  assign o_axil_wready = wr_fire;
+  // byte offset bits ignored, accesses are word aligned
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0] wr_byte_unused;
+  logic [1:0] rd_byte_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign wr_byte_unused = i_axil_awaddr[1:0];
+  assign rd_byte_unused = i_axil_araddr[1:0];
+  assign wr_addr = {i_axil_awaddr[15:2], 2'b00};
+  assign wr_data = i_axil_wdata;
+  always_comb begin
+    for (int b = 0; b < 4; b++) begin
+      wr_mask[8*b+:8] = {8{i_axil_wstrb[b]}};
+    end
+  end
+
+  function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] mask,
+                                        input logic [31:0] data);
+    merge = (old & ~mask) | (data & mask);
+  endfunction
+
+  always_comb begin
+    case (wr_addr)
+      A_ID, A_VERSION, A_CONTROL, A_LOCAL_NID, A_CLASS_VC, A_ADAPT_WEIGHT, A_PORT_ENABLE,
+      A_PORT_STATUS, A_TIMEOUT, A_QUIET, A_ACK_TIMER, A_EVENT_ENABLE, A_IRQ_CAUSE,
+      A_IRQ_ENABLE, A_ID_STATUS, A_STORE_STATUS, A_ERR_COUNT:
+      wr_hit = 1'b1;
+      default: wr_hit = port_space(wr_addr) || err_last_space(wr_addr);
+    endcase
+  end
+
+  function automatic logic port_space(input logic [15:0] addr);
+    port_space = (addr >= A_PORT_BASE) && (addr < A_PORT_BASE + 16'(NUM_PORTS * 64)) &&
+        (addr[5:0] < 6'(NUM_CNT * 4));
+  endfunction
+
+  function automatic logic err_last_space(input logic [15:0] addr);
+    err_last_space = (addr >= A_ERR_LAST) && (addr < A_ERR_LAST + 16'd16);
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      enable_r      <= 1'b0;
+      local_nid_r   <= '0;
+      class_rsp_r   <= R_CLASS_VC[NUM_CLASSES-1:0];
+      weight_r      <= R_ADAPT_WEIGHT[11:0];
+      port_enable_r <= '1;
+      timeout_r     <= R_TIMEOUT[TIMER_W-1:0];
+      quiet_r       <= R_QUIET[TIMER_W-1:0];
+      ack_timer_r   <= R_ACK_TIMER[TIMER_W-1:0];
+      evt_enable_r  <= R_EVENT_ENABLE[15:0];
+      irq_enable_r  <= '0;
+    end else if (wr_fire) begin
+      case (wr_addr)
+        A_CONTROL: enable_r <= merge({31'b0, enable_r}, wr_mask, wr_data)[0];
+        A_LOCAL_NID: local_nid_r <= merge(32'(local_nid_r), wr_mask, wr_data)[NID_W-1:0];
+        A_CLASS_VC: class_rsp_r <= merge(32'(class_rsp_r), wr_mask, wr_data)[NUM_CLASSES-1:0];
+        A_ADAPT_WEIGHT: weight_r <= merge(32'(weight_r), wr_mask, wr_data)[11:0];
+        A_PORT_ENABLE: port_enable_r <= merge(32'(port_enable_r), wr_mask, wr_data)[NUM_PORTS-1:0];
+        A_TIMEOUT: timeout_r <= merge(32'(timeout_r), wr_mask, wr_data)[TIMER_W-1:0];
+        A_QUIET: quiet_r <= merge(32'(quiet_r), wr_mask, wr_data)[TIMER_W-1:0];
+        A_ACK_TIMER: ack_timer_r <= merge(32'(ack_timer_r), wr_mask, wr_data)[TIMER_W-1:0];
+        A_EVENT_ENABLE: evt_enable_r <= merge(32'(evt_enable_r), wr_mask, wr_data)[15:0];
+        A_IRQ_ENABLE: irq_enable_r <= merge(32'(irq_enable_r), wr_mask, wr_data)[15:0];
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bvalid_r <= 1'b0;
+      bresp_r  <= RESP_OKAY;
+    end else if (wr_fire) begin
+      bvalid_r <= 1'b1;
+      bresp_r  <= wr_hit ? RESP_OKAY : RESP_SLVERR;
+    end else if (i_axil_bready) begin
+      bvalid_r <= 1'b0;
+    end
+  end
+  assign o_axil_bvalid = bvalid_r;
+  assign o_axil_bresp  = bresp_r;
+
+  assign o_cfg = '{
+          enable: enable_r,
+          local_nid: local_nid_r,
+          class_rsp: class_rsp_r,
+          weight_queue: weight_r[3:0],
+          weight_credit: weight_r[7:4],
+          weight_hint: weight_r[11:8],
+          port_enable: port_enable_r,
+          timeout: timeout_r,
+          quiet: quiet_r,
+          ack_timer: ack_timer_r,
+          evt_enable: evt_enable_r
+      };
+
+  // live ports: link up, block enabled and sweep done
+  logic [NUM_PORTS-1:0] port_live_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      port_live_r <= '0;
+    end else begin
+      port_live_r <= i_link_up & {NUM_PORTS{enable_r && run_r}};
+    end
+  end
+  assign o_port_live = port_live_r;
+
+  // port up and down events, one pending per port
+  logic [NUM_PORTS-1:0] port_seen_r;
+  logic [NUM_PORTS-1:0] port_pend;
+  logic [NUM_PORTS-1:0] port_take;
+  logic                 port_evt_valid;
+  logic [PORT_W-1:0]    port_evt_idx;
+  evt_t                 port_evt;
+  evt_port_t            port_body;
+
+  assign port_pend = port_seen_r ^ port_live_r;
+  always_comb begin
+    port_evt_valid = 1'b0;
+    port_evt_idx   = '0;
+    for (int p = NUM_PORTS - 1; p >= 0; p--) begin
+      if (port_pend[p]) begin
+        port_evt_valid = 1'b1;
+        port_evt_idx   = PORT_W'(p);
+      end
+    end
+    port_body      = '0;
+    port_body.port = port_evt_idx;
+    port_evt.kind  = port_live_r[port_evt_idx] ? EVT_PORT_UP : EVT_PORT_DOWN;
+    port_evt.body  = port_body;
+  end
+
+  // event merge
+  logic [NUM_ARB-1:0] arb_req;
+  logic [NUM_ARB-1:0] arb_grant;
+  // index and count unused, the one-hot grant and ready are enough
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ARB_W-1:0]   arb_idx;
+  logic               arb_valid;
+  evt_t               arb_evt;
+  logic               fifo_ready;
+  logic               evt_take;
+  logic               evt_keep;
+  logic               fifo_push;
+  logic [$clog2(EVT_DEPTH+1)-1:0] fifo_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign arb_req = {port_evt_valid, i_evt_valid};
+  assign evt_take = arb_valid && fifo_ready;
+
+  brg_rr_arb #(
+      .N(NUM_ARB)
+  ) u_evt_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (arb_req),
+      .i_take     (evt_take),
+      .o_grant    (arb_grant),
+      .o_grant_idx(arb_idx),
+      .o_valid    (arb_valid)
+  );
+
+  always_comb begin
+    arb_evt = port_evt;
+    for (int s = 0; s < NUM_EVT_SRC; s++) begin
+      if (arb_grant[s]) begin
+        arb_evt = i_evt[s];
+      end
+    end
+  end
+
+  assign o_evt_ready = arb_grant[NUM_EVT_SRC-1:0] & {NUM_EVT_SRC{fifo_ready}};
+  assign port_take = (evt_take && arb_grant[NUM_EVT_SRC]) ?
+      (NUM_PORTS'(1) << port_evt_idx) : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      port_seen_r <= '0;
+    end else begin
+      port_seen_r <= port_seen_r ^ port_take;
+    end
+  end
+
+  // disabled event types are taken from the source and dropped
+  assign evt_keep  = evt_enable_r[arb_evt.kind];
+  assign fifo_push = evt_take && evt_keep;
+
+  brg_fifo #(
+      .WIDTH(EVT_W),
+      .DEPTH(EVT_DEPTH)
+  ) u_evt_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(fifo_push),
+      .o_push_ready(fifo_ready),
+      .i_push_data (arb_evt),
+      .o_pop_valid (o_evt_tvalid),
+      .i_pop_ready (i_evt_tready),
+      .o_pop_data  (o_evt_tdata),
+      .o_count     (fifo_count)
+  );
+
+  // interrupt cause, set wins over clear
+  always_comb begin
+    irq_cause_nxt = irq_cause_r;
+    if (wr_fire && wr_addr == A_IRQ_CAUSE) begin
+      irq_cause_nxt = irq_cause_nxt & ~(wr_data[15:0] & wr_mask[15:0]);
+    end
+    if (fifo_push) begin
+      irq_cause_nxt[arb_evt.kind] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      irq_cause_r <= '0;
+    end else begin
+      irq_cause_r <= irq_cause_nxt;
+    end
+  end
+
+  logic irq_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      irq_r <= 1'b0;
+    end else begin
+      irq_r <= |(irq_cause_r & irq_enable_r);
+    end
+  end
+  assign o_irq = irq_r;
+
+  // error log
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_count_r <= '0;
+      err_last_r  <= '0;
+    end else if (fifo_push && arb_evt.kind == EVT_ERROR) begin
+      err_count_r <= err_count_r + 1'b1;
+      err_last_r  <= arb_evt;
+    end
+  end
+
+  // port counters
+  logic [NUM_PORTS-1:0][NUM_CNT-1:0][31:0] cnt_r;
+  logic [NUM_PORTS-1:0][NUM_CNT-1:0]       cnt_inc;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      cnt_inc[p] = {
+        i_egr_cnt[p].discard,
+        i_egr_cnt[p].tx_ctrl,
+        i_egr_cnt[p].tx_ack,
+        i_egr_cnt[p].tx_pkt,
+        i_ing_cnt[p].framing,
+        i_ing_cnt[p].overrun,
+        i_ing_cnt[p].nid_err,
+        i_ing_cnt[p].crc_err,
+        i_ing_cnt[p].rx_ack,
+        i_ing_cnt[p].rx_pkt
+      };
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cnt_r <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int c = 0; c < NUM_CNT; c++) begin
+          if (cnt_inc[p][c]) begin
+            cnt_r[p][c] <= cnt_r[p][c] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // read channel; a write in the same cycle goes first
+  logic        rd_fire;
+  logic [15:0] rd_addr;
+  logic        rvalid_r;
+  logic [31:0] rdata_r;
+  logic [1:0]  rresp_r;
+  logic [31:0] rd_value;
+  logic        rd_hit;
+  logic [PORT_W-1:0] rd_port;
+  logic [3:0]  rd_cnt;
+
+  assign rd_fire = run_r && i_axil_arvalid && !rvalid_r && !wr_fire;
+  assign o_axil_arready = rd_fire;
+  assign rd_addr = {i_axil_araddr[15:2], 2'b00};
+  assign rd_port = PORT_W'((rd_addr - A_PORT_BASE) >> 6);
+  assign rd_cnt = 4'(rd_addr[5:2]);
+
+  always_comb begin
+    rd_hit   = 1'b1;
+    rd_value = '0;
+    case (rd_addr)
+      A_ID: rd_value = ID_VALUE;
+      A_VERSION: rd_value = VERSION_VALUE;
+      A_CONTROL: rd_value = 32'(enable_r);
+      A_LOCAL_NID: rd_value = 32'(local_nid_r);
+      A_CLASS_VC: rd_value = 32'(class_rsp_r);
+      A_ADAPT_WEIGHT: rd_value = 32'(weight_r);
+      A_PORT_ENABLE: rd_value = 32'(port_enable_r);
+      A_PORT_STATUS: rd_value = {24'b0, 4'(i_cr_ready), 4'(i_link_up)};
+      A_TIMEOUT: rd_value = 32'(timeout_r);
+      A_QUIET: rd_value = 32'(quiet_r);
+      A_ACK_TIMER: rd_value = 32'(ack_timer_r);
+      A_EVENT_ENABLE: rd_value = 32'(evt_enable_r);
+      A_IRQ_CAUSE: rd_value = 32'(irq_cause_r);
+      A_IRQ_ENABLE: rd_value = 32'(irq_enable_r);
+      A_ID_STATUS: rd_value = 32'(i_ids_free);
+      A_STORE_STATUS: rd_value = {2'b0, i_unexp_free, 2'b0, i_posted_free};
+      A_ERR_COUNT: rd_value = err_count_r;
+      default: begin
+        if (port_space(rd_addr)) begin
+          rd_value = cnt_r[rd_port][rd_cnt];
+        end else if (err_last_space(rd_addr)) begin
+          rd_value = err_last_r[32*rd_addr[3:2]+:32];
+        end else begin
+          rd_hit = 1'b0;
+        end
+      end
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rvalid_r <= 1'b0;
+      rdata_r  <= '0;
+      rresp_r  <= RESP_OKAY;
+    end else if (rd_fire) begin
+      rvalid_r <= 1'b1;
+      rdata_r  <= rd_value;
+      rresp_r  <= rd_hit ? RESP_OKAY : RESP_SLVERR;
+    end else if (i_axil_rready) begin
+      rvalid_r <= 1'b0;
+    end
+  end
+  assign o_axil_rvalid = rvalid_r;
+  assign o_axil_rdata  = rdata_r;
+  assign o_axil_rresp  = rresp_r;
+
+  // assertions
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_axil_bvalid && !i_axil_bready |=>
+                   o_axil_bvalid && $stable(o_axil_bresp))
+  else $error("brg_csr: write response dropped while stalled");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_axil_rvalid && !i_axil_rready |=>
+                   o_axil_rvalid && $stable(o_axil_rdata))
+  else $error("brg_csr: read data changed while stalled");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !run_r |->
+                   !o_axil_awready && !o_axil_arready && !o_axil_wready)
+  else $error("brg_csr: register access taken before the init sweep ended");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_evt_ready))
+  else $error("brg_csr: two event sources taken in one cycle");
+
+endmodule
