@@ -480,13 +480,28 @@ Bits      Field      Meaning
                      4 RESUME_CTX, 5 RESUME_FLOW
 ========  =========  ==========================================================
 
+CTX_ENABLE is accepted only for a DISABLED context. CTX_DISABLE takes the
+context through PURGING to DISABLED, and DISABLE_DONE is raised once the
+context holds no entry and every result produced for it has been delivered to
+the host. A post to a context that is disabled, out of range, or handed off is
+reported POST_REJECTED. Arrival stamps count from zero after reset, one for
+each header stored as unexpected.
+
+A receive command with an op code above 5 is consumed and raises ERROR
+BAD_COMMAND. RESUME_FLOW has no completion event; it takes effect within 16
+cycles of being accepted, and a packet of the flow dispatched later sees it.
+CTX_ENABLE of a context that is not DISABLED, and RESUME_CTX of a context that
+is not handed off, raise ERROR CTX_STATE.
+
 Events
 ------
 
 The event stream carries one 128-bit record per beat, with the type in bits
 127:124. Events of one source leave in the order they were raised; the order
 between sources is free. No event is lost: a source stalls while the event
-queue is full. An event type whose bit in EVENT_ENABLE is clear is discarded.
+queue is full. The one exception is a fabric port, which cannot stall its
+link: each port queues four ERROR events, and while that queue is full a
+further error of the port is counted in its counters but raises no event. An event type whose bit in EVENT_ENABLE is clear is discarded.
 
 =======  ==============  ======================================================
 Type     Name            Body fields (bits of the record)
@@ -506,6 +521,13 @@ Type     Name            Body fields (bits of the record)
 11       PORT_UP         port 1:0
 12       ERROR           detail 59:28, cookie 27:12, source 11:8, code 7:0
 =======  ==============  ======================================================
+
+The detail field of an ERROR event holds, for the fabric port errors, the VC
+in bits 1:0 and, for HDR_CRC and DST_NID, the source NID of the header in
+bits 21:2; for host
+stream errors, the opcode in bits 15:13 and the length in bits 12:0 of the
+command, or the destination NID for the two dispatch drops; and for receive
+command errors, the context in bits 15:0 and the command op in bits 18:16.
 
 Error codes:
 
@@ -528,9 +550,10 @@ Code  Name             Source field
 Registers
 ---------
 
-Registers are 32 bits wide. Reserved bits read as zero and ignore writes. An
+Registers are 32 bits wide. Reserved bits read as zero and ignore writes. A
+write to a read-only register completes with OKAY and changes nothing. An
 access to an unlisted address completes with SLVERR; a read of it returns
-zero. A read and a write that arrive in the same cycle are performed write
+zero. The reset column gives the value read once the init sweep has ended. A read and a write that arrive in the same cycle are performed write
 first. Counters are 32 bits, wrap, and are read-only.
 
 =======  ==============  ======  ==========  ==================================
@@ -551,7 +574,8 @@ Offset   Name            Access  Reset       Fields
 0x0030   IRQ_CAUSE       W1C     0           bit t: an event of type t was queued
 0x0034   IRQ_ENABLE      RW      0           bit t: cause t drives o_irq
 0x0038   ID_STATUS       RO      0x1000      12:0 free packet IDs
-0x003C   STORE_STATUS    RO      0           13:0 free posted, 29:16 free unexpected
+0x003C   STORE_STATUS    RO      0x20002000  13:0 free posted, 29:16 free unexpected
+0x0040   STALE_ACK       RO      0           acks ignored for a stale generation
 0x0100   port counters   RO      0           port p at 0x0100 + 0x40 p, below
 0x0200   ERR_COUNT       RO      0           ERROR events raised
 0x0210   ERR_LAST0..3    RO      0           last ERROR record, bits 31:0 at 0x0210
@@ -629,3 +653,10 @@ Limits
   timeout relies on it only through the kept pin described above.
 - The live posts of one context must span fewer than 2^31 post sequence
   numbers.
+- The link round trip must stay below the INIT repeat period of 1,024 cycles;
+  a repeated INIT that reaches an initialized egress is taken as a peer
+  restart.
+- Each ingress port holds at most eight packets closed by a synthetic tail and
+  not yet ejected. While all eight are waiting, further flits of a VC that
+  needs a close are dropped with their credits returned, and a head lost this
+  way raises ERROR FRAMING.

@@ -177,7 +177,7 @@ module tb_csr;
     read(16'h0020, data, resp);
     check(data == 32'h0000_AB34, $sformatf("TIMEOUT after byte write %h", data));
     // unlisted addresses
-    read(16'h0040, data, resp);
+    read(16'h0044, data, resp);
     check(resp == 2'b10 && data == 0, $sformatf("unlisted read gave %h/%0d", data, resp));
     write(16'h4000, 32'hFFFF_FFFF, 4'hF, resp);
     check(resp == 2'b10, "unlisted write response");
@@ -286,9 +286,11 @@ module tb_csr;
         '{16'h0020, 32'h800, 32'hFFFF, "TIMEOUT"},
         '{16'h0024, 32'h800, 32'hFFFF, "QUIET"},
         '{16'h0028, 32'h40, 32'hFFFF, "ACK_TIMER"},
-        '{16'h002C, 32'h1FFF, 32'hFFFF, "EVENT_ENABLE"},
-        '{16'h0034, 32'h0, 32'hFFFF, "IRQ_ENABLE"},
-        '{16'h003C, 32'h0, 32'h0, "STORE_STATUS"}
+        '{16'h002C, 32'h1FFF, 32'h1FFF, "EVENT_ENABLE"},
+        '{16'h0034, 32'h0, 32'h1FFF, "IRQ_ENABLE"},
+        '{16'h0038, 32'h1000, 32'h0, "ID_STATUS"},
+        '{16'h003C, 32'h2000_2000, 32'h0, "STORE_STATUS"},
+        '{16'h0040, 32'h0, 32'h0, "STALE_ACK"}
     };
     link_up = '0;
     evt_tready = 1'b1;

@@ -43,6 +43,7 @@ module brg_csr
     input  logic [           NUM_PORTS-1:0] i_link_up,
     input  logic [           NUM_PORTS-1:0] i_cr_ready,
     input  logic [              PKT_ID_W:0] i_ids_free,
+    input  logic                            i_stale_ack,
     input  logic [                    13:0] i_posted_free,
     input  logic [                    13:0] i_unexp_free,
     input  ing_cnt_t [       NUM_PORTS-1:0] i_ing_cnt,
@@ -52,6 +53,8 @@ module brg_csr
   localparam logic [31:0] ID_VALUE = 32'h4252_4754;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
   localparam int NUM_CNT = 10;
+  localparam int NUM_EVT_TYPES = 13;
+  localparam logic [15:0] EVT_MASK = 16'((1 << NUM_EVT_TYPES) - 1);
   localparam int NUM_ARB = NUM_EVT_SRC + 1;
   localparam int ARB_W = (NUM_ARB > 1) ? $clog2(NUM_ARB) : 1;
   localparam logic [1:0] RESP_OKAY = 2'b00;
@@ -74,6 +77,7 @@ module brg_csr
   localparam logic [15:0] A_IRQ_ENABLE = 16'h0034;
   localparam logic [15:0] A_ID_STATUS = 16'h0038;
   localparam logic [15:0] A_STORE_STATUS = 16'h003C;
+  localparam logic [15:0] A_STALE_ACK = 16'h0040;
   localparam logic [15:0] A_PORT_BASE = 16'h0100;
   localparam logic [15:0] A_ERR_COUNT = 16'h0200;
   localparam logic [15:0] A_ERR_LAST = 16'h0210;
@@ -149,7 +153,7 @@ module brg_csr
     case (wr_addr)
       A_ID, A_VERSION, A_CONTROL, A_LOCAL_NID, A_CLASS_VC, A_ADAPT_WEIGHT, A_PORT_ENABLE,
       A_PORT_STATUS, A_TIMEOUT, A_QUIET, A_ACK_TIMER, A_EVENT_ENABLE, A_IRQ_CAUSE,
-      A_IRQ_ENABLE, A_ID_STATUS, A_STORE_STATUS, A_ERR_COUNT:
+      A_IRQ_ENABLE, A_ID_STATUS, A_STORE_STATUS, A_STALE_ACK, A_ERR_COUNT:
       wr_hit = 1'b1;
       default: wr_hit = port_space(wr_addr) || err_last_space(wr_addr);
     endcase
@@ -186,8 +190,8 @@ module brg_csr
         A_TIMEOUT: timeout_r <= merge(32'(timeout_r), wr_mask, wr_data)[TIMER_W-1:0];
         A_QUIET: quiet_r <= merge(32'(quiet_r), wr_mask, wr_data)[TIMER_W-1:0];
         A_ACK_TIMER: ack_timer_r <= merge(32'(ack_timer_r), wr_mask, wr_data)[TIMER_W-1:0];
-        A_EVENT_ENABLE: evt_enable_r <= merge(32'(evt_enable_r), wr_mask, wr_data)[15:0];
-        A_IRQ_ENABLE: irq_enable_r <= merge(32'(irq_enable_r), wr_mask, wr_data)[15:0];
+        A_EVENT_ENABLE: evt_enable_r <= merge(32'(evt_enable_r), wr_mask, wr_data)[15:0] & EVT_MASK;
+        A_IRQ_ENABLE: irq_enable_r <= merge(32'(irq_enable_r), wr_mask, wr_data)[15:0] & EVT_MASK;
         default: ;
       endcase
     end
@@ -356,6 +360,16 @@ module brg_csr
   end
   assign o_irq = irq_r;
 
+  // stale acks
+  logic [31:0] stale_ack_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stale_ack_r <= '0;
+    end else if (i_stale_ack) begin
+      stale_ack_r <= stale_ack_r + 1'b1;
+    end
+  end
+
   // error log
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -439,6 +453,7 @@ module brg_csr
       A_IRQ_ENABLE: rd_value = 32'(irq_enable_r);
       A_ID_STATUS: rd_value = 32'(i_ids_free);
       A_STORE_STATUS: rd_value = {2'b0, i_unexp_free, 2'b0, i_posted_free};
+      A_STALE_ACK: rd_value = stale_ack_r;
       A_ERR_COUNT: rd_value = err_count_r;
       default: begin
         if (port_space(rd_addr)) begin

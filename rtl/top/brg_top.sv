@@ -55,16 +55,385 @@ module brg_top
     input  logic [NUM_PORTS-1:0]                  i_link_up
 );
 
+  import brg_rx_pkg::*;
+
+  localparam int NUM_EVT_SRC = 3 + NUM_PORTS;
+  localparam int EVT_SRC_HOST_TX = 0;
+  localparam int EVT_SRC_E2E = 1;
+  localparam int EVT_SRC_MATCH = 2;
+  localparam int EVT_SRC_INGRESS = 3;
+  localparam int NUM_INIT = 2;
+
+  // configuration and run
   cfg_t                 cfg;
   logic                 run;
   logic [NUM_PORTS-1:0] port_live;
-  logic                 evt_ready_unused;
+  logic [NUM_INIT-1:0]  init_done;
 
-  // register block, event merge and interrupt
+  // events
+  logic [NUM_EVT_SRC-1:0] evt_valid;
+  evt_t [NUM_EVT_SRC-1:0] evt;
+  logic [NUM_EVT_SRC-1:0] evt_ready;
+
+  // packet ids
+  logic                 id_valid;
+  logic [PKT_ID_W-1:0]  id;
+  logic [GEN_W-1:0]     id_gen;
+  logic                 id_take;
+  trk_rec_t             id_rec;
+  logic [PKT_ID_W:0]    ids_free;
+  logic                 stale_ack;
+
+  // flow table
+  logic                 flow_lk_valid;
+  logic [FLOW_W-1:0]    flow_lk_flow;
+  logic                 flow_res_valid;
+  logic [PORT_W-1:0]    flow_res_port;
+  logic                 flow_res_busy;
+  logic                 flow_res_frozen;
+  logic                 flow_upd_valid;
+  logic [FLOW_W-1:0]    flow_upd_flow;
+  logic [PORT_W-1:0]    flow_upd_port;
+  logic                 flow_upd_send;
+  logic                 flow_upd_freeze;
+  logic                 flow_dec_valid;
+  logic [FLOW_W-1:0]    flow_dec_flow;
+  logic                 flow_dec_timeout;
+  logic                 flow_resume_valid;
+  logic [FLOW_W-1:0]    flow_resume_flow;
+  logic                 flow_resume_repin;
+
+  // port choice
+  logic                 adapt_req_valid;
+  logic [VC_W-1:0]      adapt_req_vc;
+  logic [6:0]           adapt_req_flits;
+  logic                 adapt_sel_valid;
+  logic [PORT_W-1:0]    adapt_sel_port;
+  logic [NUM_PORTS-1:0] port_down;
+  logic                 ack_port_valid;
+  logic [PORT_W-1:0]    ack_port;
+
+  // egress
+  logic [NUM_PORTS-1:0][NUM_DATA_VCS-1:0][7:0] egr_room;
+  logic [NUM_PORTS-1:0]                        egr_alloc_valid;
+  logic [NUM_PORTS-1:0][VC_W-1:0]              egr_alloc_vc;
+  logic [NUM_PORTS-1:0][6:0]                   egr_alloc_flits;
+  logic [NUM_PORTS-1:0]                        egr_wr_valid;
+  logic [NUM_PORTS-1:0][FLIT_W-1:0]            egr_wr_data;
+  side_t [NUM_PORTS-1:0]                       egr_wr_side;
+  logic [NUM_PORTS-1:0]                        ackrec_valid;
+  ack_rec_t                                    ackrec;
+  logic [NUM_PORTS-1:0]                        ackrec_ready;
+  logic [NUM_PORTS-1:0][7:0]                   egr_depth;
+  logic [NUM_PORTS-1:0][CREDIT_W+1:0]          egr_missing;
+  logic [NUM_PORTS-1:0]                        egr_cr_ready;
+  logic [NUM_PORTS-1:0][HINT_W-1:0]            egr_hint;
+  logic [NUM_PORTS-1:0]                        egr_ack_room;
+  egr_cnt_t [NUM_PORTS-1:0]                    egr_cnt;
+
+  // ingress to own egress
+  logic [NUM_PORTS-1:0] rx_ctrl_valid;
+  ctrl_t [NUM_PORTS-1:0] rx_ctrl;
+  logic [NUM_PORTS-1:0] cr_due;
+  ctrl_t [NUM_PORTS-1:0] cr;
+  logic [NUM_PORTS-1:0] cr_sent;
+  logic [NUM_PORTS-1:0] peer_restart;
+
+  // ingress to brg_e2e, brg_mctl and brg_eject
+  logic [NUM_PORTS-1:0] ack_valid;
+  ack_t [NUM_PORTS-1:0] ack;
+  logic [NUM_PORTS-1:0] ack_ready;
+  logic [NUM_PORTS-1:0] mreq_valid;
+  mreq_t [NUM_PORTS-1:0] mreq;
+  logic [NUM_PORTS-1:0] mreq_ready;
+  ing_cnt_t [NUM_PORTS-1:0] ing_cnt;
+
+  logic [NUM_PORTS-1:0][NUM_DATA_VCS-1:0][NUM_STREAMS-1:0]     ej_q_valid;
+  logic [NUM_PORTS-1:0][NUM_DATA_VCS-1:0][NUM_STREAMS-1:0]     ej_q_done;
+  rx_meta_t [NUM_PORTS-1:0][NUM_DATA_VCS-1:0][NUM_STREAMS-1:0] ej_q_meta;
+  logic [NUM_PORTS-1:0][NUM_STREAMS-1:0]                       ej_rd_req;
+  logic [NUM_PORTS-1:0][NUM_STREAMS-1:0][DVC_W-1:0]            ej_rd_vc;
+  logic [NUM_PORTS-1:0][NUM_STREAMS-1:0]                       ej_rd_grant;
+  logic [NUM_PORTS-1:0]                                        ej_rd_valid;
+  logic [NUM_PORTS-1:0][STREAM_W-1:0]                          ej_rd_stream;
+  rx_meta_t [NUM_PORTS-1:0]                                    ej_rd_meta;
+  logic [NUM_PORTS-1:0][FLIT_W-1:0]                            ej_rd_data;
+
+  // matching results and deliveries
+  logic                           mres_valid;
+  mres_t                          mres;
+  logic [NUM_STREAMS-1:0]         mdlv_valid;
+  mdlv_t [NUM_STREAMS-1:0]        mdlv;
+  logic [NUM_STREAMS-1:0]         dlv_valid;
+  dlv_ack_t [NUM_STREAMS-1:0]     dlv;
+  logic [NUM_STREAMS-1:0]         dlv_ready;
+  logic [13:0]                    posted_free;
+  logic [13:0]                    unexp_free;
+
+  // host injection
+  brg_host_tx u_host_tx (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_run            (run),
+      .i_cfg            (cfg),
+      .i_inj_tvalid     (i_inj_tvalid),
+      .o_inj_tready     (o_inj_tready),
+      .i_inj_tdata      (i_inj_tdata),
+      .i_inj_tkeep      (i_inj_tkeep),
+      .i_inj_tlast      (i_inj_tlast),
+      .i_inj_tuser      (i_inj_tuser),
+      .o_inj_room       (o_inj_room),
+      .i_id_valid       (id_valid),
+      .i_id             (id),
+      .i_id_gen         (id_gen),
+      .o_id_take        (id_take),
+      .o_id_rec         (id_rec),
+      .o_flow_lk_valid  (flow_lk_valid),
+      .o_flow_lk_flow   (flow_lk_flow),
+      .i_flow_lk_valid  (flow_res_valid),
+      .i_flow_lk_port   (flow_res_port),
+      .i_flow_lk_busy   (flow_res_busy),
+      .i_flow_lk_frozen (flow_res_frozen),
+      .o_flow_upd_valid (flow_upd_valid),
+      .o_flow_upd_flow  (flow_upd_flow),
+      .o_flow_upd_port  (flow_upd_port),
+      .o_flow_upd_send  (flow_upd_send),
+      .o_flow_upd_freeze(flow_upd_freeze),
+      .o_adapt_req_valid(adapt_req_valid),
+      .o_adapt_req_vc   (adapt_req_vc),
+      .o_adapt_req_flits(adapt_req_flits),
+      .i_adapt_valid    (adapt_sel_valid),
+      .i_adapt_port     (adapt_sel_port),
+      .i_port_down      (port_down),
+      .i_egr_room       (egr_room),
+      .o_egr_alloc_valid(egr_alloc_valid),
+      .o_egr_alloc_vc   (egr_alloc_vc),
+      .o_egr_alloc_flits(egr_alloc_flits),
+      .o_egr_wr_valid   (egr_wr_valid),
+      .o_egr_wr_data    (egr_wr_data),
+      .o_egr_wr_side    (egr_wr_side),
+      .o_evt_valid      (evt_valid[EVT_SRC_HOST_TX]),
+      .o_evt            (evt[EVT_SRC_HOST_TX]),
+      .i_evt_ready      (evt_ready[EVT_SRC_HOST_TX])
+  );
+
+  // ordered flows
+  brg_ord_tbl u_ord_tbl (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .o_init_done   (init_done[0]),
+      .i_lk_valid    (flow_lk_valid),
+      .i_lk_flow     (flow_lk_flow),
+      .o_lk_valid    (flow_res_valid),
+      .o_lk_port     (flow_res_port),
+      .o_lk_busy     (flow_res_busy),
+      .o_lk_frozen   (flow_res_frozen),
+      .i_upd_valid   (flow_upd_valid),
+      .i_upd_flow    (flow_upd_flow),
+      .i_upd_port    (flow_upd_port),
+      .i_upd_send    (flow_upd_send),
+      .i_upd_freeze  (flow_upd_freeze),
+      .i_dec_valid   (flow_dec_valid),
+      .i_dec_flow    (flow_dec_flow),
+      .i_dec_timeout (flow_dec_timeout),
+      .i_resume_valid(flow_resume_valid),
+      .i_resume_flow (flow_resume_flow),
+      .i_resume_repin(flow_resume_repin)
+  );
+
+  // port choice
+  brg_adapt u_adapt (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_cfg           (cfg),
+      .i_link_up       (port_live),
+      .i_egr_depth     (egr_depth),
+      .i_egr_missing   (egr_missing),
+      .i_egr_cr_ready  (egr_cr_ready),
+      .i_egr_hint      (egr_hint),
+      .i_egr_room      (egr_room),
+      .i_egr_ack_room  (egr_ack_room),
+      .i_req_valid     (adapt_req_valid),
+      .i_req_vc        (adapt_req_vc),
+      .i_req_flits     (adapt_req_flits),
+      .o_sel_valid     (adapt_sel_valid),
+      .o_sel_port      (adapt_sel_port),
+      .o_port_down     (port_down),
+      .o_ack_port_valid(ack_port_valid),
+      .o_ack_port      (ack_port)
+  );
+
+  // end-to-end tracking
+  brg_e2e u_e2e (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_run             (run),
+      .i_cfg             (cfg),
+      .o_id_valid        (id_valid),
+      .o_id              (id),
+      .o_id_gen          (id_gen),
+      .i_id_take         (id_take),
+      .i_id_rec          (id_rec),
+      .i_ack_valid       (ack_valid),
+      .i_ack             (ack),
+      .o_ack_ready       (ack_ready),
+      .i_dlv_valid       (dlv_valid),
+      .i_dlv             (dlv),
+      .o_dlv_ready       (dlv_ready),
+      .i_ack_port_valid  (ack_port_valid),
+      .i_ack_port        (ack_port),
+      .o_ackrec_valid    (ackrec_valid),
+      .o_ackrec          (ackrec),
+      .i_ackrec_ready    (ackrec_ready),
+      .o_flow_dec_valid  (flow_dec_valid),
+      .o_flow_dec_flow   (flow_dec_flow),
+      .o_flow_dec_timeout(flow_dec_timeout),
+      .o_evt_valid       (evt_valid[EVT_SRC_E2E]),
+      .o_evt             (evt[EVT_SRC_E2E]),
+      .i_evt_ready       (evt_ready[EVT_SRC_E2E]),
+      .o_ids_free        (ids_free),
+      .o_stale_ack       (stale_ack)
+  );
+
+  // fabric ports
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    brg_egress u_egress (
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_run          (run),
+        .i_cfg          (cfg),
+        .i_link_up      (port_live[p]),
+        .i_alloc_valid  (egr_alloc_valid[p]),
+        .i_alloc_vc     (egr_alloc_vc[p]),
+        .i_alloc_flits  (egr_alloc_flits[p]),
+        .i_wr_valid     (egr_wr_valid[p]),
+        .i_wr_data      (egr_wr_data[p]),
+        .i_wr_side      (egr_wr_side[p]),
+        .o_room         (egr_room[p]),
+        .i_ackrec_valid (ackrec_valid[p]),
+        .i_ackrec       (ackrec),
+        .o_ackrec_ready (ackrec_ready[p]),
+        .i_rx_ctrl_valid(rx_ctrl_valid[p]),
+        .i_rx_ctrl      (rx_ctrl[p]),
+        .i_cr_due       (cr_due[p]),
+        .i_cr           (cr[p]),
+        .o_cr_sent      (cr_sent[p]),
+        .o_peer_restart (peer_restart[p]),
+        .o_tx_valid     (o_tx_valid[p]),
+        .o_tx_data      (o_tx_data[p]),
+        .o_tx_side      (o_tx_side[p]),
+        .i_tx_ready     (i_tx_ready[p]),
+        .o_depth        (egr_depth[p]),
+        .o_missing      (egr_missing[p]),
+        .o_cr_ready     (egr_cr_ready[p]),
+        .o_hint         (egr_hint[p]),
+        .o_ack_room     (egr_ack_room[p]),
+        .o_cnt          (egr_cnt[p])
+    );
+
+    brg_ingress #(
+        .PORT(PORT_W'(p))
+    ) u_ingress (
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_run          (run),
+        .i_cfg          (cfg),
+        .i_link_up      (port_live[p]),
+        .i_rx_valid     (i_rx_valid[p]),
+        .i_rx_data      (i_rx_data[p]),
+        .i_rx_side      (i_rx_side[p]),
+        .o_rx_ctrl_valid(rx_ctrl_valid[p]),
+        .o_rx_ctrl      (rx_ctrl[p]),
+        .o_cr_due       (cr_due[p]),
+        .o_cr           (cr[p]),
+        .i_cr_sent      (cr_sent[p]),
+        .i_peer_restart (peer_restart[p]),
+        .o_ack_valid    (ack_valid[p]),
+        .o_ack          (ack[p]),
+        .i_ack_ready    (ack_ready[p]),
+        .o_mreq_valid   (mreq_valid[p]),
+        .o_mreq         (mreq[p]),
+        .i_mreq_ready   (mreq_ready[p]),
+        .o_ej_q_valid   (ej_q_valid[p]),
+        .o_ej_q_done    (ej_q_done[p]),
+        .o_ej_q_meta    (ej_q_meta[p]),
+        .i_ej_rd_req    (ej_rd_req[p]),
+        .i_ej_rd_vc     (ej_rd_vc[p]),
+        .o_ej_rd_grant  (ej_rd_grant[p]),
+        .o_ej_rd_valid  (ej_rd_valid[p]),
+        .o_ej_rd_stream (ej_rd_stream[p]),
+        .o_ej_rd_meta   (ej_rd_meta[p]),
+        .o_ej_rd_data   (ej_rd_data[p]),
+        .o_evt_valid    (evt_valid[EVT_SRC_INGRESS+p]),
+        .o_evt          (evt[EVT_SRC_INGRESS+p]),
+        .i_evt_ready    (evt_ready[EVT_SRC_INGRESS+p]),
+        .o_cnt          (ing_cnt[p])
+    );
+  end
+
+  // host ejection
+  brg_eject u_eject (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_run       (run),
+      .i_cfg       (cfg),
+      .i_q_valid   (ej_q_valid),
+      .i_q_done    (ej_q_done),
+      .i_q_meta    (ej_q_meta),
+      .o_rd_req    (ej_rd_req),
+      .o_rd_vc     (ej_rd_vc),
+      .i_rd_grant  (ej_rd_grant),
+      .i_rd_valid  (ej_rd_valid),
+      .i_rd_stream (ej_rd_stream),
+      .i_rd_meta   (ej_rd_meta),
+      .i_rd_data   (ej_rd_data),
+      .o_ej_tvalid (o_ej_tvalid),
+      .i_ej_tready (i_ej_tready),
+      .o_ej_tdata  (o_ej_tdata),
+      .o_ej_tkeep  (o_ej_tkeep),
+      .o_ej_tlast  (o_ej_tlast),
+      .o_ej_tuser  (o_ej_tuser),
+      .i_mres_valid(mres_valid),
+      .i_mres      (mres),
+      .o_mdlv_valid(mdlv_valid),
+      .o_mdlv      (mdlv),
+      .o_dlv_valid (dlv_valid),
+      .o_dlv       (dlv),
+      .i_dlv_ready (dlv_ready)
+  );
+
+  // tag matching
+  brg_match u_match (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_run              (run),
+      .i_cfg              (cfg),
+      .o_init_done        (init_done[1]),
+      .i_mreq_valid       (mreq_valid),
+      .i_mreq             (mreq),
+      .o_mreq_ready       (mreq_ready),
+      .i_cmd_tvalid       (i_cmd_tvalid),
+      .o_cmd_tready       (o_cmd_tready),
+      .i_cmd_tdata        (i_cmd_tdata),
+      .o_mres_valid       (mres_valid),
+      .o_mres             (mres),
+      .i_mdlv_valid       (mdlv_valid),
+      .i_mdlv             (mdlv),
+      .o_flow_resume_valid(flow_resume_valid),
+      .o_flow_resume_flow (flow_resume_flow),
+      .o_flow_resume_repin(flow_resume_repin),
+      .o_evt_valid        (evt_valid[EVT_SRC_MATCH]),
+      .o_evt              (evt[EVT_SRC_MATCH]),
+      .i_evt_ready        (evt_ready[EVT_SRC_MATCH]),
+      .o_posted_free      (posted_free),
+      .o_unexp_free       (unexp_free)
+  );
+
+  // registers, event merge and interrupt
   brg_csr #(
       .NUM_PORTS  (NUM_PORTS),
-      .NUM_EVT_SRC(1),
-      .NUM_INIT   (1)
+      .NUM_EVT_SRC(NUM_EVT_SRC),
+      .NUM_INIT   (NUM_INIT)
   ) u_csr (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -86,43 +455,24 @@ module brg_top
       .o_axil_rdata  (o_axil_rdata),
       .o_axil_rresp  (o_axil_rresp),
       .o_cfg         (cfg),
-      .i_init_done   (1'b1),
+      .i_init_done   (init_done),
       .o_run         (run),
       .o_port_live   (port_live),
-      .i_evt_valid   (1'b0),
-      .i_evt         ('0),
-      .o_evt_ready   (evt_ready_unused),
+      .i_evt_valid   (evt_valid),
+      .i_evt         (evt),
+      .o_evt_ready   (evt_ready),
       .o_evt_tvalid  (o_evt_tvalid),
       .i_evt_tready  (i_evt_tready),
       .o_evt_tdata   (o_evt_tdata),
       .o_irq         (o_irq),
       .i_link_up     (i_link_up),
-      .i_cr_ready    ('0),
-      .i_ids_free    ('0),
-      .i_posted_free ('0),
-      .i_unexp_free  ('0),
-      .i_ing_cnt     ('0),
-      .i_egr_cnt     ('0)
+      .i_cr_ready    (egr_cr_ready),
+      .i_ids_free    (ids_free),
+      .i_stale_ack   (stale_ack),
+      .i_posted_free (posted_free),
+      .i_unexp_free  (unexp_free),
+      .i_ing_cnt     (ing_cnt),
+      .i_egr_cnt     (egr_cnt)
   );
-
-  // datapath units not yet part of this build: outputs held idle
-  assign o_inj_tready = '0;
-  assign o_inj_room   = '0;
-  assign o_ej_tvalid  = '0;
-  assign o_ej_tdata   = '0;
-  assign o_ej_tkeep   = '0;
-  assign o_ej_tlast   = '0;
-  assign o_ej_tuser   = '0;
-  assign o_cmd_tready = 1'b0;
-  assign o_tx_valid   = '0;
-  assign o_tx_data    = '0;
-  assign o_tx_side    = '0;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_inputs;
-  assign unused_inputs = ^{i_inj_tvalid, i_inj_tdata, i_inj_tkeep, i_inj_tlast, i_inj_tuser,
-                           i_ej_tready, i_cmd_tvalid, i_cmd_tdata, i_tx_ready, i_rx_valid,
-                           i_rx_data, i_rx_side, cfg, run, port_live, evt_ready_unused};
-  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -1,0 +1,310 @@
+brg_e2e: end-to-end tracking
+============================
+
+brg_e2e hands out packet IDs at dispatch, tracks every packet until its ack
+comes back or it times out, and builds the ack records for packets delivered
+to the local host. On the sender side it takes one allocation, one ack and one
+scan step in every cycle. On the receiver side it takes one delivery per cycle
+and coalesces acks per source NID.
+
+The file list is ``rtl/e2e/e2e.f``.
+
+==================  ==========================================================
+Module              Contents
+==================  ==========================================================
+brg_e2e             time base, quiet time, ack intake, instances
+brg_e2e_track       allocation, tracker tables, free pipeline, scanner, events
+brg_e2e_coal        delivery ack coalescing and record output
+==================  ==========================================================
+
+Parameters
+----------
+
+============  =======  ========================================================
+Name          Default  Meaning
+============  =======  ========================================================
+NUM_PORTS     4        fabric ports
+NUM_IDS       4,096    packet IDs
+FLOW_W        12       flow index width
+ACK_SLOTS     8        coalescing slots (one source NID each)
+============  =======  ========================================================
+
+Ports added to the common contract
+----------------------------------
+
+============  =========  =====================================================
+Port          Direction  Meaning
+============  =========  =====================================================
+o_stale_ack   output     one-cycle pulse for every ack pair that found its ID
+                         not live or with another generation, for the stale
+                         ack counter
+============  =========  =====================================================
+
+Time base and quiet time
+------------------------
+
+A prescaler counts cycles while ``i_run`` is high and advances a 17-bit tick
+counter every 1,024 cycles (TIME_TICK_CYCLES). Timestamps are taken from this
+counter. It is one bit wider than the TIMEOUT register, so the age of a live
+ID never wraps before the ID is timed out.
+
+After ``i_run`` rises, ticks are counted again from zero. Until that count
+reaches QUIET (compared every cycle with the current register value), no ID is
+offered and every arriving ack flit is taken and dropped whole. Once reached,
+the quiet time stays over until the next reset. With QUIET at zero, IDs are
+offered from the second cycle after ``i_run`` rises.
+
+Allocation
+----------
+
+Fresh IDs come from a counter until every ID has been used once, then from the
+recycled-ID queue (``brg_fifo_ram``, 4,096 entries of ID and generation). A
+fresh ID has generation 0. Every free, by ack or by timeout, returns the ID
+with its generation advanced by one (modulo 16), so a late ack for an earlier
+use of the ID is recognized as stale. The next ID is presented in every cycle
+while the quiet time is over and the pool is not empty, and ``o_ids_free`` is
+registered.
+
+At allocation the record table gets the flow, ordered bit, cookie,
+destination and generation, the scan table gets the timestamp and generation,
+and the live bit is set.
+
+Tracker tables
+--------------
+
+===========  ===============  ================================================
+Table        Size             Writer and reader
+===========  ===============  ================================================
+record       4,096 x 53       allocation writes, free pipeline reads
+scan         4,096 x 21       allocation writes, scanner reads
+live bits    4,096 flops      allocation sets, free pipeline clears; free
+                              pipeline and scanner read
+recycled     4,096 x 16       free pipeline pushes, allocation pops
+===========  ===============  ================================================
+
+The generation is held twice, once per reader. The live bits are a flop array
+because one bit is set and another cleared in the same cycle and both readers
+need it every cycle.
+
+Free pipeline
+-------------
+
+Ack frees and timeout frees share one pipeline, and this is the only place
+where an ID is freed.
+
+=====  ====================================================================
+Stage  Action
+=====  ====================================================================
+F0     pick a timeout candidate, else an ack pair; read the record table and
+       the live bit, with the free of this cycle applied
+F1     the ID is freed if it is live and its generation equals the op's:
+       clear the live bit, push the ID with its generation advanced, send
+       the flow decrement of an ordered packet, report the cookie
+=====  ====================================================================
+
+A free needs event space (see Events). Only an op that frees can stall in F1,
+and its ID cannot be allocated while it is live, so the record it holds stays
+valid. An ack pair or timeout candidate that finds its ID free or with another
+generation completes at once. For an ack this is a stale ack: it is counted
+with ``o_stale_ack`` and ignored.
+
+An allocation in the cycle of the F0 read is applied in F1 (live bit and
+record), because the RAM returns the old data. Two ops for one ID in
+consecutive cycles see each other through the live bit: the second one reads
+it with the free of the first applied. An ack and a timeout that meet on one ID
+therefore free it once, and the other is ignored.
+
+The flow decrement (``o_flow_dec_*``) is registered and comes the cycle after
+F1, with ``o_flow_dec_timeout`` set for a timeout.
+
+Scanner
+-------
+
+The scanner reads one entry of the scan table per cycle and visits every ID
+once per 4,096 cycles. An ID that is live, was not allocated in the cycle of
+the read, and whose age in ticks is above TIMEOUT becomes a timeout candidate
+in a four-entry queue. The compare is done against a limit (now minus TIMEOUT
+minus one) computed a cycle ahead, so stage S1 has one subtraction.
+Candidates go ahead of acks in F0. The scanner waits only while its queue
+could overflow, which happens only while the event output holds the free
+pipeline back. A candidate's ID can be freed while it waits only through F1,
+which checks the generation again.
+
+A packet therefore times out between TIMEOUT x 1,024 and (TIMEOUT + 1) x
+1,024 + 4,096 cycles after dispatch, plus a few cycles, while the event output
+is not held back.
+
+Ack intake
+----------
+
+Ack flits from the four ingress queues are taken round-robin, one flit at a
+time. Its pairs go to F0 one per cycle, and the next flit is taken in the
+cycle the last pair is taken, so intake runs at one ID per cycle. A count
+above eight is taken as eight, and a flit with count zero is taken and
+ignored. An ack pair whose ID is outside the pool is stale.
+
+Events
+------
+
+Cookies of ack frees are gathered into one ACK event of up to seven cookies
+(``evt_ack_t``) when EVT_ENABLE bit ACK is set; otherwise they are not
+reported. The event is sent when it holds seven cookies and another ack
+frees, or in any cycle in which no ack free joins it. At one ack per cycle
+this is one ACK event per seven packets. A timeout sends a TIMEOUT event with
+cookie, destination, ID and the generation of the packet that timed out;
+cookies gathered before it are sent first. Events pass through a two-entry
+queue. When it is full the free pipeline stalls, the ack intake waits and the
+scanner's queue fills, so no event is lost.
+
+Ack coalescing
+--------------
+
+Deliveries from brg_eject are taken one per cycle, round-robin over the two
+streams. Each of the eight slots holds one source NID, up to seven pairs and an
+age counter. A delivery goes to the slot of its source, else to a free slot,
+else to the victim slot (a rotating pointer), whose record is flushed in the
+same cycle. A slot is flushed:
+
+- by count: the eighth pair goes out with the record in the cycle it arrives,
+- by timer: ACK_TIMER cycles after its first pair (a slot that a delivery
+  uses in that cycle waits one cycle),
+- by slot: when it is the victim.
+
+Flushed records go into a two-entry queue. A record is loaded into the output
+stage only while ``i_ack_port_valid`` is high and takes the port of that cycle,
+which it keeps until that egress takes it. A delivery that needs a flush waits
+while the queue is full.
+
+Decisions
+---------
+
+- The generation advances on every free, not only on a timeout.
+- The quiet time is counted in ticks from the rise of ``i_run`` and, once
+  over, stays over until reset.
+- Ack events flush when no ack free joins them in a cycle, not on a timer.
+- A timeout candidate waits in a queue instead of being dropped. An earlier
+  version dropped a candidate that found F0 busy and found it again on the
+  next pass, which broke the 4,096-cycle detection bound (the race test saw
+  timeouts up to 900 cycles late).
+- The allocation forwarding into F1 is kept although the pipeline model shows
+  it is not needed for safety once the live bit is read in F0: without it an
+  allocation in the cycle of the F0 read makes the op stale, with it the op
+  sees the new allocation's record and generation.
+- One delivery per cycle: two-flit packets on both streams give at most one
+  delivery per cycle. Header-only packets on both streams are held back by
+  ``o_dlv_ready``.
+
+Murphi models
+-------------
+
+Three protocols were model-checked with Rumur before and while the RTL was
+written, at the smallest sizes at which requests collide. ``make model`` runs
+them (``model/model.mk``); each file holds two parts that are checked as
+separate runs.
+
+=========  =====================================================  ==========
+Run        Content                                                Result
+=========  =====================================================  ==========
+link       credit protocol with INIT, INIT_ACK and 4-bit          see below
+           sequence numbers: two nodes, one VC with one reserved
+           and one shared credit, two-flit packets, three
+           messages in flight each way, staggered link-up, two
+           resets or link drops per run
+order      ordered flows: one entry shared by two aliasing        see below
+           flows, two ports with a fixed FIFO path each, two IDs,
+           three packets, acks in any order, timeouts of packets
+           still in the fabric, port down, resume with and
+           without re-pin
+table      brg_ord_tbl cycle by cycle, one entry hit by every     see below
+           access, counts wrapping at 4
+tracker    brg_e2e free pipeline cycle by cycle: two IDs, two     see below
+           generations, allocation, ack intake, scanner with its
+           candidate queue, event stall, flow count
+=========  =====================================================  ==========
+
+Checks: credits never negative (every range is checked) and conserved once a
+direction is initialized, no data accepted under a stale credit view, framing
+(a head only outside a packet, a tail only inside one), restarts bounded by the
+outside events, both directions eventually running (liveness), ordered
+delivery per flow, the flow count equal to the live IDs, the pin held while
+busy, no ID freed twice or with a stale generation, lookup results equal to a
+model that applies every event atomically, and no deadlock.
+
+What the models leave out:
+
+- The link model has one VC and carries no packet contents; a reset and a
+  link-down period are taken to outlast a flight across the link and the time
+  the peer takes to send a due INIT_ACK, and an INIT is repeated only after
+  its earlier copy and its answer are gone (the repeat interval of 1,024
+  cycles is longer than the round trip).
+- The order model has one flow table entry and three packets per run.
+- The pipeline model is split: the table part takes decrements chosen freely
+  while packets are outstanding, and the tracker part takes allocations chosen
+  freely; the tracker part checks that decrements never exceed the packets
+  outstanding, which the table part assumes. The tracker part has one cookie
+  per ACK event and a one-entry candidate queue (seven and four in the RTL) so
+  that it finishes within five minutes. An ack pair arrives only when the
+  intake register is empty.
+
+Findings and the rules decided from them:
+
+#. The plan's rule that every INIT reaching an initialized egress is a peer
+   restart makes the two ends restart each other forever (INIT ping-pong).
+   Sequence number 0 is now reserved for the INIT sent after reset and after
+   link-up, and asks the peer to start over. An INIT that an egress receives
+   with sequence 0 makes its own ingress send a fresh INIT (1 to 15), unless
+   that ingress is already waiting for an INIT_ACK. Other INITs never do.
+#. A repeated INIT that is applied again after the egress has sent data gives
+   the egress more credits than the ingress has room (credit overrun). An
+   egress now sends data only after it has seen a control flit without INIT
+   from the peer's ingress (the confirmation that the INIT_ACK arrived). A
+   repeat of the INIT it last applied (same sequence number, before that
+   confirmation) does not set the counters again, except with sequence 0,
+   where setting them again is harmless because no data has been sent. While an ingress waits for its
+   INIT_ACK, every control flit it sends carries the INIT, and it holds its
+   credit returns until the INIT_ACK arrives.
+#. Returns and confirmations can reach an egress that was reset after the
+   INIT they belong to. They are ignored there.
+#. A node reset while the peer's egress had never received an INIT left the
+   peer's ingress silent, so one direction never got credits (liveness
+   failure). This is why an INIT with sequence 0 triggers a fresh INIT
+   whatever the egress state.
+#. Without the kept pin, an aliased flow whose packet timed out while still
+   in the fabric moves at count zero after a plain resume and overtakes that
+   packet (ordered delivery fails). With the kept pin the order run passes.
+   Re-pin is safe only once nothing of the entry is left in the fabric.
+#. The pipeline model found no fault in the final design. It showed that the
+   allocation forwarding into F1 is not needed for safety (see Decisions).
+
+Each finding is a directed test. The first four belong to the top-level link
+tests: staggered link-up with INIT repeats, reset of one instance twice in a
+row, reset of one instance whose peer never received an INIT, and a link drop
+while an INIT or INIT_ACK is in flight. The fifth is ``ord_timeout_keep``, and
+the ack and timeout race of the pipeline model is ``e2e_ack_timeout_race``.
+
+Verification
+------------
+
+The unit tests are in ``dv/unit/e2e`` (top ``tb_e2e``). The reference model
+tracks every allocation by its cookie and checks every event, decrement and
+allocation against the rules above.
+
+=====================  ===================================================
+Test                   Content
+=====================  ===================================================
+e2e_full_rate          one allocation per cycle, acks back 2,300 cycles
+                       later at one per cycle; the pool never runs dry and
+                       one ACK event is sent per seven acks
+e2e_ack_timeout_race   TIMEOUT of one tick, acks spread across the moment
+                       of expiry; every packet freed exactly once, late
+                       acks stale, timeouts within the detection bound
+e2e_stale_gen          extra acks with a wrong generation are counted and
+                       free nothing
+e2e_event_stall        event output ready 15% of cycles with acks and
+                       timeouts; nothing lost or freed twice
+e2e_quiet              acks dropped and no ID offered during the quiet
+                       time, QUIET raised during the wait; reset in
+                       mid-traffic
+e2e_coalesce           flush by count, timer and slot, random deliveries
+                       with egress backpressure, no record without a port
+=====================  ===================================================

@@ -1,0 +1,340 @@
+brg_egress: fabric egress port
+==============================
+
+brg_egress sends the flits of one fabric port. It holds the packets written by
+the brg_host_tx copy engines in a 192-flit buffer with one queue per data VC,
+holds ack records from brg_e2e in their own queue, and chooses one flit per
+cycle for the link: a control flit when one is due, then an ack flit, then
+request and response flits round-robin. It keeps the credit counters of the
+port, answers the peer's INIT, stamps the header CRC and reports its state to
+brg_adapt and brg_csr. The block has four instances, one per port.
+
+The file list is ``rtl/egress/egress.f``.
+
+================  ============================================================
+Module            Contents
+================  ============================================================
+brg_egress        link state, ack record queue, received control, credits,
+                  flit selection, control and ack flit forming, CRC stage,
+                  output queue, status and counters
+brg_egress_buf    flit RAM, free slots, per-VC linked queues, room and
+                  occupancy, discard of packets written while the link is
+                  down
+================  ============================================================
+
+Storage
+-------
+
+=================  ===========  ==============================================
+Table              Size         Access per cycle
+=================  ===========  ==============================================
+flit RAM           192 x 512    brg_ram_2p. One write (engine), one read
+                                (selected flit).
+next slot          192 x 8      flops. One write (link behind the queue
+                                tail), reads at both queue heads.
+head and tail      192 x 2      flops, the head and tail bits of each stored
+bits                            flit
+free slots         192          brg_free_list, cleared when the link goes
+                                down
+ack records        8 x 152      brg_fifo
+output queue       3 x 518      brg_fifo, flit and sideband
+=================  ===========  ==============================================
+
+The RAM holds flit data only. The head and tail bits sit in flops because they
+are needed in the selection cycle, before the RAM read returns, and because an
+abandoned packet is dropped without reading it.
+
+Write side
+----------
+
+An engine reserves room with ``i_alloc_valid`` before it writes a packet, and
+the reservation lowers ``o_room`` in the next cycle. Flits then arrive at most
+one per cycle and are never refused. Each kept flit takes a free slot, is
+written to the RAM and is linked behind the tail of its VC queue, which is
+taken from the flit's sideband VC. A write to an empty queue (counting a pop of
+its last flit in the same cycle) sets the queue head instead of a link,
+because the tail pointer of an empty queue is stale and may name a slot that
+now belongs to the other queue.
+
+Allocations may overlap. The next packet can be allocated while the tail of
+the previous one is still to be written. Allocated packets whose tail has not
+arrived are counted, so that a link down can tell the flits of packets it must
+throw away (see Link down).
+
+Room
+----
+
+Occupancy is counted per VC from the allocation until the flit leaves the
+buffer, so it includes room reserved for flits not yet written. The last
+``RSP_RESERVE`` (65) flits are kept for responses, so that one maximum-size
+response packet always fits whatever requests hold.
+
+===========  ================================================================
+Output       Value
+===========  ================================================================
+o_room[0]    192 - req - max(rsp, 65), request room
+o_room[1]    192 - req - rsp, response room
+o_depth      req + rsp
+===========  ================================================================
+
+Here req and rsp are the occupancies. The three outputs are registered and
+follow an allocation or a freed flit by one cycle. Requests can therefore use
+at most 127 flits, and responses the whole buffer that requests leave.
+
+Flit selection
+--------------
+
+Selection runs every cycle in which the output queue has space for one more
+flit counting the one in the CRC stage. Three entries cover the two-cycle loop
+from selection to the output queue, so the port sends one flit per cycle when
+``i_tx_ready`` is held high, and ``i_tx_ready`` does not reach the selection
+logic.
+
+=========  ===================================================================
+Priority   Flit
+=========  ===================================================================
+1          Control flit, when ``i_cr_due`` is high or an INIT_ACK is owed.
+2          Ack flit, when the record queue is not empty.
+3          Request or response flit, round-robin per flit between the VCs
+           whose queue is not empty.
+=========  ===================================================================
+
+An ack or data flit needs the link up, initialized credits, no INIT_ACK owed
+and a credit of its VC. A control flit needs the link up only. Because each VC
+is a queue in write order and an engine writes one packet at a time, the flits
+of one VC leave in packet order and never interleave, while flits of the other
+VC, ack flits and control flits may come between them.
+
+A selected data flit has its RAM read issued in the selection cycle, and its
+queue head moves to the next slot from the flop array. The slot is freed in
+the same cycle. It can be written again in the next cycle at the earliest,
+after the read has taken its data.
+
+CRC stage and output
+--------------------
+
+The cycle after selection holds the flit in the CRC stage. For a header flit
+the stage computes ``brg_pkg::hdr_crc`` over bits 255:0 of the RAM data, puts
+it in bits 287:256 and clears bits 511:288. For an ack flit it does the same
+on the fields formed at selection. Payload flits pass unchanged. The flit and
+its sideband then enter the three-entry output queue, whose head drives
+``o_tx_valid``, ``o_tx_data`` and ``o_tx_side`` and holds until
+``i_tx_ready``.
+
+=============  ====  ====  ====  ====  =========================================
+Flit           ctrl  vc    head  tail  pool
+=============  ====  ====  ====  ====  =========================================
+control        1     0     0     0     0
+ack            0     2     1     1     pool spent
+data           0     VC    bit   bit   pool spent
+=============  ====  ====  ====  ====  =========================================
+
+A header flit written in cycle 0 on an idle port with credits is selected in
+cycle 1, is in the CRC stage in cycle 2 and is on ``o_tx_valid`` in cycle 3.
+
+Ack flits
+---------
+
+Ack records from brg_e2e enter an eight-entry queue, so they never compete
+with an engine for the RAM write port. ``o_ack_room`` is high while the queue
+is not full. The ack flit is formed at selection from the record: dst_nid,
+count and pairs from the record, src_nid from ``i_cfg.local_nid``, the rest
+zero.
+
+Credits
+-------
+
+The port has one reserved counter per VC (request, response and ack) and one
+shared counter, each ``CREDIT_W`` bits. A flit spends a reserved credit of its
+VC when that counter is not zero, and a shared credit otherwise, and the pool
+bit of its sideband says which. A VC with neither is not selected. Every
+counter is checked by assertion never to go below zero or to overflow on a
+return.
+
+Control flits from the peer reach the port through its own ingress on
+``i_rx_ctrl_valid`` and are registered once. A flit without init adds its
+returns to the counters, which is ignored until the first INIT. A flit with
+init sets every counter to its fields and sets ``o_cr_ready``. A flit spent in
+the cycle an INIT is applied is not subtracted, because it leaves before the
+INIT_ACK and the peer drops it. The hint of every received control flit is
+kept as ``o_hint``.
+
+``o_missing`` is the sum of the fields of the last INIT less the sum of the
+counters, or zero when the counters hold more. It is two registers behind the
+counters.
+
+Control flits
+-------------
+
+A control flit is sent when the own ingress raises ``i_cr_due`` or an INIT_ACK
+is owed. When ``i_cr_due`` is high the flit carries the init, init_seq,
+ret_shared and ret_rsv fields of ``i_cr`` of that cycle, and ``o_cr_sent`` is
+high in that cycle. The hint field is zero and the init_ack fields are the
+port's own, whatever ``i_cr`` holds in them. When only an INIT_ACK is owed, the
+return fields are zero and ``i_cr`` is not taken. Control flits use no credit
+and are sent before initialization.
+
+INIT and peer restart
+---------------------
+
+Every INIT is answered by an INIT_ACK with its sequence number in the next
+control flit selected after the INIT is applied, which is two cycles after it
+is on ``i_rx_ctrl_valid`` when the output queue has space. Because control
+flits come first, no ack or data flit is selected between the INIT and its
+INIT_ACK, so every flit spent under the new counters reaches the peer after
+the INIT_ACK. A second INIT before the INIT_ACK has left replaces the owed
+sequence number.
+
+An INIT that arrives while ``o_cr_ready`` is high means that the peer
+restarted. ``o_peer_restart`` pulses one cycle after the INIT is applied. Each
+VC whose packet has started on the link (its head selected and its tail not)
+goes into drop mode: its remaining flits are taken from the queue one per
+cycle, without a RAM read or a credit, as they arrive from the engine, up to
+and including the tail. The next flit sent on that VC is a head. Drops use
+the queue pop in cycles in which no data flit is selected. Flits already in
+the CRC stage or the output queue still go out and are dropped by the peer,
+which has not yet received the INIT_ACK.
+
+Link down
+---------
+
+``i_link_up`` is registered once. While the registered link is low, or
+``i_run`` is low, or the block is in reset, the port is flushed: the queues,
+occupancies, free slots, ack records, CRC stage and output queue are cleared,
+the credits are zero, ``o_cr_ready`` is low, drop mode and the INIT_ACK owed
+are cleared and ``o_hint`` is zero. ``o_tx_valid`` falls in the second cycle
+after ``i_link_up`` falls and nothing is sent until the link is back and an
+INIT has arrived. ``o_ackrec_ready`` stays high while the link is down and
+the records taken are dropped, so brg_e2e never waits on a dead port.
+``o_ackrec_ready`` is low while ``i_run`` is low and rises one cycle after
+``i_run``, when the registered link state is valid, so a record offered from
+the first cycle after reset is held and then kept.
+
+A packet that an engine is writing when the link drops is accepted to its tail
+and dropped, and so is a packet allocated while the registered link is low
+(including the first cycle after ``i_link_up`` rises). The room is back to its
+empty value one cycle after the flush starts.
+
+Counters
+--------
+
+``o_cnt`` holds one-cycle pulses for brg_csr.
+
+=========  ====================================================================
+Field      Pulse
+=========  ====================================================================
+tx_pkt     a data header flit is taken by the link
+tx_ack     an ack flit is taken by the link
+tx_ctrl    a control flit is taken by the link
+discard    one per discarded packet
+=========  ====================================================================
+
+A discarded packet is one that was allocated but not finished on the link: at
+a link down, every open packet is counted, and each packet allocated while the
+link is down is counted. After a peer restart each abandoned packet is
+counted when its tail is dropped. A link down can discard many packets at
+once, so the count is kept in a counter and paid out one pulse per cycle.
+A packet lost because the peer dropped it before the INIT_ACK is not counted.
+
+Hazards
+-------
+
+=============================================  =================================
+Hazard                                         Resolution
+=============================================  =================================
+Write to an empty queue whose stale tail       No link is written for a write
+names a slot of the other queue                to an empty queue; the head is
+                                               set instead
+Pop of the last flit and a write in one        The write sets the head, from
+cycle on one queue                             the count after the pop
+Slot freed and written again while its read    The write comes a cycle after the
+is in flight                                   free at the earliest, when the
+                                               RAM has returned the data
+Flit spent in the cycle an INIT is applied     The INIT sets the counters and
+                                               the flit goes before the
+                                               INIT_ACK
+Data flit selected after an INIT but before    Control flits come first, and
+its INIT_ACK                                   data also waits while an ack is
+                                               owed
+Packet started on the link when the peer       Drop mode on that VC until its
+restarts                                       tail, the rest may still be in
+                                               the engine
+Engine writing a packet when the link drops    Open allocations become drops;
+                                               their flits are taken and thrown
+                                               away
+Link down with many packets queued             Counter of open packets paid out
+                                               as discard pulses
+=============================================  =================================
+
+Decisions where the plan is silent
+----------------------------------
+
+* Room counts flits from allocation, so ``o_depth`` includes reserved room not
+  yet written. The response reserve is a reserve of the buffer (requests see
+  at most 127 flits), not of free space.
+* ``i_link_up`` is registered before use, and a low ``i_run`` is handled as a
+  link down.
+* Every INIT sets the counters and is answered, and one that reaches an
+  initialized port is treated as a peer restart, including an INIT repeated
+  with the same sequence number. An INIT repeated after its INIT_ACK has left
+  would set counters that no longer match the peer, so the peer must repeat
+  under a new sequence number or accept only the INIT_ACK of its latest INIT.
+* Returns received before the first INIT after a link-up are ignored.
+* A control flit takes ``i_cr`` only when ``i_cr_due`` is high.
+* Control flits carry zero in VC, head, tail and pool.
+* Header flits have bits 511:288 cleared, whatever the engine wrote there.
+
+Verification
+------------
+
+The testbench ``dv/unit/egress`` holds one egress, an engine driver, an ack
+record driver, a model of the own ingress that raises returns at random with
+random values in the fields the egress must overwrite, and a peer model. The
+peer follows the link protocol as a receiver with 16 reserved flits per VC and
+208 shared flits. It stores each flit in the pool its sideband names, fails on
+an overrun, returns credits to that pool after a random delay (16 pending or 8
+cycles after the first), sends INIT with a new sequence number on start,
+restart and link-up, repeats an unanswered INIT under a new number, and drops
+data between its INIT and the matching INIT_ACK. The expected flits, with the
+header CRC computed by a byte-wise CRC-32 of the testbench (checked against
+the standard check value), come from the driver.
+
+The testbench checks every flit against its packet in order, head and tail
+bits, the CRC and zero bits of header and ack flits, each ack flit against its
+record, each control flit against the returns taken at ``o_cr_sent``, the
+INIT_ACK in the first control flit formed after an INIT, no data flit before
+an INIT, no queued packet lost other than those with a flit on the link before
+the INIT_ACK, ``o_hint``, ``o_cr_ready`` and the peer restart pulses.
+
+=====================  ========================================================
+Test                   Case
+=====================  ========================================================
+no_init                packets queued before any INIT wait, ``o_depth``
+pool_order             INIT of 3, 2 and 1 reserved and 2 shared: exact pool
+                       sequence per VC, stall without credit, ``o_missing``
+latency                head flit written to ``o_tx_valid``, limit 4 cycles
+throughput             a 65-flit response leaves with no gap
+ack_first              an ack record overtakes a queued 40-flit request behind
+                       at most 4 flits
+rsp_passes_req         requests without credit hold 127 flits, a 65-flit and a
+                       20-flit response pass, room values
+restart                peer restarts in the middle of packets, six times
+init_repeat            first INIT lost while this end's link is down, repeat
+                       answered
+link_down              link drop with packets, an open packet and acks queued,
+                       a packet offered while down, discard count, state after
+random                 2,000 and 3,000 packets of 1 to 65 flits with gaps, paired
+                       allocations, acks, returns, paced link, and restarts,
+                       pacing changes and link drops in the second run
+conservation           at rest every credit is back and ``o_missing`` is zero,
+                       then every pool is spent to exactly its INIT value
+reset                  reset in mid-traffic, then 20 cycles with ``i_run``
+                       low and an ack record offered from the first cycle
+                       after reset: nothing taken or sent, then the record
+                       taken once and sent
+=====================  ========================================================
+
+The tests run in sequence in one simulation together with the brg_adapt
+directed test and print ``TEST PASSED`` when all pass. Seeds 1 to 40 pass
+except 24 and 32, which stop in the first clock edge on an address assertion
+of the RAM inside ``brg_free_list`` (see the known issues).

@@ -1,0 +1,205 @@
+brg_eject: host ejection
+========================
+
+brg_eject moves packets from the four ingress buffers onto the two host
+ejection streams. It has one engine per stream. An engine reads the queues of
+its own stream in every port, one flit per granted cycle, into a small
+prefetch buffer per port, and sends the packets on its stream back to back.
+brg_eject also keeps the match results of every port and puts them into the
+header beat.
+
+The file list is ``rtl/eject/eject.f``. It needs ``brg_rx_pkg`` from
+``rtl/ingress/ingress.f``.
+
+==================  ==========================================================
+Module              Contents
+==================  ==========================================================
+brg_eject           result tables, header beat formation, engine instances
+brg_eject_engine    packet choice, fetch, prefetch buffers, packet order,
+                    output stage, delivery records (one per stream)
+==================  ==========================================================
+
+Parameters
+----------
+
+============  =======  ========================================================
+Name          Default  Meaning
+============  =======  ========================================================
+NUM_PORTS     4        ingress ports
+PF_DEPTH      3        prefetch entries per port and engine
+============  =======  ========================================================
+
+Packet choice
+-------------
+
+An engine that is not inside a packet picks a new one in the same cycle in
+which it reads that packet's header. A queue head is a candidate when it is a
+head flit, the engine's prefetch buffer for that port has room, and:
+
+- the packet is complete (``o_ej_q_done``), or the same port and VC hold no
+  flits for the other stream, and
+- it is not a request-VC MSG, or its result is present.
+
+Responses are taken first, round-robin over ports. Otherwise requests go
+round-robin, among the preferred ones when there are any. A request is
+preferred when it is complete or when its port is not the one the other
+engine is inside a packet on.
+
+The cut-through rule prevents a deadlock. Without it, a request cut through
+for one stream can hold the last shared credit that the other stream's
+responses need, and those responses then wait until the first stream drains.
+
+Once started, a packet is read to its tail, one flit per granted cycle, as its
+flits arrive. An engine requests a port only when its prefetch buffer for that
+port has room for one more flit, counting the flit in flight. The ingress
+grants its read port to the ack queue first, so an engine's request can be
+refused in any cycle.
+
+Results
+-------
+
+Each port has a result table of 256 entries (brg_ram_2p, status and handle)
+and a valid bit per ticket. ``i_mres`` writes the entry of its port and ticket
+and sets the valid bit. It is always taken. A request queue head with the msg
+bit is a candidate only when the valid bit of its ticket is set. The entry is
+read in the cycle its header read is granted and arrives with the header flit.
+The valid bit is cleared then. Only one header per port is read in a cycle, so
+one read port per table is enough.
+
+Header beat
+-----------
+
+The header beat is formed when the flit enters the prefetch buffer:
+
+========  ==========================================================
+Bits      Content
+========  ==========================================================
+511:291   zero
+290:259   handle from the result table for a message, else zero
+258:256   status from the result table for a message, else NONE
+255:0     header fields as received (the CRC is not passed on)
+========  ==========================================================
+
+Output stage
+------------
+
+A per-engine order queue records the port of every packet started, and the
+output register takes flits from the prefetch buffer of the port at its head.
+
+A beat is offered on ``o_ej_tvalid`` only once the next flit of its packet is
+in the prefetch buffer or in flight to it, or when the beat is the tail. A
+packet closed by the ingress ends with a synthetic tail, which carries no data.
+When the flit after the offered beat is a synthetic tail, the beat itself gets
+tlast and tuser and the synthetic tail is discarded. The host therefore sees a
+framing-error packet at the flits received, with tuser on its last beat and no
+extra beat. A header with a synthetic tail behind it is delivered as a single
+header beat with tlast and tuser.
+
+=====  =====================================================================
+Beat   tkeep, tlast, tuser
+=====  =====================================================================
+head   all ones; tlast when the packet has no payload
+body   all ones; on the tail flit ``len mod 64`` bytes (all ones if zero)
+last   tlast; tuser only on the last beat of a framing-error packet, whose
+       tkeep stays all ones because its last beat is not the declared last
+=====  =====================================================================
+
+Beats of consecutive packets follow without an idle beat while their flits
+are present. After a framing-error packet one idle cycle is possible, because
+the synthetic tail is removed in the cycle its beat is taken.
+
+Deliveries
+----------
+
+When a tlast beat is taken, a delivery record (src_nid, pkt_id, gen) is pushed
+into a 2-entry queue per stream for brg_e2e, unless the packet has a framing
+error. A tlast beat that needs a record is offered only while that queue has
+room, so the record is never lost. For a request-VC MSG packet, framing errors
+included, ``o_mdlv`` (ctx, status) is pulsed for one cycle in the next cycle.
+
+Latency
+-------
+
+======  =============================================================
+Cycle   Action
+======  =============================================================
+0       header readable at the ingress, engine picks it, read granted
+1       flit and result on the read interface, written to prefetch
+2       loaded into the output register
+3       header beat on ``o_ej_tvalid``, when its first payload flit was
+        read in cycle 1 or 2 (or it has no payload)
+======  =============================================================
+
+With the ingress (3 cycles) the first flit at the port reaches the host as a
+header beat in 6 cycles, against a target of 10. The testbench measures it.
+
+Timing
+------
+
+The longest path starts at the ingress queue registers and ends in the same
+registers and in the engine's fetch registers. It runs through the head
+descriptor, the result valid bit (a 256:1 select on the ticket), the
+candidate and round-robin choice, the read request, the ingress grant and the
+link table select (264:1) that advances the queue head. It has not been timed
+yet. Should it fail, the result valid bit of each queue head can be looked up
+in the cycle before, from the ticket of the next head.
+
+Reset
+-----
+
+Control state (fetch state, arbiters, order, prefetch and delivery queues,
+result valid bits) is reset. The result table contents are not.
+
+Verification
+------------
+
+``dv/unit/ingress`` (top ``tb_brg_rx``) connects four brg_ingress instances
+and brg_eject. It models the peer egress (per-VC and shared credit counters
+that spend reserved credits first, INIT_ACK after 30 cycles, returns added on
+``i_cr_sent``), brg_mctl (results with random status, handle and delay), brg_e2e
+(ack flits compared in order) and the host (random tready, random delivery
+ready). Expected packets, their order per port, VC and stream, header beats,
+payload, tkeep, tuser, delivery records, match requests, events and counters
+come from the model, which is written from the specification. At the end of
+every test the peer must hold exactly its full credits (16 per VC and 208
+shared), which checks that no credit is lost or returned twice. Every cycle it
+checks the return bound on ``o_cr``/``o_cr_due``.
+
+==============  ===============================================================
+Test            What it checks
+==============  ===============================================================
+basic           random packets (0 to 4,096 bytes, DATA and MSG, both VCs, all
+                ports) and ack flits with backpressure everywhere
+crc_nid         CRC and destination drops of packets and ack flits, credits
+                returned, events and counters
+overrun         an overrun body closes its packet (framing), an overrun head
+                drops its packet
+shared_exhaust  stalled requests take the shared pool, responses still flow on
+                the response reserve and no shared credit comes back
+credit_bound    short packets, return bound and conservation
+init_repeat     INIT repeated exactly 1,024 cycles apart with the same number,
+                stale flits before the INIT_ACK dropped, no INIT after it
+link_down       a request cut off in mid-ejection and a header cut off alone
+                are delivered as framing errors, complete packets stay, the
+                link comes back through INIT
+peer_restart    open packets on both data VCs closed, fresh INIT
+ack_prio        ack flits reach ``o_ack`` within 6 cycles while both engines
+                read the port
+deadlock_rule   no cut-through while the other stream has flits queued on the
+                port and VC, cut-through when it has none
+rsp_pass        stream 0 held low in mid-request, a response for stream 1 on
+                the same port passes, and so do an ack and a request for
+                stream 1; a waiting response goes ahead of a waiting request
+                at a packet boundary
+latency         readable within 4 cycles, header beat within 10
+throughput      two full host streams, one beat per cycle each
+framing         heads where a body was expected (stored behind the synthetic
+                tail, to the same or the other stream) and bodies with no head
+phantoms        nine closed packets waiting for ejection in one port: the
+                ninth close waits for a phantom and the head that caused it is
+                lost and reported
+reset           reset in mid-traffic, stale flits in the first cycles after
+                reset (ignored until ``i_run``), traffic again after INIT
+chaos           random traffic with bad CRC and destination, ack flits, link
+                flaps and peer restarts, all backpressure random
+==============  ===============================================================

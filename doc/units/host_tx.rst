@@ -1,0 +1,338 @@
+brg_host_tx: host injection
+===========================
+
+brg_host_tx takes packets from the two host injection streams, builds their
+header flits, holds them in one buffer per stream with eight linked class
+queues, and dispatches them to the egress ports through two copy engines, one
+per stream. Dispatch makes at most one decision per cycle for both streams. It
+takes a packet ID from brg_e2e, a port from brg_adapt or from the flow table,
+and room in the chosen egress buffer, or it drops an ordered packet whose flow
+cannot be sent.
+
+The unit is split into the sub-modules below. The file list is
+``rtl/host_tx/host_tx.f``.
+
+==========================  ===================================================
+Module                      Contents
+==========================  ===================================================
+brg_host_tx                 stream instances, dispatch, events, port output mux
+brg_host_tx_pkg             descriptor, beat, pipeline entry and release types
+brg_host_tx_front           skid buffer, command decode, header build, writer,
+                            space accounting, room bits (one per stream)
+brg_host_tx_queue           class queues: descriptor RAM, packet links,
+                            prefetched heads, rewind (one per stream)
+brg_host_tx_engine          copy engine: buffer walk, slot free, header stamp,
+                            egress write (one per stream)
+brg_host_tx_dispatch        order tags, head selection, flow lookup, port
+                            choice, decision, flow table update, drop events
+brg_host_tx_events          merge of front-end and drop events into the event
+                            FIFO
+==========================  ===================================================
+
+Storage
+-------
+
+Each stream has the tables below. Slot numbers are 8 bits.
+
+=================  ===========  ==============================================
+Table              Size         Access per cycle
+=================  ===========  ==============================================
+flit buffer        256 x 520    brg_ram_2p. One write (writer), one read
+                                (engine). A word is the flit and the slot of
+                                the next flit of its packet.
+descriptor         256 x 94     brg_ram_2p, indexed by header slot. One write
+                                at the header write, one read by the fetch.
+packet link        256 x 8      flops, indexed by header slot. One write at
+                                enqueue, one read by the fetch.
+free slots         256          brg_free_list. One take (writer), one free
+                                (engine).
+class heads        8 x 2 x 94   flops, the two oldest untaken descriptors of
+                                each class
+=================  ===========  ==============================================
+
+The descriptor holds header slot, flit count, response VC bit, ordered bit,
+order tag, flow, dst_nid, cookie, and the space the packet took from each
+pool.
+
+Front end
+---------
+
+Every accepted beat enters a two-entry skid buffer, so ``o_inj_tready`` is the
+buffer's not-full flag gated by ``i_run``, ``CONTROL.ENABLE`` and reset. The
+command is decoded as the beat is accepted. A first beat with a good command
+gets its flit count (the payload flits of ``len`` plus the header), and an
+ordered one gets its order tag (see Ordering).
+
+The writer works from the head of the skid buffer. A good first beat is
+admitted when its whole packet fits (see Space). The header flit is built from
+the command and written in that cycle, with ``src_nid`` from LOCAL_NID, the
+ordered bit from the command and packet ID and generation zero. The first
+beat stays in the skid buffer for one more cycle and becomes payload flit 0,
+so the host sees tready low for one cycle per packet. Payload flits follow at
+one per cycle as beats arrive.
+
+The declared length governs. When tlast comes before the declared payload is
+complete, the remaining payload flits are written as zero, one per cycle, and
+ERROR LEN_MISMATCH is raised when the tlast beat is taken. When the last
+declared payload flit comes from a beat without tlast, ERROR LEN_MISMATCH is
+raised and the beats up to tlast are taken and discarded. A zero-length packet
+is one beat, whose data is not used. A command with an opcode other than DATA
+or MSG raises BAD_OPCODE, one with a length above 4,096 raises BAD_LENGTH, and
+its beats up to tlast are taken and discarded with nothing written. The detail
+field of these events is ``{16'b0, opcode, len}`` and the source is the stream
+number.
+
+Slots are linked ahead. The writer always holds one spare free slot, writes the
+next flit there, and takes a new slot from the free list in the same cycle,
+whose number goes into the written word as the link to the next flit. The last
+flit of a packet takes no link, and its cycle refills the spare instead. An
+engine can therefore follow a packet one flit per cycle with the RAM output
+feeding the next read address, and it never reads a link that is not yet
+written.
+
+Space
+-----
+
+Space is reserved for a whole packet when its first beat is admitted and
+returned when its engine has read the last flit. One slot is the writer's
+spare, so 255 slots are shared out as below.
+
+==================  ======  ===============================================
+Pool                Flits   Used by
+==================  ======  ===============================================
+class reserve       8 x 16  its own class, taken first
+response pool       65      response classes (CLASS_VC bit set), taken next
+shared              62      any class, taken last
+==================  ======  ===============================================
+
+A packet takes from its class reserve first, then a response packet from the
+response pool, and then from shared space. The amounts taken are kept in the
+descriptor and returned to the same pools, so a change of CLASS_VC never
+unbalances the counters.
+
+``o_inj_room[s][c]`` is high when the free class reserve, the free response
+pool (for a response class) and the free shared space together reach 65 plus
+the flits of the first beats accepted into the skid buffer but not yet
+admitted. It is computed from registers in the current cycle. A first beat
+offered while the bit is high is admitted as soon as it reaches the head of
+the skid buffer, because only the packets ahead of it can take space in the
+meantime and those are already counted. Tready then falls inside the packet
+only for the header cycle. A response class with nothing queued always shows
+room, because requests never use the response pool. A host that ignores the
+room bit waits at the head of the skid buffer until space is returned, which
+stalls that stream only.
+
+Class queues
+------------
+
+Each class queue is a list of packets in admission order. The descriptor of
+every admitted packet is written at its header slot, and when the class
+already holds a packet the packet link of the previous tail is set to the new
+header slot. A link is written only behind a live tail, so a slot that has
+been freed is never written.
+
+Dispatch sees the oldest untaken packet of each class, held with the next one
+in a two-entry head register per class. A packet that arrives while nothing
+older of its class waits in the RAM goes straight into the head register in
+its header cycle. Otherwise a fetch reads its descriptor from the RAM, one
+fetch per stream per cycle chosen round-robin among classes with room in the
+head register. The fetch address is kept per class, and after a fetch the
+next address is the packet link of the fetched packet. A class refills one
+entry two cycles after dispatch takes one, so one class on one stream can be
+taken every second cycle, which is what two-flit packets need.
+
+Dispatch takes a head when it selects it, before the decision. When the
+decision fails the class is rewound: its head register is cleared, a fetch
+returning in that cycle is dropped, and fetching starts again at the failed
+packet with every uncommitted packet of the class counted as unfetched.
+
+Ordering
+--------
+
+Ordered packets of one class are dispatched in the order in which their first
+beats were accepted, across both streams. This is kept with a 10-bit order tag
+per class rather than a FIFO of stream numbers. A good ordered first beat
+takes the next tag of its class in the cycle it is accepted, stream 0 before
+stream 1. Dispatch keeps the next tag to commit per class and a speculative
+copy that advances when an ordered head is selected. An ordered head is
+eligible only when its tag equals the speculative copy. The tag space covers
+twice the buffer, more than the ordered packets of a class that both streams
+can hold, so equality is unambiguous. Commands that are dropped at the front
+end take no tag.
+
+The oldest ordered packet of a class is always at the head of its own class
+queue once the older unordered packets ahead of it have left, because every
+ordered packet ahead of it in its queue has a lower tag. The rule cannot
+deadlock.
+
+Dispatch pipeline
+-----------------
+
+=======  =================================================================
+Stage    Action
+=======  =================================================================
+S0       Round-robin over the 16 stream and class heads whose path can
+         proceed. The head is taken from its queue.
+S1       Flow lookup request for an ordered packet (result in S3).
+S2       Port choice request with VC and flit count (result in S3).
+S3       Decision: send, drop or fail. Engine start, ID take, egress
+         allocation, class commit. Flow table update from a flop in the
+         next cycle.
+=======  =================================================================
+
+A head can proceed in S0 when its class queue shows it, no choice of its
+stream is in S1, its engine is predicted free at S3, and either it is ordered
+and holds the next speculative tag, or it is unordered, an ID is offered and
+some port that is up showed room for it in the previous cycle. The engine
+prediction assumes that the choice of the same stream in S2 or S3, if any, is
+sent. Choices of one stream are at least two cycles apart, so the two streams
+alternate at full rate.
+
+In S3 a packet is sent when its engine is free (idle, or reading its last flit
+this cycle), an ID is offered, and its port is usable: up, with room for the
+whole packet on the packet's VC, and not being written by the other engine.
+The port is the flow's pinned port for an ordered packet whose flow is busy.
+Otherwise it is the port from brg_adapt, or, when that port is not usable in
+S3, the next usable port after it in port order. An ordered packet of a frozen
+flow is dropped with FROZEN_DROP. One whose pinned port is down is dropped
+with PIN_DOWN_DROP and the flow is frozen. A drop needs a free engine, which
+walks the packet to free its slots, and a free drop event register. An ordered
+packet that is sent presents an update with the port to pin in the next cycle.
+
+A choice that is neither sent nor dropped fails. Every younger choice of the
+same class in S0, S1 and S2 is killed, the class queue of each stream involved
+is rewound to its oldest killed or failed packet, and the speculative tag of
+the class returns to the committed tag. A failure therefore costs only the
+classes involved, and order within a class queue and within the ordered tags
+is kept.
+
+Engines
+-------
+
+An engine copies one packet at a time. A packet that starts on an idle engine
+has its header read in the decision cycle. One that starts while the engine
+reads the last flit of the previous packet has its header read in the next
+cycle, so an engine copies back to back at one flit per cycle. Every read slot
+is freed in the cycle of its read, and the packet's space is returned with its
+last read.
+
+Cut-through: when a packet starts while the writer is still writing it, the
+engine reads flit k only once the writer has written more than k flits. The
+header is always written before its packet can be selected. Whether the
+packet is still being written is recorded at the start by comparing header
+slots, which is safe because the header slot is freed only by the engine's own
+header read, and the record is cleared when the writer leaves the packet.
+
+The read data is registered in the output stage. For the header flit, the
+packet ID, generation and ordered bit are filled in on the way. The egress
+computes the CRC. The sideband is ctrl 0, the packet's VC, head and tail, and
+pool 0 (the egress sets the pool). The two engines' output registers are
+multiplexed onto the port each one was given. A port is not usable by one
+engine while the other still has a flit of its packet to read, so the two
+never write one port in one cycle and packets never interleave on a port.
+
+Events
+------
+
+The two front ends and the drop path each hold one event register. A full
+register stalls its source, which is the writer for the front end and drop
+decisions for dispatch. The registers are merged round-robin into a four-entry
+event FIFO. Events of one stream leave in the order they were raised, because
+a drop event and a front-end event of the same stream are granted oldest
+first.
+
+Latency and rate
+----------------
+
+On an idle block the header flit of a packet whose first beat is accepted in
+cycle 0 is on ``o_egr_wr_valid`` in cycle 7, ordered or not. The cycles are:
+skid buffer (1), header write and head bypass (1), S0 to S3 (3), header read
+in the decision cycle (1), output register (1). This leaves 7 cycles of the
+unordered and 9 of the ordered injection target for the egress.
+
+With both streams at full rate in two-flit packets, one packet is dispatched
+per cycle, whatever the classes, and also with ordered packets mixed in.
+
+Design decisions
+----------------
+
+* The order FIFO of stream numbers is kept as per-class order tags, which give
+  the same order with one compare per head.
+* Space is reserved per packet at admission rather than per flit, so a host
+  that keeps to the room bits sees tready low inside a packet only in the
+  header cycle, and a host that ignores them waits at a first beat.
+* The response pool is 65 flits in addition to the class reserves, leaving 62
+  shared flits.
+* When the port from brg_adapt cannot take the packet in the decision cycle
+  (the other engine holds it, or its room fell), the next usable port is used,
+  so two engines that agree on the cheapest port do not halve the rate.
+* ``tkeep`` is not used. Zero-length packets are one beat.
+* The event source of host injection errors is the stream number. The detail of
+  a drop event is the destination NID.
+
+Hazards
+-------
+
+=============================================  =================================
+Hazard                                         Resolution
+=============================================  =================================
+Two packets of one flow in S1 to S3            The first one's update is
+                                               presented the cycle after its
+                                               decision, which is the cycle of
+                                               the second one's result at the
+                                               latest, so the second sees the
+                                               pin and count.
+Head taken, then the decision fails            Kill younger choices of the
+                                               class and rewind its queues.
+Descriptor fetch returning into a rewound      Fetch dropped by a cancel flag
+class
+Engine reads a flit the writer has not         Cut-through check against the
+written                                        writer's flit count
+Two engines on one port                        Port not usable while the other
+                                               engine has reads left on it
+Slot reused while its packet is still read     Slots freed only by the read;
+                                               links written only behind a
+                                               live tail
+Drop and front-end events of one stream        Oldest granted first
+=============================================  =================================
+
+Verification
+------------
+
+The unit testbench in ``dv/unit/host_tx`` drives both streams with random
+commands, lengths, gaps, bad commands and early or late tlast, and uses
+stand-ins for brg_e2e (an ID counter that wraps its generation during a run),
+brg_ord_tbl (an associative model that answers two cycles after the request,
+including the updates of the answer cycle, with random acks, timeouts and
+resumes), brg_adapt (a rotating port) and the egress rooms. It checks every
+packet against its own model: sent exactly once or dropped with the right
+event, header fields, ID and generation, VC and sideband, payload with padding
+and cuts, the allocation before each packet, no interleaving on a port,
+ordered packets of each class in first-beat order, pinned ports and frozen
+flows, events with cookie and source, latency and the dispatch rate.
+
+=====================  ====================================================
+Test                   Case
+=====================  ====================================================
+random                 mixed traffic, room-aware host
+random_noncompliant    mixed traffic, host ignores the room bits
+random_backpressure    few IDs, small egress rooms, slow event consumer
+latency                single packets on an idle block, budget 8 and 10
+throughput             both streams at full rate in two-flit packets
+throughput_one_class   the same with one class
+throughput_ordered     the same with half the packets ordered
+alternate              one ordered flow alternating streams with stream 0
+                       held by a long packet, and same-cycle first beats
+host_room              request class blocked by zero egress room while a
+                       response packet on the same stream gets in
+room_contract          buffers held full by slow egress, room-aware host
+                       never sees tready low inside a packet past the
+                       header cycle
+room_pending           a maximum packet offered right behind a two-flit
+                       one that is not yet admitted must wait for room
+drops                  frozen flows and pinned ports going down
+reset                  reset in mid-traffic, a first beat offered in the
+                       first cycle after reset, tready low until run
+=====================  ====================================================
+
+The order in which events of one stream leave is not checked by these tests.

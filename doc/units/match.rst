@@ -1,0 +1,368 @@
+Matching engine
+===============
+
+The matching engine pairs MPI messages with posted receives. It is built from
+three units and a wrapper:
+
+=================  ==========================================================
+Module             Contents
+=================  ==========================================================
+brg_mctl           operation intake, locks, the bank frame, oldest pick,
+                   unlink and append sequencing, context table, results and
+                   events
+brg_mctl_issue     queue heads, lock check, arbitration, restart register,
+                   flow resume
+brg_mctl_write     the store writes of the write slot
+brg_mctl_ctx       context state, entry and delivery counts, post sequence
+                   table, end-of-purge scanner
+brg_mpost          posted store: four banks, four bin tables, four walkers
+                   with per-bank arbitration, free lists
+brg_mpost_walk     one posted chain walker
+brg_munexp         unexpected store: key store with arrival stamps, four
+                   doubly linked lists, four bin tables, one walker, free list
+brg_match          wires the three units; its ports are those of brg_mctl
+                   facing the rest of the block
+=================  ==========================================================
+
+brg_mpost and brg_munexp hold data and walk chains. They make no decisions.
+brg_mctl decides the outcome of every operation and drives every write to both
+stores, so the write sequencing of an operation is in one place.
+
+Stores
+------
+
+Every table over 4,096 bits is a ``brg_ram_1p`` (one port, no write mask) or a
+``brg_ram_2p`` (one read and one write port). A pointer that is updated alone
+sits in its own array, so every update is one whole-word write.
+
+================================  =========  ======  ========================
+Table                             Rows       Bits    RAM
+================================  =========  ======  ========================
+posted key (per bank, 4 banks)    2,048      136     1p: ctx, rank, tag,
+                                                     sequence, cookie
+posted next (per bank)            2,048      13      1p
+posted bins (per index, 4)        2,048      31      2p: head, tail, length
+unexpected key                    8,192      104     1p: ctx, rank, tag, stamp
+unexpected prev (per list, 4)     8,192      13      1p
+unexpected next (per list, 4)     8,192      13      1p
+unexpected bins (3 hashed lists)  2,048      31      2p: head, tail, length
+age list heads (per context)      256        40      2p: head, tail, length
+post sequence (per context)       256        32      1p
+================================  =========  ======  ========================
+
+A posted entry is named by a 13-bit pointer, bank in the upper two bits. A
+post goes into the bank of its index while that bank has a free entry, else
+into the bank with most free entries, taken from the free counts of the same
+cycle (a registered choice would lag the allocation that emptied it). The unexpected lists are the exact chain, the (context, tag)
+chain, the (context, rank) chain and the context's age list.
+
+Chains are bounded by the length in their bin, so the next pointer of a tail
+and the prev pointer of a head are never read and never written. An append is
+therefore one write to the old tail's next word and one to the new entry's
+prev word, and an unlink decides head and tail by comparing the entry with the
+bin's head and tail.
+
+Context state, the purge kind, the count of entries held by each context and
+the count of results not yet delivered are flip-flops (256 entries of at most
+15 bits each). The post sequence is a RAM.
+
+Bank frame
+----------
+
+Operations are issued at most one per frame of four cycles. An operation
+spends two frames in flight: in stage 1 it reads, in stage 2 it decides and
+writes. The stage 1 operation of one frame and the stage 2 operation of the
+previous one share the frame as follows.
+
+=====  ==================================  ====================================
+Slot   Stage 1 (operation issued last)     Stage 2 (operation issued before)
+=====  ==================================  ====================================
+0      bin reads of all its chains,        oldest pick or unexpected
+       post sequence read                  candidate, outcome, late lock check
+1      walk read 1, bin data captured      result to brg_eject, first event,
+                                           state update, late bin read
+2      walk read 2, further walk reads     late bin data captured
+       while a chain still needs them
+3      last walk data compared             every store write, second event,
+                                           next decision
+=====  ==================================  ====================================
+
+Each key, pointer and next array is read at most twice and written at most
+once in a frame (slots 1 and 2 read, slot 3 writes). Slot 0 of the entry
+arrays is kept free for the purge and cancel walks. Bin tables have their own
+read and write ports, read in slots 0 and 1 and written in slot 3.
+
+Walks read one entry per cycle. A walk that needs more than two reads holds
+the frame in slot 2 (the stretch) for one cycle per further read, so the stage
+2 writes of the other operation move out with it. The four posted walkers run
+in parallel. When two of them want one bank in one cycle, which happens only
+after an overflow placed entries in a foreign bank, the lower index goes first
+and the other keeps its pointer and retries in the next cycle. A walk stops at
+its first match, which is the oldest of its chain. The read of the following
+entry is issued in the cycle the match is found only when the compare is not
+yet known, and its data is then ignored.
+
+Operations
+----------
+
+===================  ========================================================
+Operation            Outcome
+===================  ========================================================
+message, context     The four posted chains of its key are walked. The
+active               oldest of up to four first matches (``seq_older``) is
+                     unlinked and the result is MATCHED with its cookie.
+                     Otherwise the header is appended to its three chains and
+                     its context's age list with the next arrival stamp and
+                     the result is UNEXPECTED with that stamp.
+message, context     NOT_MATCHED when the context is out of range, DISABLED,
+not active           or PURGING after a disable. HANDED_OFF when PURGING
+                     after a hand-off or SOFTWARE.
+exact post, context  The exact unexpected chain of its key is walked. The
+active               first match is unlinked from all four lists and a MATCH
+                     event carries the post's cookie and the header's stamp.
+                     Otherwise the post is appended to its exact posted chain
+                     with the context's post sequence, which then advances.
+post, context not    POST_REJECTED event with the cookie. This includes
+active               DISABLED and out-of-range contexts.
+context enable       From DISABLED: ACTIVE, post sequence set from the cookie
+                     field. Otherwise ERROR CTX_STATE.
+context disable      From ACTIVE or SOFTWARE with no entry held: PURGING, then
+                     DISABLED with DISABLE_DONE once every result of the
+                     context has been delivered. From ACTIVE with entries:
+                     ERROR BAD_COMMAND, the context stays ACTIVE. Otherwise
+                     ERROR CTX_STATE.
+flow resume          Taken at once from the command channel; one cycle later
+                     ``o_flow_resume_valid`` pulses with
+                     ``flow_hash(rank[19:0], tag[2:0])`` and the repin bit.
+wildcard post,       ERROR BAD_COMMAND, consumed.
+cancel, context
+resume, unknown
+opcode
+===================  ========================================================
+
+ERROR events from the matching engine carry source 15, and detail holds the
+context in bits 15:0 and the command opcode in bits 18:16.
+
+Arrival stamps count unexpected appends from zero after reset and wrap at
+2^32.
+
+Hand-off
+~~~~~~~~
+
+An append that would make one of its chains longer than ``CHAIN_LIMIT`` (16),
+or that finds its store without a free entry, is not applied. A message is
+delivered HANDED_OFF, a post gets a HANDOFF event followed by POST_REJECTED,
+and for a message the HANDOFF event alone marks the cut. The reason is chain
+(1), posted store full (2) or unexpected store full (3); a post that meets a
+full chain in a full store reports posted store full. The context goes to
+PURGING with the hand-off kind.
+
+The purge walk is not built. A handed-off context that holds no entry reaches
+SOFTWARE with HANDOFF_DONE once its results are delivered; one that holds
+entries stays PURGING. Context resume is refused, and a context with entries
+cannot be disabled.
+
+Locks and hazards
+-----------------
+
+An operation takes its locks at the decision in slot 3. The lock set is the
+context (any in-range context), and, for an active context, every bin it
+reads or writes: a message locks its four posted bins and its three
+unexpected bins, an exact post locks its exact posted bin and its exact
+unexpected bin. Posted and unexpected bins are separate lock spaces, and bins
+are compared per index as table rows. With one decision per frame and two
+frames in flight, the only operation an incoming one can meet is the one in
+stage 1, so a queue head is blocked exactly when its lock set meets that
+operation's. The heads of the four port queues and the command queue are
+arbitrated round-robin among those not blocked, so a blocked head is passed.
+At most one operation of a context is in flight, and the operations of a
+context take effect in the order in which they are issued.
+
+=============================================  ===============================
+Hazard                                         Resolution
+=============================================  ===============================
+Stage 1 reads a bin or entry that stage 2      Locks: an operation is not
+writes in the same frame.                      issued while its lock set meets
+                                               the stage 1 operation's, and
+                                               stage 2 writes only what it
+                                               locked.
+A post finds header X and must unlink it from  Late locks: the bins of X are
+the (context, tag) and (context, rank)         computed from its key in stage
+chains, whose bins it did not lock at issue.   2, slot 0. If the stage 1
+A younger operation holds one of them.         operation holds one of them,
+                                               it is dropped before its walk
+                                               starts (it has only read bins),
+                                               kept in the restart register,
+                                               and issued first at the next
+                                               decision, after the unlink.
+                                               Older operations have finished
+                                               writing by then, so the late
+                                               locks never wait.
+The stage 1 post has read the pointer words    The writes of slot 3 are
+of its candidate X', and the stage 2           forwarded into the candidate
+operation, unlinking or appending a            registers of the unexpected
+neighbour of X' on a list, rewrites one of     walker, both on capture and
+them in slot 3.                                while held.
+A bin written in slot 3 is read in the next    ``brg_ram_2p`` returns the new
+slot 0.                                        word after the write cycle.
+A context state change and the next decision.  State is written in slot 1 of
+                                               stage 2, before the decision in
+                                               slot 3 reads it.
+The end-of-purge scanner and an operation on   The scanner skips contexts held
+the same context.                              by stage 1, stage 2 or the
+                                               restart register.
+Event queue full.                              An operation is issued only
+                                               when the event queue has room
+                                               for the events of the two
+                                               operations in flight, the new
+                                               one and one being written, so
+                                               no event is ever refused.
+=============================================  ===============================
+
+The wildcard posts that follow will lock only the chain they walk and take the
+header's other bins late, through the same path. A purge or cancel walk will
+hold its own bin locks in slot 0; a late lock will then have to wait for it,
+which the frame allows because the walk is bounded.
+
+Results, deliveries and events
+------------------------------
+
+A message gets exactly one result on ``o_mres`` (port, ticket, status,
+handle), a one-cycle pulse that brg_eject always takes. Each result of an
+in-range context raises that context's count of undelivered results, and each
+``i_mdlv`` of an in-range context lowers it. DISABLE_DONE and HANDOFF_DONE
+wait for the count to reach zero. Events leave through an eight-entry queue in
+the order they are raised.
+
+Init and reset
+--------------
+
+After reset the bin tables and age list heads are cleared by a sweep of 2,048
+cycles, and ``o_init_done`` rises two cycles later. Until then, and while
+``i_run`` is low, no request or command is taken. Control state, including the
+free lists (which count fresh entries instead of sweeping), is reset; RAM
+contents are not.
+
+Latency and rate
+----------------
+
+A request seen at the engine in the cycle of a decision is issued at once, so
+the decision logic works from the queue head combinationally (hash, lock
+compare, arbitration). With the result in slot 1 of stage 2, a request waits
+at most three cycles for the decision, and the result follows six cycles
+later. A chain of n entries adds n - 2 stretch cycles.
+
+=========================================  =========  ===================
+Path                                       Target     Measured
+=========================================  =========  ===================
+request to result, chains of at most 2     9 cycles   6 to 9 cycles
+request to result, chain of 16             29 cycles  23 cycles worst
+decisions, 64 contexts, chains of at most  1 per 4    4.000 cycles per
+2, posts and messages mixed                cycles     decision
+=========================================  =========  ===================
+
+The peak rate of the frame equals the target, so there is no margin. The
+rate holds while some queue head is not blocked by the stage 1 operation. Any
+lost frame lowers it: a restart after a late lock costs one frame, and a walk
+over a chain of three or more entries stretches its frame. With keys drawn at
+random (so that a few chains reach three entries) 4.001 to 4.003 cycles per
+decision were measured.
+
+Interfaces between the units
+----------------------------
+
+Every store access is driven by brg_mctl in the slot given above. Bin reads
+return data in the next cycle. A walk starts in the cycle after its bin read,
+from the head and length on the bin table's output, and runs while the walk
+window is high (slots 1 and 2, stretch included). A walker raises ``more``
+while it still needs a read in the next cycle. Candidates stay valid from the
+end of the walk until the next walk starts.
+
+=========================  ======================================================
+brg_mpost port group       Meaning
+=========================  ======================================================
+bin read and data          per index: row, then head, tail and length
+bin write                  per index: enable, row, head, tail, length
+walk                       start, index mask, window, key, ``more``
+candidate                  per index: found, pointer, predecessor, next, head
+                           and tail flags, sequence, cookie
+key and next write         one key word and one next word per cycle
+place, alloc, free         per index the pointer an append would take, then
+                           alloc and free strobes, total free count
+=========================  ======================================================
+
+=========================  ======================================================
+brg_munexp port group      Meaning
+=========================  ======================================================
+bin read and data          three hashed rows and a context, then head, tail and
+                           length of each of the four lists
+bin write                  per list: enable, head, tail, length; three rows and
+                           a context
+walk                       start, list, window, key, wildcard flags, ``more``
+candidate                  found, pointer, key, stamp, prev and next on every
+                           list (with slot 3 writes forwarded)
+key, prev and next write   one key word and per list one prev and one next word
+alloc and free             free entry pointer, alloc and free strobes, count
+=========================  ======================================================
+
+Design decisions
+----------------
+
+* The frame is a fixed four-cycle schedule of two overlapping stages, with
+  slot 0 of the entry arrays left for purge and cancel walks, instead of an
+  arbiter per array.
+* An exact post locks at issue only the chains it walks and appends to. The
+  header's other chains are locked late, which is the same path wildcard
+  posts need.
+* Posts to DISABLED or out-of-range contexts are rejected with POST_REJECTED.
+* Disable is accepted from ACTIVE and SOFTWARE when the context holds no
+  entry, and refused with ERROR BAD_COMMAND while entries exist, because the
+  purge is not built.
+* The undelivered count covers every result of the context, not only the
+  HANDED_OFF ones.
+* Flow resume does not enter the frame and is not ordered against other
+  commands behind it.
+* A walk issues the read of the next entry before the compare of the current
+  one is known, so a match found in a stretch cycle still costs that cycle.
+
+Unit testbench
+--------------
+
+The engine's own directed testbench (module ``tb_match_smoke``) runs these
+tests. Expected values are worked out by hand from the rules above or come
+from a small exact-matching model applied in the order in which the engine
+takes operations, which is the order of effect within a context. After most
+tests a structural audit reads both stores through the RAM models and checks
+that every chain reaches its tail in exactly its length, that prev pointers
+mirror next pointers, that every entry folds to the bin it hangs on, and that
+the entries on chains are exactly the allocated ones.
+
+============  ==============================================================
+Test          Checks
+============  ==============================================================
+smoke         posts and messages in three contexts, oldest first in both
+              directions, sequence wrap, disabled and out-of-range contexts
+commands      enable, disable with DISABLE_DONE after delivery, refused
+              commands and their ERROR events, flow resume hash
+handoff       posted and unexpected chain limits, behaviour after the cut
+latency       request-to-result latency at chains of at most 2 and of 16
+rate          decisions per cycle over 64 contexts, posts and messages
+              mixed, every chain at most 2 entries; pairing of every key
+late_lock     forced late-lock restarts and pointer forwarding between
+              aliasing contexts, with the audit after each round
+reset         reset under traffic, requests offered in the first cycle
+              after reset, state and stores empty afterwards
+stress        random exact traffic with event backpressure and delivery
+              gaps, checked against the model
+fill          both stores filled, overflow placement, store-full hand-offs
+============  ==============================================================
+
+Removing either the pointer forwarding or the late-lock restart makes
+late_lock fail its audit.
+
+Not built
+---------
+
+Wildcard posts, cancel, the purge walk with HANDOFF_DONE and DISABLE_DONE for
+contexts holding entries, and context resume are not built. Their commands are
+answered with ERROR BAD_COMMAND and consumed.

@@ -1,0 +1,10 @@
+rtl/pkg/brg_pkg.sv
+rtl/lib/brg_ram_2p.sv
+rtl/lib/brg_fifo.sv
+rtl/lib/brg_fifo_ram.sv
+rtl/lib/brg_rr_arb.sv
+rtl/lib/brg_free_list.sv
+-f rtl/ingress/ingress.f
+-f rtl/eject/eject.f
++incdir+dv/unit/ingress
+dv/unit/ingress/tb_brg_rx.sv

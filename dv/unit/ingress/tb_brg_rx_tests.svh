@@ -1,0 +1,584 @@
+// directed and random tests of the receive path, included by tb_brg_rx
+
+function automatic int rand_len();
+  case ($urandom % 6)
+    0: return 0;
+    1: return 64 * (1 + $urandom % 4);
+    2: return 1 + $urandom % 63;
+    3: return 1 + $urandom % 512;
+    4: return MAX_PAYLOAD_BYTES;
+    default: return 1 + $urandom % MAX_PAYLOAD_BYTES;
+  endcase
+endfunction
+
+function automatic void random_traffic(int n, int ack_pct, int port_mask = '1);
+  for (int i = 0; i < n; i++) begin
+    int p;
+    do p = $urandom % P; while (!port_mask[p]);
+    if (($urandom % 100) < ack_pct) begin
+      m.send_ack(p);
+    end else begin
+      m.send_pkt(p, $urandom % NUM_DATA_VCS, $urandom % S, ($urandom % 2) != 0, rand_len());
+    end
+  end
+endfunction
+
+// random traffic with backpressure everywhere
+task automatic test_basic();
+  start();
+  for (int p = 0; p < P; p++) m.send_pct[p] = 70;
+  m.tready_pct[0] = 80;
+  m.tready_pct[1] = 60;
+  m.dlv_pct = 80;
+  m.cr_gate_pct = 60;
+  for (int round = 0; round < 6; round++) begin
+    random_traffic(60, 15);
+    wait_cycles(400);
+  end
+  drain();
+  m.final_checks(link_up);
+  $display("basic: %0d packets, beats %0d %0d, worst ack latency %0d", m.n_pkts, beats_out[0],
+           beats_out[1], m.max_ack_latency);
+endtask
+
+// corrupted header CRC and wrong destination, on packets and ack flits
+task automatic test_crc_nid();
+  start();
+  for (int i = 0; i < 200; i++) begin
+    int p;
+    int kind;
+    p = $urandom % P;
+    kind = $urandom % 10;
+    if (kind == 0) m.send_pkt(p, $urandom % 2, $urandom % S, ($urandom % 2) != 0, rand_len(), 1, 0);
+    else if (kind == 1)
+      m.send_pkt(p, $urandom % 2, $urandom % S, ($urandom % 2) != 0, rand_len(), 0, 1);
+    else if (kind == 2) m.send_ack(p, 1, 0);
+    else if (kind == 3) m.send_ack(p, 0, 1);
+    else if (kind == 4) m.send_ack(p);
+    else m.send_pkt(p, $urandom % 2, $urandom % S, ($urandom % 2) != 0, rand_len());
+  end
+  drain();
+  m.final_checks(link_up);
+endtask
+
+// a flit beyond the credits, in the middle of an open packet
+task automatic test_overrun();
+  int a;
+  int b;
+  int stable;
+  tx_flit_t f;
+  start();
+  m.tready_hold[0] = 1'b1;
+  m.tready_hold[1] = 1'b1;
+  for (int i = 0; i < 3; i++) m.send_pkt(0, VC_REQ, 0, 1, MAX_PAYLOAD_BYTES);
+  b = m.new_pkt(0, VC_REQ, 0, 0, MAX_PAYLOAD_BYTES);
+  m.push_flits(b);
+  stable = 0;
+  while (stable < 60) begin
+    @(posedge clk);
+    stable = (m.crd_rsv[0][VC_REQ] == 0 && m.crd_shr[0] == 0) ? stable + 1 : 0;
+  end
+  if (m.vcq[0][VC_REQ].size() == 0) m.fail("overrun: the request VC ran dry before its credits");
+  f = m.vcq[0][VC_REQ][0];
+  f.overrun = 1'b1;
+  m.vcq[0][VC_REQ].push_front(f);
+  wait_cycles(50);
+  if (!m.pk[b].framing) m.fail("overrun: packet not closed by the overrun");
+  // an overrun head is dropped together with its packet
+  a = m.new_pkt(0, VC_RSP, 1, 0, 200);
+  for (int i = 0; i < 12; i++) m.send_pkt(0, VC_RSP, 1, 0, 64);
+  stable = 0;
+  while (stable < 60) begin
+    @(posedge clk);
+    stable = (m.crd_rsv[0][VC_RSP] == 0 && m.crd_shr[0] == 0) ? stable + 1 : 0;
+  end
+  begin
+    tx_flit_t h;
+    h.data = m.pk[a].flit[0];
+    h.side = '0;
+    h.side.vc = VC_RSP;
+    h.side.head = 1'b1;
+    h.pkt = a;
+    h.ghost = 1'b0;
+    h.overrun = 1'b1;
+    m.vcq[0][VC_RSP].push_front(h);
+  end
+  wait_cycles(50);
+  m.tready_hold[0] = 1'b0;
+  m.tready_hold[1] = 1'b0;
+  drain();
+  m.final_checks(link_up);
+endtask
+
+// the shared pool is taken by stalled requests; responses still flow on their reserve
+task automatic test_shared_exhaust();
+  int first;
+  int got;
+  start();
+  m.tready_hold[0] = 1'b1;
+  for (int i = 0; i < 4; i++) m.send_pkt(1, VC_REQ, 0, 0, MAX_PAYLOAD_BYTES);
+  wait_cycles(400);
+  if (m.crd_shr[1] != 0 || m.crd_rsv[1][VC_REQ] != 0)
+    m.fail($sformatf("shared_exhaust: requests left %0d shared credits", m.crd_shr[1]));
+  first = m.n_pkts;
+  for (int i = 0; i < 10; i++) m.send_pkt(1, VC_RSP, 1, 0, 8 * 64);
+  wait_cycles(600);
+  got = 0;
+  for (int i = first; i < m.n_pkts; i++) got += m.pk[i].delivered;
+  if (got != 10)
+    m.fail($sformatf("shared_exhaust: %0d of 10 responses delivered on the reserve", got));
+  if (m.crd_shr[1] != 0)
+    m.fail("shared_exhaust: a shared credit came back while the requests stall");
+  m.tready_hold[0] = 1'b0;
+  drain();
+  m.final_checks(link_up);
+endtask
+
+// returns of a short-packet load, checked against the bound every cycle
+task automatic test_credit_bound();
+  start();
+  for (int p = 0; p < P; p++) m.send_pct[p] = 40 + 15 * p;
+  m.tready_pct[0] = 90;
+  m.tready_pct[1] = 50;
+  for (int i = 0; i < 600; i++) begin
+    int p;
+    p = $urandom % P;
+    if ($urandom % 4 == 0) m.send_ack(p);
+    else m.send_pkt(p, $urandom % 2, $urandom % S, 0, 64 * ($urandom % 3));
+  end
+  drain();
+  m.final_checks(link_up);
+endtask
+
+// INIT is repeated until acknowledged, and data before the acknowledge is dropped
+task automatic test_init_repeat();
+  longint unsigned t1;
+  logic [INIT_SEQ_W-1:0] seq1;
+  int g;
+  m.ignore_init[0] = 1'b1;
+  for (int p = 0; p < P; p++) m.link_cmd[p] = 1'b1;
+  wait_cycles(5);
+  rst_n = 1'b1;
+  wait_cycles(3);
+  run = 1'b1;
+  for (int p = 1; p < P; p++) wait_init(p);
+  while (m.init_count[0] == 0) @(posedge clk);
+  t1 = m.last_init_at[0];
+  seq1 = m.last_init_seq[0];
+  // stale flits: a body, then whole packets
+  g = m.new_pkt(0, VC_REQ, 0, 1, 300);
+  m.push_flits(g, 2, -1, 1);
+  for (int i = 0; i < 5; i++) begin
+    g = m.new_pkt(0, $urandom % 2, $urandom % S, 1, rand_len());
+    m.push_flits(g, 0, -1, 1);
+  end
+  while (m.init_count[0] == 1) begin
+    @(posedge clk);
+    if (cycle > t1 + INIT_REPEAT_CYCLES + 10) break;
+  end
+  if (m.init_count[0] != 2) m.fail("init_repeat: INIT not repeated");
+  else begin
+    if (m.last_init_at[0] - t1 != INIT_REPEAT_CYCLES)
+      m.fail($sformatf("init_repeat: INIT repeated after %0d cycles", m.last_init_at[0] - t1));
+    if (m.last_init_seq[0] != seq1)
+      m.fail("init_repeat: repeated INIT changed its sequence number");
+  end
+  m.ignore_init[0] = 1'b0;
+  while (m.init_count[0] < 3) @(posedge clk);
+  if (m.last_init_at[0] - t1 != 2 * INIT_REPEAT_CYCLES)
+    m.fail("init_repeat: third INIT off its period");
+  // a stale packet between the INIT and its acknowledge
+  g = m.new_pkt(0, VC_RSP, 1, 0, 100);
+  m.push_flits(g, 0, -1, 1);
+  wait_init(0);
+  if (m.init_count[0] != 3) m.fail("init_repeat: INIT sent again after the acknowledge");
+  for (int i = 0; i < 20; i++)
+    m.send_pkt(0, $urandom % 2, $urandom % S, ($urandom % 2) != 0, rand_len());
+  drain();
+  wait_cycles(3 * INIT_REPEAT_CYCLES);
+  if (m.init_count[0] != 3) m.fail("init_repeat: INIT repeated after the acknowledge");
+  m.final_checks(link_up);
+endtask
+
+// link down with a request in the middle of ejection and responses fully buffered
+task automatic test_link_down();
+  int r;
+  int rsp[3];
+  int first;
+  start();
+  m.tready_hold[1] = 1'b1;
+  for (int i = 0; i < 3; i++) begin
+    rsp[i] = m.new_pkt(2, VC_RSP, 1, 0, 3 * 64);
+    m.push_flits(rsp[i]);
+  end
+  wait_cycles(50);
+  m.send_pct[2] = 40;
+  r = m.new_pkt(2, VC_REQ, 0, 1, MAX_PAYLOAD_BYTES);
+  m.push_flits(r);
+  while (m.pk[r].n_sent < 12) @(posedge clk);
+  m.link_cmd[2] = 1'b0;
+  wait_cycles(60);
+  if (m.pk[r].trunc >= m.pk[r].nflits) m.fail("link_down: request not truncated");
+  m.tready_hold[1] = 1'b0;
+  wait_cycles(200);
+  for (int i = 0; i < 3; i++) begin
+    if (!m.pk[rsp[i]].delivered)
+      m.fail($sformatf("link_down: buffered response %0d not delivered", i));
+  end
+  if (!m.pk[r].delivered) m.fail("link_down: truncated request not delivered");
+  m.send_pct[2] = 100;
+  m.link_cmd[2] = 1'b1;
+  wait_init(2);
+  first = m.n_pkts;
+  for (int i = 0; i < 10; i++) m.send_pkt(2, $urandom % 2, $urandom % S, 1, rand_len());
+  // a link that drops with a header alone, during the handshake of another port
+  r = m.new_pkt(3, VC_RSP, 0, 0, 640);
+  m.push_flits(r, 0, 1);
+  while (m.pk[r].n_sent < 1) @(posedge clk);
+  wait_cycles(20);
+  m.link_cmd[3] = 1'b0;
+  wait_cycles(20);
+  m.link_cmd[3] = 1'b1;
+  wait_init(3);
+  drain();
+  m.final_checks(link_up);
+endtask
+
+// peer restart in the middle of a packet on each data VC
+task automatic test_peer_restart();
+  int r;
+  int s;
+  start();
+  m.send_pct[1] = 50;
+  r = m.new_pkt(1, VC_REQ, 1, 1, 2000);
+  s = m.new_pkt(1, VC_RSP, 0, 0, 3000);
+  m.push_flits(r);
+  m.push_flits(s);
+  while (m.pk[r].n_sent < 5 || m.pk[s].n_sent < 5) @(posedge clk);
+  m.restart_cmd[1] = 1'b1;
+  wait_cycles(5);
+  wait_init(1);
+  for (int i = 0; i < 10; i++) m.send_pkt(1, $urandom % 2, $urandom % S, 1, rand_len());
+  drain();
+  if (!m.pk[r].framing || !m.pk[s].framing) m.fail("peer_restart: open packets not closed");
+  m.final_checks(link_up);
+endtask
+
+// ack flits keep their priority on the read port while both engines read the port
+task automatic test_ack_prio();
+  start();
+  for (int i = 0; i < 40; i++) begin
+    m.send_pkt(3, $urandom % 2, i % 2, 0, MAX_PAYLOAD_BYTES);
+    if (i % 2 == 1) begin
+      for (int k = 0; k < 3; k++) m.send_ack(3);
+    end
+  end
+  drain();
+  m.final_checks(link_up);
+  if (m.max_ack_latency > 6)
+    m.fail($sformatf("ack_prio: ack flit waited %0d cycles", m.max_ack_latency));
+  $display("ack_prio: worst ack latency %0d cycles", m.max_ack_latency);
+endtask
+
+// a packet starts before its tail only if its port and VC hold nothing for the other stream
+task automatic test_deadlock_rule();
+  int a;
+  int b;
+  int c;
+  start();
+  m.tready_hold[1] = 1'b1;
+  a = m.new_pkt(0, VC_REQ, 1, 0, 20 * 64);
+  m.push_flits(a);
+  wait_cycles(60);
+  if (!q_valid[0][VC_REQ][1]) m.fail("deadlock_rule: stream 1 holds no queued flits on port 0");
+  b = m.new_pkt(0, VC_REQ, 0, 0, 10 * 64);
+  m.push_flits(b, 0, 6);
+  wait_cycles(100);
+  if (beats_out[0] != 0)
+    m.fail("deadlock_rule: packet started before its tail with the other stream queued");
+  m.push_flits(b, 6);
+  wait_cycles(100);
+  if (!m.pk[b].delivered) m.fail("deadlock_rule: complete packet not delivered");
+  // with nothing queued for the other stream, cut-through is allowed
+  c = m.new_pkt(1, VC_REQ, 0, 0, 10 * 64);
+  m.push_flits(c, 0, 6);
+  wait_cycles(100);
+  if (cur_pkt[0] != c)
+    m.fail("deadlock_rule: packet did not cut through with the other stream empty");
+  m.push_flits(c, 6);
+  m.tready_hold[1] = 1'b0;
+  drain();
+  m.final_checks(link_up);
+endtask
+
+// a response passes a request stalled on host ejection, on the same port
+task automatic test_rsp_pass();
+  int r;
+  int s;
+  start();
+  r = m.new_pkt(0, VC_REQ, 0, 0, 40 * 64);
+  m.push_flits(r);
+  while (cur_pkt[0] != r) @(posedge clk);
+  wait_cycles(3);
+  m.tready_hold[0] = 1'b1;
+  wait_cycles(30);
+  s = m.new_pkt(0, VC_RSP, 1, 0, 5 * 64);
+  m.push_flits(s);
+  wait_cycles(100);
+  if (!m.pk[s].delivered) m.fail("rsp_pass: response waited behind the stalled request");
+  if (m.pk[r].delivered) m.fail("rsp_pass: request was not stalled");
+  // an ack and a request for the free stream pass as well
+  m.send_ack(0);
+  s = m.new_pkt(0, VC_REQ, 1, 1, 64);
+  wait_cycles(2);
+  m.push_flits(s);
+  wait_cycles(100);
+  if (m.exp_ack[0].size() != 0) m.fail("rsp_pass: ack flit waited behind the stalled request");
+  m.tready_hold[0] = 1'b0;
+  // at a packet boundary a waiting response goes ahead of a waiting request
+  begin
+    int x;
+    int q;
+    int y;
+    m.tready_hold[1] = 1'b1;
+    x = m.new_pkt(3, VC_REQ, 1, 0, MAX_PAYLOAD_BYTES);
+    m.push_flits(x);
+    wait_cycles(150);
+    q = m.new_pkt(1, VC_REQ, 1, 0, 128);
+    m.push_flits(q);
+    wait_cycles(20);
+    y = m.new_pkt(2, VC_RSP, 1, 0, 128);
+    m.push_flits(y);
+    wait_cycles(50);
+    m.tready_hold[1] = 1'b0;
+    wait_cycles(200);
+    if (!m.pk[q].delivered || !m.pk[y].delivered)
+      m.fail("rsp_pass: packets behind the long request not delivered");
+    else if (m.pk[y].t_hdr_beat > m.pk[q].t_hdr_beat)
+      m.fail("rsp_pass: request went ahead of a waiting response");
+  end
+  drain();
+  m.final_checks(link_up);
+endtask
+
+// idle latency from the first flit at the port to the header beat
+task automatic test_latency();
+  int worst;
+  int worst_readable;
+  start();
+  worst = 0;
+  worst_readable = 0;
+  m.mres_delay_max = 0;
+  for (int i = 0; i < 16; i++) begin
+    int idx;
+    int p;
+    int vc;
+    int s;
+    longint unsigned t0;
+    int readable;
+    p   = i % P;
+    vc  = (i / P) % 2;
+    s   = (i / 8) % 2;
+    idx = m.new_pkt(p, vc, s, 0, (i % 3) * 64 + 5);
+    m.push_flits(idx);
+    while (m.pk[idx].n_sent == 0) @(posedge clk);
+    t0 = m.pk[idx].t_head;
+    readable = -1;
+    while (!m.pk[idx].delivered) begin
+      @(posedge clk);
+      if (readable < 0 && q_valid[p][vc][s]) readable = int'(cycle - t0) - 1;
+    end
+    if (readable > worst_readable) worst_readable = readable;
+    if (int'(m.pk[idx].t_hdr_beat - t0) - 1 > worst) worst = int'(m.pk[idx].t_hdr_beat - t0) - 1;
+    wait_cycles(20);
+  end
+  $display("latency: first flit to readable %0d cycles, to header beat %0d cycles", worst_readable,
+           worst);
+  if (worst_readable > 4)
+    m.fail($sformatf("latency: readable after %0d cycles, budget 4", worst_readable));
+  if (worst > 10) m.fail($sformatf("latency: header beat after %0d cycles, target 10", worst));
+  drain();
+  m.final_checks(link_up);
+endtask
+
+// full rate: back-to-back packets keep the host stream busy
+task automatic test_throughput();
+  longint unsigned t0;
+  longint unsigned b0;
+  start();
+  for (int i = 0; i < 120; i++) m.send_pkt(i % 2, VC_RSP, 0, 0, 4 * 64);
+  for (int i = 0; i < 300; i++) m.send_pkt(2 + i % 2, VC_REQ, 1, 0, 64);
+  wait_cycles(60);
+  t0 = cycle;
+  b0 = beats_out[0] + beats_out[1];
+  wait_cycles(100);
+  $display("throughput: %0d beats in 100 cycles on two streams", beats_out[0] + beats_out[1] - b0);
+  if (beats_out[0] + beats_out[1] - b0 < 180)
+    m.fail("throughput: host streams idle while flits are present");
+  drain();
+  m.final_checks(link_up);
+endtask
+
+// lost heads and lost tails inside the link stream
+task automatic test_framing();
+  int a;
+  int b;
+  int c;
+  start();
+  for (int round = 0; round < 20; round++) begin
+    int p;
+    int vc;
+    p  = $urandom % P;
+    vc = $urandom % NUM_DATA_VCS;
+    // a head where a body was expected, to the same or the other stream
+    a  = m.new_pkt(p, vc, $urandom % S, ($urandom % 2) != 0, 64 * (2 + $urandom % 20));
+    m.push_flits(a, 0, 1 + $urandom % (m.pk[a].nflits - 1));
+    b = m.new_pkt(p, vc, $urandom % S, ($urandom % 2) != 0, rand_len());
+    m.push_flits(b);
+    // a body with no packet open, then a good packet
+    c = m.new_pkt(p, vc, $urandom % S, 0, 64 * (2 + $urandom % 5));
+    m.push_flits(c, 1 + $urandom % (m.pk[c].nflits - 1));
+    m.send_pkt(p, vc, $urandom % S, ($urandom % 2) != 0, rand_len());
+    // closed packets hold a phantom until ejected; keep within the eight
+    while (!m.pk[a].delivered && m.pk[a].deliver) @(posedge clk);
+  end
+  random_traffic(100, 10);
+  drain();
+  m.final_checks(link_up);
+endtask
+
+// reset in mid-traffic, a flit in the first cycle after reset, then traffic again
+task automatic test_reset();
+  int g;
+  start();
+  for (int p = 0; p < P; p++) m.send_pct[p] = 70;
+  m.tready_pct[0] = 70;
+  m.tready_pct[1] = 70;
+  random_traffic(120, 10);
+  wait_cycles(200 + $urandom % 200);
+  @(negedge clk);
+  rst_n = 1'b0;
+  run   = 1'b0;
+  m.reset_model();
+  mres_q.delete();
+  mres_at.delete();
+  for (int s = 0; s < S; s++) cur_pkt[s] = -1;
+  wait_cycles(10);
+  // stale flits arrive in the first cycles after reset, before run
+  for (int p = 0; p < P; p++) begin
+    g = m.new_pkt(p, p % 2, 0, 1, 200);
+    m.push_flits(g, 0, -1, 1);
+  end
+  @(negedge clk);
+  rst_n = 1'b1;
+  wait_cycles(20);
+  for (int s = 0; s < S; s++) begin
+    if (beats_out[s] != 0 && cur_pkt[s] >= 0) m.fail("reset: host beat after reset");
+  end
+  run = 1'b1;
+  for (int p = 0; p < P; p++) wait_init(p);
+  random_traffic(120, 10);
+  drain();
+  m.final_checks(link_up);
+endtask
+
+// more closed packets waiting for ejection than there are phantom slots
+task automatic test_phantoms();
+  int x;
+  int a [10];
+  start();
+  m.tready_hold[1] = 1'b1;
+  x = m.new_pkt(0, VC_RSP, 1, 0, MAX_PAYLOAD_BYTES);
+  m.push_flits(x);
+  wait_cycles(100);
+  for (int i = 0; i < 9; i++) begin
+    a[i] = m.new_pkt(0, VC_RSP, 1, 0, 64);
+    m.push_flits(a[i], 0, 1);
+  end
+  // the ninth close finds no phantom: the head that caused it is lost and
+  // reported, the close waits
+  a[9] = m.new_pkt(0, VC_RSP, 1, 0, 0);
+  m.pk[a[9]].deliver = 1'b0;
+  m.exp_evt[0][ERR_FRAMING]++;
+  m.exp_cnt[0][4]++;
+  m.push_flits(a[9]);
+  wait_cycles(100);
+  if (got_cnt_framing(0) != 9)
+    m.fail($sformatf("phantoms: %0d packets closed before ejection, expected 9", got_cnt_framing(0)
+           ));
+  m.tready_hold[1] = 1'b0;
+  wait_cycles(300);
+  for (int i = 0; i < 9; i++) begin
+    if (!m.pk[a[i]].delivered) m.fail($sformatf("phantoms: closed packet %0d not delivered", i));
+  end
+  for (int i = 0; i < 10; i++) m.send_pkt(0, VC_RSP, $urandom % S, 0, rand_len());
+  drain();
+  m.final_checks(link_up);
+endtask
+
+function automatic int got_cnt_framing(int p);
+  return m.got_cnt[p][4];
+endfunction
+
+// random traffic with checks failing, link flaps and peer restarts
+task automatic test_chaos();
+  start();
+  for (int p = 0; p < P; p++) m.send_pct[p] = 60 + 10 * p;
+  m.tready_pct[0] = 75;
+  m.tready_pct[1] = 85;
+  m.dlv_pct = 80;
+  m.cr_gate_pct = 70;
+  for (int round = 0; round < 10; round++) begin
+    int p;
+    for (int i = 0; i < 50; i++) begin
+      int q;
+      int kind;
+      q = $urandom % P;
+      kind = $urandom % 20;
+      if (kind == 0) m.send_pkt(q, $urandom % 2, $urandom % S, 1, rand_len(), 1, 0);
+      else if (kind == 1) m.send_pkt(q, $urandom % 2, $urandom % S, 1, rand_len(), 0, 1);
+      else if (kind < 4) m.send_ack(q);
+      else m.send_pkt(q, $urandom % 2, $urandom % S, ($urandom % 2) != 0, rand_len());
+    end
+    wait_cycles(100 + $urandom % 300);
+    p = $urandom % P;
+    case ($urandom % 3)
+      0: begin
+        m.link_cmd[p] = 1'b0;
+        wait_cycles(10 + $urandom % 40);
+        m.link_cmd[p] = 1'b1;
+      end
+      1: begin
+        m.restart_cmd[p] = 1'b1;
+      end
+      default: begin
+      end
+    endcase
+  end
+  for (int p = 0; p < P; p++) wait_init(p);
+  drain(40000);
+  m.final_checks(link_up);
+endtask
+
+task automatic run_test(string name);
+  case (name)
+    "basic": test_basic();
+    "crc_nid": test_crc_nid();
+    "overrun": test_overrun();
+    "shared_exhaust": test_shared_exhaust();
+    "credit_bound": test_credit_bound();
+    "init_repeat": test_init_repeat();
+    "link_down": test_link_down();
+    "peer_restart": test_peer_restart();
+    "ack_prio": test_ack_prio();
+    "deadlock_rule": test_deadlock_rule();
+    "rsp_pass": test_rsp_pass();
+    "latency": test_latency();
+    "throughput": test_throughput();
+    "framing": test_framing();
+    "reset": test_reset();
+    "phantoms": test_phantoms();
+    "chaos": test_chaos();
+    default: m.fail($sformatf("unknown test %s", name));
+  endcase
+endtask

@@ -1,0 +1,3 @@
+-f rtl/brg.f
++incdir+dv/unit/match_smoke
+dv/unit/match_smoke/tb_match_smoke.sv

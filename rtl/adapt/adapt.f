@@ -1,0 +1,1 @@
+rtl/adapt/brg_adapt.sv

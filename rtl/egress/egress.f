@@ -1,0 +1,2 @@
+rtl/egress/brg_egress_buf.sv
+rtl/egress/brg_egress.sv

@@ -1,0 +1,228 @@
+module brg_eject
+  import brg_pkg::*;
+  import brg_rx_pkg::*;
+#(
+    parameter  int NUM_PORTS  = brg_pkg::NUM_PORTS,
+    parameter  int PF_DEPTH   = 3,
+    localparam int PORT_IDX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1
+) (
+    input  logic                                                          i_clk,
+    input  logic                                                          i_rst_n,
+    input  logic                                                          i_run,
+    // shared register block, nothing in it concerns ejection
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cfg_t                                                          i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // ingress read interfaces
+    input  logic     [  NUM_PORTS-1:0][NUM_DATA_VCS-1:0][NUM_STREAMS-1:0] i_q_valid,
+    input  logic     [  NUM_PORTS-1:0][NUM_DATA_VCS-1:0][NUM_STREAMS-1:0] i_q_done,
+    input  rx_meta_t [  NUM_PORTS-1:0][NUM_DATA_VCS-1:0][NUM_STREAMS-1:0] i_q_meta,
+    output logic     [  NUM_PORTS-1:0][ NUM_STREAMS-1:0]                  o_rd_req,
+    output logic     [  NUM_PORTS-1:0][ NUM_STREAMS-1:0][      DVC_W-1:0] o_rd_vc,
+    input  logic     [  NUM_PORTS-1:0][ NUM_STREAMS-1:0]                  i_rd_grant,
+    input  logic     [  NUM_PORTS-1:0]                                    i_rd_valid,
+    input  logic     [  NUM_PORTS-1:0][    STREAM_W-1:0]                  i_rd_stream,
+    input  rx_meta_t [  NUM_PORTS-1:0]                                    i_rd_meta,
+    input  logic     [  NUM_PORTS-1:0][      FLIT_W-1:0]                  i_rd_data,
+    // host ejection
+    output logic     [NUM_STREAMS-1:0]                                    o_ej_tvalid,
+    input  logic     [NUM_STREAMS-1:0]                                    i_ej_tready,
+    output logic     [NUM_STREAMS-1:0][      FLIT_W-1:0]                  o_ej_tdata,
+    output logic     [NUM_STREAMS-1:0][      KEEP_W-1:0]                  o_ej_tkeep,
+    output logic     [NUM_STREAMS-1:0]                                    o_ej_tlast,
+    output logic     [NUM_STREAMS-1:0]                                    o_ej_tuser,
+    // match results, always taken
+    input  logic                                                          i_mres_valid,
+    input  mres_t                                                         i_mres,
+    // deliveries: to brg_mctl (MSG packets only) and to brg_e2e (every packet acked)
+    output logic     [NUM_STREAMS-1:0]                                    o_mdlv_valid,
+    output mdlv_t    [NUM_STREAMS-1:0]                                    o_mdlv,
+    output logic     [NUM_STREAMS-1:0]                                    o_dlv_valid,
+    output dlv_ack_t [NUM_STREAMS-1:0]                                    o_dlv,
+    input  logic     [NUM_STREAMS-1:0]                                    i_dlv_ready
+);
+
+  localparam int NUM_TICKETS = 1 << TICKET_W;
+  localparam int RES_W = $bits(match_status_e) + HANDLE_W;
+
+  typedef struct packed {
+    match_status_e       status;
+    logic [HANDLE_W-1:0] handle;
+  } res_t;
+
+  // per-port result tables
+  logic [NUM_PORTS-1:0][NUM_TICKETS-1:0] res_valid_r;
+  logic [NUM_PORTS-1:0][NUM_STREAMS-1:0] res_present;
+  logic [NUM_PORTS-1:0] res_take;
+  logic [NUM_PORTS-1:0][TICKET_W-1:0] res_take_ticket;
+  logic [NUM_PORTS-1:0][TICKET_W-1:0] res_rd_ticket;
+  res_t [NUM_PORTS-1:0] res_rd_data;
+  res_t res_wr_data;
+
+  // fills, with the header beat formed on the way into the prefetch buffers
+  logic [NUM_PORTS-1:0][FLIT_W-1:0] fill_data;
+  logic [NUM_STREAMS-1:0][NUM_PORTS-1:0] fill_valid;
+
+  // engine cross-connections
+  logic [NUM_STREAMS-1:0] engine_busy;
+  logic [NUM_STREAMS-1:0][PORT_IDX_W-1:0] engine_port;
+  logic [NUM_STREAMS-1:0][NUM_PORTS-1:0] engine_rd_req;
+  logic [NUM_STREAMS-1:0][NUM_PORTS-1:0][DVC_W-1:0] engine_rd_vc;
+
+  assign res_wr_data = '{status: match_status_e'(i_mres.status), handle: i_mres.handle};
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    // result presence for the request queue head of each stream
+    for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_present
+      assign res_present[p][s] = res_valid_r[p][i_q_meta[p][DVC_REQ][s].ticket];
+    end
+
+    // a granted read of a message header takes its result
+    always_comb begin
+      res_take[p] = 1'b0;
+      res_take_ticket[p] = '0;
+      res_rd_ticket[p] = '0;
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        if (i_rd_grant[p][s]) begin
+          res_rd_ticket[p] = i_q_meta[p][o_rd_vc[p][s]][s].ticket;
+          if ((o_rd_vc[p][s] == DVC_REQ) && i_q_meta[p][DVC_REQ][s].head &&
+              i_q_meta[p][DVC_REQ][s].msg) begin
+            res_take[p] = 1'b1;
+            res_take_ticket[p] = i_q_meta[p][DVC_REQ][s].ticket;
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        res_valid_r[p] <= '0;
+      end else begin
+        if (res_take[p]) begin
+          res_valid_r[p][res_take_ticket[p]] <= 1'b0;
+        end
+        if (i_mres_valid && (32'(i_mres.port) == p)) begin
+          res_valid_r[p][i_mres.ticket] <= 1'b1;
+        end
+      end
+    end
+
+    brg_ram_2p #(
+        .DEPTH(NUM_TICKETS),
+        .WIDTH(RES_W)
+    ) u_results (
+        .i_clk    (i_clk),
+        .i_wr_en  (i_mres_valid && (32'(i_mres.port) == p)),
+        .i_wr_addr(i_mres.ticket),
+        .i_wr_data(res_wr_data),
+        .i_rd_en  (i_rd_grant[p] != '0),
+        .i_rd_addr(res_rd_ticket[p]),
+        .o_rd_data(res_rd_data[p])
+    );
+
+    // header beat: fields as received, then status and handle; the CRC is dropped
+    always_comb begin
+      eject_hdr_t beat;
+      beat = '0;
+      beat.hdr = hdr_t'(i_rd_data[p][HDR_FIELDS_W-1:0]);
+      beat.status = MST_NONE;
+      if (i_rd_meta[p].msg) begin
+        beat.status = res_rd_data[p].status;
+        beat.handle = res_rd_data[p].handle;
+      end
+      if (i_rd_meta[p].err) begin
+        fill_data[p] = '0;
+      end else if (i_rd_meta[p].head) begin
+        fill_data[p] = beat;
+      end else begin
+        fill_data[p] = i_rd_data[p];
+      end
+    end
+
+    for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_fill
+      assign fill_valid[s][p] = i_rd_valid[p] && (32'(i_rd_stream[p]) == s);
+      assign o_rd_req[p][s] = engine_rd_req[s][p];
+      assign o_rd_vc[p][s] = engine_rd_vc[s][p];
+    end
+  end
+
+  // one engine per host stream
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_engine
+    logic [NUM_PORTS-1:0][NUM_DATA_VCS-1:0] q_valid;
+    logic [NUM_PORTS-1:0][NUM_DATA_VCS-1:0] q_done;
+    rx_meta_t [NUM_PORTS-1:0][NUM_DATA_VCS-1:0] q_meta;
+    logic [NUM_PORTS-1:0][NUM_DATA_VCS-1:0] q_other;
+    logic [NUM_PORTS-1:0] present;
+    logic [NUM_PORTS-1:0] rd_grant;
+
+    always_comb begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int v = 0; v < NUM_DATA_VCS; v++) begin
+          q_valid[p][v] = i_q_valid[p][v][s];
+          q_done[p][v]  = i_q_done[p][v][s];
+          q_meta[p][v]  = i_q_meta[p][v][s];
+          q_other[p][v] = 1'b0;
+          for (int o = 0; o < NUM_STREAMS; o++) begin
+            if (o != s) begin
+              q_other[p][v] = q_other[p][v] || i_q_valid[p][v][o];
+            end
+          end
+        end
+        present[p]  = res_present[p][s];
+        rd_grant[p] = i_rd_grant[p][s];
+      end
+    end
+
+    brg_eject_engine #(
+        .NUM_PORTS(NUM_PORTS),
+        .PF_DEPTH (PF_DEPTH)
+    ) u_engine (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_q_valid    (q_valid),
+        .i_q_done     (q_done),
+        .i_q_meta     (q_meta),
+        .i_q_other    (q_other),
+        .i_res_present(present),
+        .i_other_busy (engine_busy[(s+1)%NUM_STREAMS]),
+        .i_other_port (engine_port[(s+1)%NUM_STREAMS]),
+        .o_busy       (engine_busy[s]),
+        .o_port       (engine_port[s]),
+        .o_rd_req     (engine_rd_req[s]),
+        .o_rd_vc      (engine_rd_vc[s]),
+        .i_rd_grant   (rd_grant),
+        .i_fill_valid (fill_valid[s]),
+        .i_fill_meta  (i_rd_meta),
+        .i_fill_data  (fill_data),
+        .o_tvalid     (o_ej_tvalid[s]),
+        .i_tready     (i_ej_tready[s]),
+        .o_tdata      (o_ej_tdata[s]),
+        .o_tkeep      (o_ej_tkeep[s]),
+        .o_tlast      (o_ej_tlast[s]),
+        .o_tuser      (o_ej_tuser[s]),
+        .o_mdlv_valid (o_mdlv_valid[s]),
+        .o_mdlv       (o_mdlv[s]),
+        .o_dlv_valid  (o_dlv_valid[s]),
+        .o_dlv        (o_dlv[s]),
+        .i_dlv_ready  (i_dlv_ready[s])
+    );
+  end
+
+  // assertions
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_res_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_mres_valid && (32'(i_mres.port) == p) |-> !res_valid_r[p][i_mres.ticket])
+    else $error("brg_eject: result for port %0d ticket %0d arrived twice", p, i_mres.ticket);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        res_take[p] |-> res_valid_r[p][res_take_ticket[p]])
+    else $error("brg_eject: message on port %0d started without its result", p);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_rd_grant[p]))
+    else $error("brg_eject: two reads granted on port %0d", p);
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_run |-> o_ej_tvalid == '0)
+  else $error("brg_eject: host beat offered before the block runs");
+
+endmodule

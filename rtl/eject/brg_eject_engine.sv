@@ -1,0 +1,427 @@
+module brg_eject_engine
+  import brg_pkg::*;
+  import brg_rx_pkg::*;
+#(
+    parameter  int NUM_PORTS  = brg_pkg::NUM_PORTS,
+    parameter  int PF_DEPTH   = 3,
+    localparam int PORT_IDX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1
+) (
+    input  logic                                        i_clk,
+    input  logic                                        i_rst_n,
+    // queue heads of the own stream, and whether the other stream has flits queued
+    input  logic     [ NUM_PORTS-1:0][NUM_DATA_VCS-1:0] i_q_valid,
+    input  logic     [ NUM_PORTS-1:0][NUM_DATA_VCS-1:0] i_q_done,
+    input  rx_meta_t [ NUM_PORTS-1:0][NUM_DATA_VCS-1:0] i_q_meta,
+    input  logic     [ NUM_PORTS-1:0][NUM_DATA_VCS-1:0] i_q_other,
+    input  logic     [ NUM_PORTS-1:0]                   i_res_present,
+    // the other engine's packet fetch
+    input  logic                                        i_other_busy,
+    input  logic     [PORT_IDX_W-1:0]                   i_other_port,
+    output logic                                        o_busy,
+    output logic     [PORT_IDX_W-1:0]                   o_port,
+    // reads from the ingress ports
+    output logic     [ NUM_PORTS-1:0]                   o_rd_req,
+    output logic     [ NUM_PORTS-1:0][       DVC_W-1:0] o_rd_vc,
+    input  logic     [ NUM_PORTS-1:0]                   i_rd_grant,
+    input  logic     [ NUM_PORTS-1:0]                   i_fill_valid,
+    input  rx_meta_t [ NUM_PORTS-1:0]                   i_fill_meta,
+    input  logic     [ NUM_PORTS-1:0][      FLIT_W-1:0] i_fill_data,
+    // host stream
+    output logic                                        o_tvalid,
+    input  logic                                        i_tready,
+    output logic     [    FLIT_W-1:0]                   o_tdata,
+    output logic     [    KEEP_W-1:0]                   o_tkeep,
+    output logic                                        o_tlast,
+    output logic                                        o_tuser,
+    // deliveries
+    output logic                                        o_mdlv_valid,
+    output mdlv_t                                       o_mdlv,
+    output logic                                        o_dlv_valid,
+    output dlv_ack_t                                    o_dlv,
+    input  logic                                        i_dlv_ready
+);
+
+  localparam int PF_COUNT_W = $clog2(PF_DEPTH + 1);
+  localparam int ORDER_DEPTH = NUM_PORTS * PF_DEPTH + 2;
+  localparam int ORDER_COUNT_W = $clog2(ORDER_DEPTH + 1);
+  localparam int DLV_DEPTH = 2;
+  localparam int DLV_COUNT_W = $clog2(DLV_DEPTH + 1);
+
+  typedef struct packed {
+    logic              head;
+    logic              tail;
+    logic              err;
+    logic              msg;
+    logic [FLIT_W-1:0] data;
+  } pf_entry_t;
+
+  // prefetch buffers
+  logic [NUM_PORTS-1:0] pf_push_ready;
+  logic [NUM_PORTS-1:0] pf_valid;
+  logic [NUM_PORTS-1:0] pf_pop;
+  pf_entry_t [NUM_PORTS-1:0] pf_head;
+  logic [NUM_PORTS-1:0][PF_COUNT_W-1:0] pf_count;
+  logic [NUM_PORTS-1:0] inflight_r;
+  logic [NUM_PORTS-1:0] inflight_err_r;
+  logic [NUM_PORTS-1:0] room;
+
+  // packet choice
+  logic [NUM_PORTS-1:0][NUM_DATA_VCS-1:0] cand;
+  logic [NUM_PORTS-1:0] rsp_req;
+  logic [NUM_PORTS-1:0] req_req;
+  logic [NUM_PORTS-1:0] req_pref;
+  // the arbiter indices are used, their one-hot grants are not
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_PORTS-1:0] rsp_grant;
+  logic [NUM_PORTS-1:0] req_grant;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [PORT_IDX_W-1:0] rsp_idx;
+  logic [PORT_IDX_W-1:0] req_idx;
+  logic rsp_any;
+  logic req_any;
+  logic pick_valid;
+  logic [PORT_IDX_W-1:0] pick_port;
+  logic [DVC_W-1:0] pick_vc;
+
+  // fetch
+  logic busy_r;
+  logic [PORT_IDX_W-1:0] fetch_port_r;
+  logic [DVC_W-1:0] fetch_vc_r;
+  logic [PORT_IDX_W-1:0] req_port;
+  logic [DVC_W-1:0] req_vc;
+  logic req_valid;
+  logic fetch_fire;
+  // match fields of the descriptor are read by brg_eject, not here
+  /* verilator lint_off UNUSEDSIGNAL */
+  rx_meta_t fetch_meta;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic order_push_ready;
+  // occupancy is not needed, the queue holds an entry for every prefetched packet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ORDER_COUNT_W-1:0] order_count;
+  logic [DLV_COUNT_W-1:0] dlv_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic order_valid;
+  logic order_pop;
+  logic [PORT_IDX_W-1:0] order_port;
+
+  // output stage
+  logic out_valid_r;
+  logic [FLIT_W-1:0] out_data_r;
+  logic [KEEP_W-1:0] out_keep_r;
+  logic out_last_r;
+  logic [PORT_IDX_W-1:0] out_port_r;
+  dlv_ack_t out_dlv_r;
+  logic out_msg_r;
+  mdlv_t out_mdlv_r;
+  logic [KEEP_W-1:0] pkt_keep_r;
+  dlv_ack_t pkt_dlv_r;
+  logic pkt_msg_r;
+  mdlv_t pkt_mdlv_r;
+  logic succ_in_buffer;
+  logic succ_in_flight;
+  logic merge;
+  logic beat_ready;
+  logic accept;
+  logic load;
+  pf_entry_t load_entry;
+  /* verilator lint_off UNUSEDSIGNAL */
+  eject_hdr_t load_hdr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [KEEP_W-1:0] load_keep;
+  logic dlv_push;
+  logic dlv_push_ready;
+  logic mdlv_valid_r;
+  mdlv_t mdlv_r;
+
+  // prefetch buffers, one per port
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_pf
+    pf_entry_t fill_entry;
+
+    assign fill_entry = '{
+            head: i_fill_meta[p].head,
+            tail: i_fill_meta[p].tail,
+            err: i_fill_meta[p].err,
+            msg: i_fill_meta[p].msg,
+            data: i_fill_data[p]
+        };
+
+    brg_fifo #(
+        .WIDTH($bits(pf_entry_t)),
+        .DEPTH(PF_DEPTH)
+    ) u_pf (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_push_valid(i_fill_valid[p]),
+        .o_push_ready(pf_push_ready[p]),
+        .i_push_data (fill_entry),
+        .o_pop_valid (pf_valid[p]),
+        .i_pop_ready (pf_pop[p]),
+        .o_pop_data  (pf_head[p]),
+        .o_count     (pf_count[p])
+    );
+
+    assign room[p] = (32'(pf_count[p]) + 32'(inflight_r[p])) < PF_DEPTH;
+  end
+
+  // packet choice: responses first, then requests, each round-robin over ports
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int v = 0; v < NUM_DATA_VCS; v++) begin
+        cand[p][v] = i_q_valid[p][v] && i_q_meta[p][v].head && room[p] &&
+            (i_q_done[p][v] || !i_q_other[p][v]) &&
+            ((DVC_W'(v) != DVC_REQ) || !i_q_meta[p][v].msg || i_res_present[p]);
+      end
+      rsp_req[p] = cand[p][DVC_RSP];
+      req_pref[p] = cand[p][DVC_REQ] &&
+          (i_q_done[p][DVC_REQ] || !(i_other_busy && (32'(i_other_port) == p)));
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      req_req[p] = (req_pref != '0) ? req_pref[p] : cand[p][DVC_REQ];
+    end
+  end
+
+  brg_rr_arb #(
+      .N(NUM_PORTS)
+  ) u_rsp_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (rsp_req),
+      .i_take     (fetch_fire && !busy_r && rsp_any),
+      .o_grant    (rsp_grant),
+      .o_grant_idx(rsp_idx),
+      .o_valid    (rsp_any)
+  );
+
+  brg_rr_arb #(
+      .N(NUM_PORTS)
+  ) u_req_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (req_req),
+      .i_take     (fetch_fire && !busy_r && !rsp_any),
+      .o_grant    (req_grant),
+      .o_grant_idx(req_idx),
+      .o_valid    (req_any)
+  );
+
+  assign pick_valid = rsp_any || req_any;
+  assign pick_port = rsp_any ? rsp_idx : req_idx;
+  assign pick_vc = rsp_any ? DVC_RSP : DVC_REQ;
+
+  // fetch: one packet at a time, one flit per granted cycle
+  assign req_port = busy_r ? fetch_port_r : pick_port;
+  assign req_vc = busy_r ? fetch_vc_r : pick_vc;
+  assign req_valid = busy_r ? (i_q_valid[fetch_port_r][fetch_vc_r] && room[fetch_port_r]) :
+      pick_valid;
+
+  always_comb begin
+    o_rd_req = '0;
+    o_rd_vc  = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      o_rd_vc[p]  = req_vc;
+      o_rd_req[p] = req_valid && (32'(req_port) == p);
+    end
+  end
+
+  assign fetch_fire = (o_rd_req & i_rd_grant) != '0;
+  assign fetch_meta = i_q_meta[req_port][req_vc];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r <= 1'b0;
+      fetch_port_r <= '0;
+      fetch_vc_r <= '0;
+      inflight_r <= '0;
+      inflight_err_r <= '0;
+    end else begin
+      if (fetch_fire) begin
+        busy_r <= !fetch_meta.tail;
+        fetch_port_r <= req_port;
+        fetch_vc_r <= req_vc;
+      end
+      inflight_r <= o_rd_req & i_rd_grant;
+      inflight_err_r <= (o_rd_req & i_rd_grant) & {NUM_PORTS{fetch_meta.err}};
+    end
+  end
+
+  assign o_busy = busy_r;
+  assign o_port = fetch_port_r;
+
+  // packet order across the prefetch buffers
+  brg_fifo #(
+      .WIDTH(PORT_IDX_W),
+      .DEPTH(ORDER_DEPTH)
+  ) u_order (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(fetch_fire && !busy_r),
+      .o_push_ready(order_push_ready),
+      .i_push_data (pick_port),
+      .o_pop_valid (order_valid),
+      .i_pop_ready (order_pop),
+      .o_pop_data  (order_port),
+      .o_count     (order_count)
+  );
+
+  // output stage
+  // A beat is offered only once its successor in the packet is known, so that a
+  // synthetic tail can still turn the last received flit into the tlast beat.
+  assign succ_in_buffer = pf_valid[out_port_r];
+  assign succ_in_flight = inflight_r[out_port_r] && !inflight_err_r[out_port_r];
+  assign merge = !out_last_r && succ_in_buffer && pf_head[out_port_r].err;
+  assign beat_ready = out_valid_r && (out_last_r || succ_in_buffer || succ_in_flight);
+  assign o_tvalid = beat_ready && !(out_last_r && !dlv_push_ready);
+  assign o_tdata = out_data_r;
+  assign o_tkeep = out_keep_r;
+  assign o_tlast = out_last_r || merge;
+  assign o_tuser = merge;
+  assign accept = o_tvalid && i_tready;
+
+  assign load_entry = pf_head[order_port];
+  assign load_hdr = eject_hdr_t'(load_entry.data);
+  assign load = order_valid && pf_valid[order_port] && (!out_valid_r || (accept && !merge));
+
+  always_comb begin
+    load_keep = '1;
+    if (load_hdr.hdr.len[5:0] != '0) begin
+      load_keep = (KEEP_W'(1) << load_hdr.hdr.len[5:0]) - KEEP_W'(1);
+    end
+  end
+
+  always_comb begin
+    pf_pop = '0;
+    if (load) begin
+      pf_pop[order_port] = 1'b1;
+    end
+    if (accept && merge) begin
+      pf_pop[out_port_r] = 1'b1;
+    end
+  end
+
+  assign order_pop = (load && load_entry.tail) || (accept && merge);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+      out_last_r  <= 1'b0;
+      out_port_r  <= '0;
+      out_msg_r   <= 1'b0;
+    end else begin
+      if (load) begin
+        out_valid_r <= 1'b1;
+        out_last_r  <= load_entry.tail;
+        out_port_r  <= order_port;
+        out_msg_r   <= load_entry.head ? load_entry.msg : pkt_msg_r;
+      end else if (accept) begin
+        out_valid_r <= 1'b0;
+        out_last_r  <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load) begin
+      out_data_r <= load_entry.data;
+      if (load_entry.head) begin
+        out_keep_r <= '1;
+        out_dlv_r <= '{
+            src_nid: load_hdr.hdr.src_nid,
+            pkt_id: load_hdr.hdr.pkt_id,
+            gen: load_hdr.hdr.gen
+        };
+        out_mdlv_r <= '{ctx: load_hdr.hdr.ctx, status: load_hdr.status};
+        pkt_keep_r <= load_keep;
+        pkt_dlv_r <= '{
+            src_nid: load_hdr.hdr.src_nid,
+            pkt_id: load_hdr.hdr.pkt_id,
+            gen: load_hdr.hdr.gen
+        };
+        pkt_mdlv_r <= '{ctx: load_hdr.hdr.ctx, status: load_hdr.status};
+        pkt_msg_r <= load_entry.msg;
+      end else begin
+        out_keep_r <= load_entry.tail ? pkt_keep_r : '1;
+        out_dlv_r  <= pkt_dlv_r;
+        out_mdlv_r <= pkt_mdlv_r;
+      end
+    end
+  end
+
+  // deliveries when the last beat is taken; a framing error is not acked
+  assign dlv_push = accept && out_last_r;
+
+  brg_fifo #(
+      .WIDTH($bits(dlv_ack_t)),
+      .DEPTH(DLV_DEPTH)
+  ) u_dlv (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(dlv_push),
+      .o_push_ready(dlv_push_ready),
+      .i_push_data (out_dlv_r),
+      .o_pop_valid (o_dlv_valid),
+      .i_pop_ready (i_dlv_ready),
+      .o_pop_data  (o_dlv),
+      .o_count     (dlv_count)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mdlv_valid_r <= 1'b0;
+    end else begin
+      mdlv_valid_r <= accept && o_tlast && out_msg_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept && o_tlast) begin
+      mdlv_r <= out_mdlv_r;
+    end
+  end
+
+  assign o_mdlv_valid = mdlv_valid_r;
+  assign o_mdlv = mdlv_r;
+
+  // assertions
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_pf_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fill_valid[p] |-> pf_push_ready[p])
+    else $error("brg_eject_engine: prefetch buffer %0d overrun", p);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fill_valid[p] == inflight_r[p])
+    else $error("brg_eject_engine: fill on port %0d without a granted read", p);
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch_fire && !busy_r |-> order_push_ready)
+  else $error("brg_eject_engine: packet order queue overrun");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_rd_req & i_rd_grant))
+  else $error("brg_eject_engine: more than one read granted");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_rd_grant & ~o_rd_req) == '0)
+  else $error("brg_eject_engine: read granted without a request");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> !load_entry.err)
+  else $error("brg_eject_engine: synthetic tail reached the output without a beat to close");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch_fire && !busy_r |-> fetch_meta.head)
+  else $error("brg_eject_engine: packet started at a flit that is not a head");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch_fire && busy_r |-> !fetch_meta.head)
+  else $error("brg_eject_engine: head flit fetched inside a packet");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_tvalid && !i_tready |=> o_tvalid && $stable(
+      o_tdata
+  ) && $stable(
+      o_tkeep
+  ) && $stable(
+      o_tlast
+  ) && $stable(
+      o_tuser
+  ))
+  else $error("brg_eject_engine: host beat changed while stalled");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dlv_push |-> dlv_push_ready)
+  else $error("brg_eject_engine: delivery queue overrun");
+
+endmodule

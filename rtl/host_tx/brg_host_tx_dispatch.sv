@@ -1,0 +1,448 @@
+module brg_host_tx_dispatch
+  import brg_pkg::*;
+  import brg_host_tx_pkg::*;
+#(
+    parameter int NUM_PORTS = brg_pkg::NUM_PORTS,
+    parameter int FLOW_W    = brg_pkg::FLOW_W
+) (
+    input  logic                                              i_clk,
+    input  logic                                              i_rst_n,
+    input  logic                                              i_run,
+    // order tags of ordered first beats
+    input  logic     [NUM_STREAMS-1:0]                        i_ord_valid,
+    input  logic     [NUM_STREAMS-1:0][     CLASS_W-1:0]      i_ord_cls,
+    output logic     [NUM_STREAMS-1:0][   ORD_SEQ_W-1:0]      o_ord_seq,
+    // class queues
+    input  logic     [NUM_STREAMS-1:0][ NUM_CLASSES-1:0]      i_head_valid,
+    input  desc_t    [NUM_STREAMS-1:0][ NUM_CLASSES-1:0]      i_head_desc,
+    output logic     [NUM_STREAMS-1:0]                        o_pop_valid,
+    output logic     [    CLASS_W-1:0]                        o_pop_cls,
+    output logic     [NUM_STREAMS-1:0]                        o_commit_valid,
+    output logic     [    CLASS_W-1:0]                        o_commit_cls,
+    output logic     [NUM_STREAMS-1:0]                        o_rewind_valid,
+    output logic     [    CLASS_W-1:0]                        o_rewind_cls,
+    output logic     [NUM_STREAMS-1:0][      SLOT_W-1:0]      o_rewind_hdr,
+    // engines
+    input  logic     [NUM_STREAMS-1:0][     FLITS_W-1:0]      i_eng_rem,
+    input  logic     [NUM_STREAMS-1:0]                        i_eng_go,
+    input  logic     [NUM_STREAMS-1:0]                        i_eng_drop,
+    input  logic     [NUM_STREAMS-1:0][      PORT_W-1:0]      i_eng_port,
+    output logic     [NUM_STREAMS-1:0]                        o_start_valid,
+    output start_t                                            o_start,
+    // packet ids
+    input  logic                                              i_id_valid,
+    input  logic     [   PKT_ID_W-1:0]                        i_id,
+    input  logic     [      GEN_W-1:0]                        i_id_gen,
+    output logic                                              o_id_take,
+    output trk_rec_t                                          o_id_rec,
+    // flow table
+    output logic                                              o_flow_lk_valid,
+    output logic     [     FLOW_W-1:0]                        o_flow_lk_flow,
+    input  logic                                              i_flow_lk_valid,
+    input  logic     [     PORT_W-1:0]                        i_flow_lk_port,
+    input  logic                                              i_flow_lk_busy,
+    input  logic                                              i_flow_lk_frozen,
+    output logic                                              o_flow_upd_valid,
+    output logic     [     FLOW_W-1:0]                        o_flow_upd_flow,
+    output logic     [     PORT_W-1:0]                        o_flow_upd_port,
+    output logic                                              o_flow_upd_send,
+    output logic                                              o_flow_upd_freeze,
+    // port choice
+    output logic                                              o_adapt_req_valid,
+    output logic     [       VC_W-1:0]                        o_adapt_req_vc,
+    output logic     [            6:0]                        o_adapt_req_flits,
+    input  logic                                              i_adapt_valid,
+    input  logic     [     PORT_W-1:0]                        i_adapt_port,
+    input  logic     [  NUM_PORTS-1:0]                        i_port_down,
+    // egress
+    input  logic     [  NUM_PORTS-1:0][NUM_DATA_VCS-1:0][7:0] i_egr_room,
+    output logic     [  NUM_PORTS-1:0]                        o_egr_alloc_valid,
+    output logic     [  NUM_PORTS-1:0][        VC_W-1:0]      o_egr_alloc_vc,
+    output logic     [  NUM_PORTS-1:0][             6:0]      o_egr_alloc_flits,
+    // drop events
+    output logic                                              o_evt_valid,
+    output logic     [   STREAM_W-1:0]                        o_evt_stream,
+    output evt_t                                              o_evt,
+    input  logic                                              i_evt_ready
+);
+
+  localparam int NUM_HEADS = NUM_STREAMS * NUM_CLASSES;
+  localparam int HEAD_W = $clog2(NUM_HEADS);
+  localparam logic [ORD_SEQ_W-1:0] SEQ_ONE = ORD_SEQ_W'(1);
+  localparam int PORT_IDX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
+
+  // order tags
+  logic [NUM_CLASSES-1:0][ORD_SEQ_W-1:0] seq_alloc_r;
+  logic [NUM_CLASSES-1:0][ORD_SEQ_W-1:0] seq_spec_r;
+  logic [NUM_CLASSES-1:0][ORD_SEQ_W-1:0] seq_commit_r;
+  logic [NUM_CLASSES-1:0][ORD_SEQ_W-1:0] seq_alloc_nxt;
+  logic [NUM_CLASSES-1:0][ORD_SEQ_W-1:0] seq_spec_nxt;
+  logic [NUM_CLASSES-1:0][ORD_SEQ_W-1:0] seq_commit_nxt;
+
+  // selection
+  logic [NUM_STREAMS-1:0] engine_ok_pred;
+  logic [NUM_HEADS-1:0] sel_req;
+  // the arbiter index is used, its one-hot grant is not
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_HEADS-1:0] sel_grant;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [HEAD_W-1:0] sel_idx;
+  logic sel_valid;
+  cand_t s0;
+  cand_t s1_r;
+  cand_t s2_r;
+  cand_t s3_r;
+  logic [NUM_DATA_VCS-1:0][7:0] room_hint_r;
+  logic [NUM_DATA_VCS-1:0][7:0] room_hint_nxt;
+
+  // decision
+  cand_t x;
+  logic [STREAM_W-1:0] other;
+  logic [VC_W-1:0] x_vc;
+  logic engine_free;
+  logic [NUM_PORTS-1:0] usable;
+  logic pick_valid;
+  logic [PORT_W-1:0] pick_port;
+  logic pin_down;
+  logic send_ok;
+  logic [PORT_W-1:0] send_port;
+  logic send;
+  logic drop;
+  logic commit;
+  logic fail;
+  logic kill_s0;
+  logic kill_s1;
+  logic kill_s2;
+
+  // flow table update, from flops
+  logic upd_valid_r;
+  logic [FLOW_W-1:0] upd_flow_r;
+  logic [PORT_W-1:0] upd_port_r;
+  logic upd_send_r;
+  logic upd_freeze_r;
+
+  // drop event
+  logic evt_valid_r;
+  logic [STREAM_W-1:0] evt_stream_r;
+  evt_t evt_r;
+  evt_error_t evt_body;
+
+  // order tag assignment, stream 0 first in a tie
+  always_comb begin
+    seq_alloc_nxt = seq_alloc_r;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      o_ord_seq[s] = seq_alloc_nxt[i_ord_cls[s]];
+      if (i_ord_valid[s]) begin
+        seq_alloc_nxt[i_ord_cls[s]] = seq_alloc_nxt[i_ord_cls[s]] + SEQ_ONE;
+      end
+    end
+  end
+
+  // engine free three cycles on, assuming every older choice of its stream is sent
+  always_comb begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      if (s2_r.valid && s2_r.stream == STREAM_W'(s)) begin
+        engine_ok_pred[s] = s2_r.desc.flits <= FLITS_W'(2);
+      end else if (s3_r.valid && s3_r.stream == STREAM_W'(s)) begin
+        engine_ok_pred[s] = (s3_r.desc.flits <= FLITS_W'(3)) && (i_eng_rem[s] <= FLITS_W'(4));
+      end else begin
+        engine_ok_pred[s] = i_eng_rem[s] <= FLITS_W'(4);
+      end
+    end
+  end
+
+  // heads whose path can proceed
+  always_comb begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        logic path_ok;
+        if (i_head_desc[s][c].ordered) begin
+          path_ok = (i_head_desc[s][c].seq == seq_spec_r[c]);
+        end else begin
+          path_ok = i_id_valid &&
+              (room_hint_r[i_head_desc[s][c].rsp] >= 8'(i_head_desc[s][c].flits));
+        end
+        sel_req[s*NUM_CLASSES+c] = i_run && i_head_valid[s][c] && path_ok &&
+            engine_ok_pred[s] && !(s1_r.valid && s1_r.stream == STREAM_W'(s));
+      end
+    end
+  end
+
+  brg_rr_arb #(
+      .N(NUM_HEADS)
+  ) u_sel_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (sel_req),
+      .i_take     (sel_valid),
+      .o_grant    (sel_grant),
+      .o_grant_idx(sel_idx),
+      .o_valid    (sel_valid)
+  );
+
+  always_comb begin
+    s0        = '0;
+    s0.valid  = sel_valid;
+    s0.stream = sel_idx[HEAD_W-1-:STREAM_W];
+    s0.cls    = sel_idx[CLASS_W-1:0];
+    s0.desc   = i_head_desc[s0.stream][s0.cls];
+  end
+
+  always_comb begin
+    o_pop_valid = '0;
+    o_pop_valid[s0.stream] = s0.valid;
+    o_pop_cls = s0.cls;
+  end
+
+  // stage 1: flow lookup, stage 2: port choice request
+  assign o_flow_lk_valid = s1_r.valid && s1_r.desc.ordered;
+  assign o_flow_lk_flow = s1_r.desc.flow[FLOW_W-1:0];
+  assign o_adapt_req_valid = s2_r.valid;
+  assign o_adapt_req_vc = s2_r.desc.rsp ? VC_RSP : VC_REQ;
+  assign o_adapt_req_flits = 7'(s2_r.desc.flits);
+
+  // stage 3: decision
+  assign x = s3_r;
+  assign other = ~x.stream;
+  assign x_vc = x.desc.rsp ? VC_RSP : VC_REQ;
+  assign engine_free = (i_eng_rem[x.stream] == '0) ||
+      (i_eng_rem[x.stream] == FLITS_W'(1) && i_eng_go[x.stream]);
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      logic other_busy;
+      other_busy = (i_eng_rem[other] != '0) && !i_eng_drop[other] &&
+          (i_eng_port[other] == PORT_W'(p));
+      usable[p] = !i_port_down[p] && !other_busy && (i_egr_room[p][x.desc.rsp] >= 8'(x.desc.flits));
+    end
+  end
+
+  // the chosen port, or the next usable one when the other engine holds it or its room went
+  always_comb begin
+    pick_valid = 1'b0;
+    pick_port  = '0;
+    for (int k = NUM_PORTS - 1; k >= 0; k--) begin
+      int q;
+      q = 32'(i_adapt_port) + k;
+      if (q >= NUM_PORTS) begin
+        q = q - NUM_PORTS;
+      end
+      if (i_adapt_valid && 32'(i_adapt_port) < NUM_PORTS && usable[q]) begin
+        pick_valid = 1'b1;
+        pick_port  = PORT_W'(q);
+      end
+    end
+  end
+
+  always_comb begin
+    pin_down  = 1'b0;
+    send_ok   = pick_valid;
+    send_port = pick_port;
+    if (x.desc.ordered && i_flow_lk_busy) begin
+      pin_down  = i_port_down[PORT_IDX_W'(i_flow_lk_port)];
+      send_ok   = usable[PORT_IDX_W'(i_flow_lk_port)];
+      send_port = i_flow_lk_port;
+    end
+    if (x.desc.ordered && (i_flow_lk_frozen || pin_down)) begin
+      send_ok = 1'b0;
+    end
+  end
+
+  assign send = x.valid && engine_free && i_id_valid && send_ok;
+  assign drop = x.valid && engine_free && !evt_valid_r && x.desc.ordered &&
+      (i_flow_lk_frozen || pin_down);
+  assign commit = send || drop;
+  assign fail = x.valid && !commit;
+
+  // a failed choice returns every younger choice of its class to the queues
+  assign kill_s0 = fail && s0.valid && s0.cls == x.cls;
+  assign kill_s1 = fail && s1_r.valid && s1_r.cls == x.cls;
+  assign kill_s2 = fail && s2_r.valid && s2_r.cls == x.cls;
+
+  always_comb begin
+    o_rewind_valid = '0;
+    o_rewind_hdr = '0;
+    o_rewind_cls = x.cls;
+    o_rewind_valid[x.stream] = fail;
+    o_rewind_hdr[x.stream] = x.desc.hdr;
+    if (kill_s0 && s0.stream == other) begin
+      o_rewind_valid[other] = 1'b1;
+      o_rewind_hdr[other]   = s0.desc.hdr;
+    end
+    if (kill_s1 && s1_r.stream == other) begin
+      o_rewind_valid[other] = 1'b1;
+      o_rewind_hdr[other]   = s1_r.desc.hdr;
+    end
+    if (kill_s2 && s2_r.stream == other) begin
+      o_rewind_valid[other] = 1'b1;
+      o_rewind_hdr[other]   = s2_r.desc.hdr;
+    end
+  end
+
+  always_comb begin
+    o_commit_valid = '0;
+    o_commit_valid[x.stream] = commit;
+    o_commit_cls = x.cls;
+    o_start_valid = '0;
+    o_start_valid[x.stream] = commit;
+    o_start = '0;
+    o_start.desc = x.desc;
+    o_start.cls = x.cls;
+    o_start.drop = drop;
+    o_start.port = send_port;
+    o_start.pkt_id = i_id;
+    o_start.gen = i_id_gen;
+  end
+
+  assign o_id_take = send;
+  always_comb begin
+    o_id_rec         = '0;
+    o_id_rec.flow    = brg_pkg::FLOW_W'(x.desc.flow[FLOW_W-1:0]);
+    o_id_rec.ordered = x.desc.ordered;
+    o_id_rec.cookie  = x.desc.cookie;
+    o_id_rec.dst_nid = x.desc.dst_nid;
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      o_egr_alloc_valid[p] = send && (send_port == PORT_W'(p));
+      o_egr_alloc_vc[p]    = x_vc;
+      o_egr_alloc_flits[p] = 7'(x.desc.flits);
+    end
+  end
+
+  // order counters
+  always_comb begin
+    seq_spec_nxt   = seq_spec_r;
+    seq_commit_nxt = seq_commit_r;
+    if (s0.valid && s0.desc.ordered && !kill_s0) begin
+      seq_spec_nxt[s0.cls] = seq_spec_r[s0.cls] + SEQ_ONE;
+    end
+    if (commit && x.desc.ordered) begin
+      seq_commit_nxt[x.cls] = seq_commit_r[x.cls] + SEQ_ONE;
+    end
+    if (fail) begin
+      seq_spec_nxt[x.cls] = seq_commit_r[x.cls];
+    end
+  end
+
+  // room hint for the selection
+  always_comb begin
+    room_hint_nxt = '0;
+    for (int v = 0; v < NUM_DATA_VCS; v++) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (!i_port_down[p] && i_egr_room[p][v] > room_hint_nxt[v]) begin
+          room_hint_nxt[v] = i_egr_room[p][v];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_r         <= '0;
+      s2_r         <= '0;
+      s3_r         <= '0;
+      seq_alloc_r  <= '0;
+      seq_spec_r   <= '0;
+      seq_commit_r <= '0;
+      room_hint_r  <= '0;
+    end else begin
+      s1_r         <= s0;
+      s2_r         <= s1_r;
+      s3_r         <= s2_r;
+      s1_r.valid   <= s0.valid && !kill_s0;
+      s2_r.valid   <= s1_r.valid && !kill_s1;
+      s3_r.valid   <= s2_r.valid && !kill_s2;
+      seq_alloc_r  <= seq_alloc_nxt;
+      seq_spec_r   <= seq_spec_nxt;
+      seq_commit_r <= seq_commit_nxt;
+      room_hint_r  <= room_hint_nxt;
+    end
+  end
+
+  // flow table update
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      upd_valid_r  <= 1'b0;
+      upd_flow_r   <= '0;
+      upd_port_r   <= '0;
+      upd_send_r   <= 1'b0;
+      upd_freeze_r <= 1'b0;
+    end else begin
+      upd_valid_r  <= (send && x.desc.ordered) || (drop && pin_down);
+      upd_flow_r   <= x.desc.flow[FLOW_W-1:0];
+      upd_port_r   <= send_port;
+      upd_send_r   <= send;
+      upd_freeze_r <= drop && pin_down;
+    end
+  end
+
+  assign o_flow_upd_valid  = upd_valid_r;
+  assign o_flow_upd_flow   = upd_flow_r;
+  assign o_flow_upd_port   = upd_port_r;
+  assign o_flow_upd_send   = upd_send_r;
+  assign o_flow_upd_freeze = upd_freeze_r;
+
+  // drop event
+  always_comb begin
+    evt_body        = '0;
+    evt_body.detail = 32'(x.desc.dst_nid);
+    evt_body.cookie = x.desc.cookie;
+    evt_body.source = 4'(x.stream);
+    evt_body.code   = i_flow_lk_frozen ? ERR_FROZEN_DROP : ERR_PIN_DOWN_DROP;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      evt_valid_r <= 1'b0;
+    end else if (drop) begin
+      evt_valid_r <= 1'b1;
+    end else if (i_evt_ready) begin
+      evt_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (drop) begin
+      evt_stream_r <= x.stream;
+      evt_r.kind   <= EVT_ERROR;
+      evt_r.body   <= evt_body;
+    end
+  end
+
+  assign o_evt_valid  = evt_valid_r;
+  assign o_evt_stream = evt_stream_r;
+  assign o_evt        = evt_r;
+
+  // assertions
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s3_r.valid && s3_r.desc.ordered |-> i_flow_lk_valid)
+  else $error("brg_host_tx_dispatch: flow lookup result missing");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_id_take |-> i_id_valid)
+  else $error("brg_host_tx_dispatch: id taken while none is offered");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_egr_alloc_valid))
+  else $error("brg_host_tx_dispatch: more than one egress reserved");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      send |-> !i_port_down[PORT_IDX_W'(send_port)] &&
+      i_egr_room[PORT_IDX_W'(send_port)][x.desc.rsp] >= 8'(x.desc.flits))
+  else $error("brg_host_tx_dispatch: packet sent to a port that cannot take it");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(send && drop))
+  else $error("brg_host_tx_dispatch: packet both sent and dropped");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s3_r.valid && s3_r.desc.ordered |-> s3_r.desc.seq == seq_commit_r[s3_r.cls])
+  else $error("brg_host_tx_dispatch: ordered packet out of turn");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(s1_r.valid && s2_r.valid && s1_r.stream == s2_r.stream))
+  else $error("brg_host_tx_dispatch: two choices of one stream in adjacent stages");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drop |-> !evt_valid_r)
+  else $error("brg_host_tx_dispatch: drop event over a pending one");
+
+endmodule

@@ -1,0 +1,232 @@
+module brg_host_tx_engine
+  import brg_pkg::*;
+  import brg_host_tx_pkg::*;
+(
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    // packet from dispatch
+    input  logic                   i_start_valid,
+    input  start_t                 i_start,
+    // state seen by dispatch
+    output logic     [FLITS_W-1:0] o_rem,
+    output logic                   o_go,
+    output logic                   o_drop,
+    output logic     [ PORT_W-1:0] o_port,
+    // packet being written, for cut-through
+    input  logic                   i_cur_busy,
+    input  logic     [ SLOT_W-1:0] i_cur_hdr,
+    input  logic     [FLITS_W-1:0] i_cur_count,
+    // buffer read
+    output logic                   o_rd_en,
+    output logic     [ SLOT_W-1:0] o_rd_slot,
+    input  logic     [ WORD_W-1:0] i_rd_word,
+    // slot free
+    output logic                   o_free_valid,
+    output logic     [ SLOT_W-1:0] o_free_slot,
+    // space release at the last flit
+    output logic                   o_rel_valid,
+    output release_t               o_rel,
+    // egress write
+    output logic                   o_out_valid,
+    output logic     [ FLIT_W-1:0] o_out_data,
+    output side_t                  o_out_side,
+    output logic     [ PORT_W-1:0] o_out_port
+);
+
+  localparam logic [FLITS_W-1:0] ONE_FLIT = FLITS_W'(1);
+
+  // packet being copied
+  logic [FLITS_W-1:0] rem_r;
+  logic [FLITS_W-1:0] idx_r;
+  logic hdr_pend_r;
+  logic cut_r;
+  start_t pkt_r;
+  logic [FLITS_W-1:0] rem_nxt;
+  logic [FLITS_W-1:0] idx_nxt;
+  logic hdr_pend_nxt;
+  logic cut_nxt;
+  start_t pkt_nxt;
+
+  // read issue
+  logic idle_start;
+  logic busy_start;
+  logic written;
+  logic go;
+  start_t rd_pkt;
+  logic rd_head;
+  logic rd_tail;
+
+  // read stage
+  logic rd_valid_r;
+  logic rd_head_r;
+  logic rd_tail_r;
+  logic [PORT_W-1:0] rd_port_r;
+  logic rd_rsp_r;
+  logic rd_ordered_r;
+  logic [PKT_ID_W-1:0] rd_pkt_id_r;
+  logic [GEN_W-1:0] rd_gen_r;
+
+  // output stage
+  logic out_valid_r;
+  logic [FLIT_W-1:0] out_data_r;
+  side_t out_side_r;
+  logic [PORT_W-1:0] out_port_r;
+  logic [FLIT_W-1:0] stamped;
+  hdr_t stamp_hdr;
+
+  assign idle_start = i_start_valid && (rem_r == '0);
+  assign busy_start = i_start_valid && (rem_r != '0);
+
+  // a flit of the packet still being written is read only once it is in
+  assign written = hdr_pend_r || !(cut_r && i_cur_busy) || (idx_r < i_cur_count);
+  assign go = (rem_r != '0) && written;
+
+  assign rd_pkt = idle_start ? i_start : pkt_r;
+  assign rd_head = idle_start || hdr_pend_r;
+  assign rd_tail = idle_start ? (i_start.desc.flits == ONE_FLIT) : (rem_r == ONE_FLIT);
+
+  assign o_rd_en = go || idle_start;
+  always_comb begin
+    if (idle_start) begin
+      o_rd_slot = i_start.desc.hdr;
+    end else if (hdr_pend_r) begin
+      o_rd_slot = pkt_r.desc.hdr;
+    end else begin
+      o_rd_slot = i_rd_word[WORD_W-1:FLIT_W];
+    end
+  end
+
+  // every flit read is freed at once, the ram has already latched it
+  assign o_free_valid = o_rd_en;
+  assign o_free_slot  = o_rd_slot;
+
+  assign o_rel_valid  = o_rd_en && rd_tail;
+  always_comb begin
+    o_rel             = '0;
+    o_rel.cls         = rd_pkt.cls;
+    o_rel.take_class  = rd_pkt.desc.take_class;
+    o_rel.take_pool   = rd_pkt.desc.take_pool;
+    o_rel.take_shared = rd_pkt.desc.take_shared;
+  end
+
+  // packet state
+  always_comb begin
+    rem_nxt      = rem_r;
+    idx_nxt      = idx_r;
+    hdr_pend_nxt = hdr_pend_r;
+    cut_nxt      = cut_r && i_cur_busy;
+    pkt_nxt      = pkt_r;
+    if (go) begin
+      rem_nxt      = rem_r - ONE_FLIT;
+      idx_nxt      = idx_r + ONE_FLIT;
+      hdr_pend_nxt = 1'b0;
+    end
+    if (idle_start) begin
+      rem_nxt      = i_start.desc.flits - ONE_FLIT;
+      idx_nxt      = ONE_FLIT;
+      hdr_pend_nxt = 1'b0;
+      pkt_nxt      = i_start;
+    end else if (busy_start) begin
+      rem_nxt      = i_start.desc.flits;
+      idx_nxt      = '0;
+      hdr_pend_nxt = 1'b1;
+      pkt_nxt      = i_start;
+    end
+    if (i_start_valid) begin
+      cut_nxt = i_cur_busy && (i_cur_hdr == i_start.desc.hdr);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rem_r      <= '0;
+      idx_r      <= '0;
+      hdr_pend_r <= 1'b0;
+      cut_r      <= 1'b0;
+      pkt_r      <= '0;
+      rd_valid_r <= 1'b0;
+      rd_head_r  <= 1'b0;
+      rd_tail_r  <= 1'b0;
+    end else begin
+      rem_r      <= rem_nxt;
+      idx_r      <= idx_nxt;
+      hdr_pend_r <= hdr_pend_nxt;
+      cut_r      <= cut_nxt;
+      pkt_r      <= pkt_nxt;
+      rd_valid_r <= o_rd_en && !rd_pkt.drop;
+      rd_head_r  <= rd_head;
+      rd_tail_r  <= rd_tail;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_rd_en) begin
+      rd_port_r    <= rd_pkt.port;
+      rd_rsp_r     <= rd_pkt.desc.rsp;
+      rd_ordered_r <= rd_pkt.desc.ordered;
+      rd_pkt_id_r  <= rd_pkt.pkt_id;
+      rd_gen_r     <= rd_pkt.gen;
+    end
+  end
+
+  // header stamp
+  always_comb begin
+    stamp_hdr         = hdr_t'(i_rd_word[HDR_FIELDS_W-1:0]);
+    stamp_hdr.pkt_id  = rd_pkt_id_r;
+    stamp_hdr.gen     = rd_gen_r;
+    stamp_hdr.ordered = rd_ordered_r;
+    stamped           = i_rd_word[FLIT_W-1:0];
+    if (rd_head_r) begin
+      stamped[HDR_FIELDS_W-1:0] = stamp_hdr;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+      out_port_r  <= '0;
+      out_side_r  <= '0;
+    end else begin
+      out_valid_r     <= rd_valid_r;
+      out_port_r      <= rd_port_r;
+      out_side_r.ctrl <= 1'b0;
+      out_side_r.vc   <= rd_rsp_r ? VC_RSP : VC_REQ;
+      out_side_r.head <= rd_head_r;
+      out_side_r.tail <= rd_tail_r;
+      out_side_r.pool <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rd_valid_r) begin
+      out_data_r <= stamped;
+    end
+  end
+
+  assign o_out_valid = out_valid_r;
+  assign o_out_data = out_data_r;
+  assign o_out_side = out_side_r;
+  assign o_out_port = out_port_r;
+
+  assign o_rem = rem_r;
+  assign o_go = go;
+  assign o_drop = pkt_r.drop;
+  assign o_port = pkt_r.port;
+
+  // assertions
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_start |-> rem_r == ONE_FLIT && go)
+  else $error("brg_host_tx_engine: start while the engine is busy");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_start_valid |-> i_start.desc.flits != '0 && 32'(i_start.desc.flits) <= MAX_PKT_FLITS)
+  else $error("brg_host_tx_engine: start with a bad flit count");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rem_r != '0 |-> 32'(idx_r) + 32'(rem_r) == 32'(pkt_r.desc.flits))
+  else $error("brg_host_tx_engine: flit index lost");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      out_valid_r |-> !rd_valid_r || rd_head_r || rd_port_r == out_port_r)
+  else $error("brg_host_tx_engine: port changed inside a packet");
+
+endmodule

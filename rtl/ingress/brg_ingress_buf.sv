@@ -1,0 +1,358 @@
+module brg_ingress_buf
+  import brg_pkg::*;
+  import brg_rx_pkg::*;
+#(
+    parameter int BUF_FLITS = brg_pkg::INGRESS_FLITS,
+    parameter int NUM_PHANTOMS = 4 * brg_pkg::NUM_DATA_VCS,
+    parameter int ACK_OUT_DEPTH = 3,
+    localparam int NUM_QUEUES = NUM_DATA_VCS * NUM_STREAMS + 1,
+    localparam int QUEUE_W = $clog2(NUM_QUEUES)
+) (
+    input  logic                                         i_clk,
+    input  logic                                         i_rst_n,
+    // flit append
+    input  logic                                         i_app_valid,
+    input  logic     [     QUEUE_W-1:0]                  i_app_queue,
+    input  rx_meta_t                                     i_app_meta,
+    input  logic                                         i_app_pool,
+    input  logic     [      FLIT_W-1:0]                  i_app_data,
+    // synthetic tail append, ahead of a flit append to the same queue
+    input  logic                                         i_close_valid,
+    input  logic     [     QUEUE_W-1:0]                  i_close_queue,
+    output logic                                         o_close_ready,
+    // queue heads for brg_eject
+    output logic     [NUM_DATA_VCS-1:0][NUM_STREAMS-1:0] o_q_valid,
+    output logic     [NUM_DATA_VCS-1:0][NUM_STREAMS-1:0] o_q_done,
+    output rx_meta_t [NUM_DATA_VCS-1:0][NUM_STREAMS-1:0] o_q_meta,
+    // read port
+    input  logic     [ NUM_STREAMS-1:0]                  i_rd_req,
+    input  logic     [ NUM_STREAMS-1:0][      DVC_W-1:0] i_rd_vc,
+    output logic     [ NUM_STREAMS-1:0]                  o_rd_grant,
+    output logic                                         o_rd_valid,
+    output logic     [    STREAM_W-1:0]                  o_rd_stream,
+    output rx_meta_t                                     o_rd_meta,
+    output logic     [      FLIT_W-1:0]                  o_rd_data,
+    // ack flits for brg_e2e
+    output logic                                         o_ack_valid,
+    output ack_t                                         o_ack,
+    input  logic                                         i_ack_ready,
+    // a flit that held a credit left the buffer
+    output logic                                         o_ret_valid,
+    output logic     [        VC_W-1:0]                  o_ret_vc,
+    output logic                                         o_ret_pool
+);
+
+  localparam int NUM_SLOTS = BUF_FLITS + NUM_PHANTOMS;
+  localparam int SLOT_W = $clog2(NUM_SLOTS);
+  localparam int BUF_IDX_W = $clog2(BUF_FLITS);
+  localparam int PHANTOM_IDX_W = (NUM_PHANTOMS > 1) ? $clog2(NUM_PHANTOMS) : 1;
+  localparam int COUNT_W = $clog2(NUM_SLOTS + 1);
+  localparam int ACK_COUNT_W = $clog2(ACK_OUT_DEPTH + 1);
+  localparam int FREE_COUNT_W = $clog2(BUF_FLITS + 1);
+  localparam int PHANTOM_COUNT_W = $clog2(NUM_PHANTOMS + 1);
+  localparam int ACK_QUEUE = NUM_QUEUES - 1;
+  localparam logic [SLOT_W-1:0] FIRST_PHANTOM = SLOT_W'(BUF_FLITS);
+
+  typedef struct packed {
+    rx_meta_t meta;
+    logic     pool;
+  } info_t;
+
+  localparam info_t PHANTOM_INFO = '{
+      meta: '{head: 1'b0, tail: 1'b1, err: 1'b1, msg: 1'b0, ticket: '0},
+      pool: 1'b0
+  };
+
+  // queue state
+  logic [NUM_QUEUES-1:0][COUNT_W-1:0] count_r;
+  logic [NUM_QUEUES-1:0][COUNT_W-1:0] count_nxt;
+  logic [NUM_QUEUES-1:0][COUNT_W-1:0] tails_r;
+  logic [NUM_QUEUES-1:0][COUNT_W-1:0] tails_nxt;
+  logic [NUM_QUEUES-1:0][SLOT_W-1:0] head_r;
+  logic [NUM_QUEUES-1:0][SLOT_W-1:0] head_nxt;
+  info_t [NUM_QUEUES-1:0] head_info_r;
+  info_t [NUM_QUEUES-1:0] head_info_nxt;
+  logic [NUM_QUEUES-1:0][SLOT_W-1:0] tail_r;
+  logic [NUM_QUEUES-1:0][SLOT_W-1:0] tail_nxt;
+
+  // links, each slot holds the slot and descriptor of its successor
+  logic [SLOT_W-1:0] link_slot_r[NUM_SLOTS];
+  info_t link_info_r[NUM_SLOTS];
+  logic link_close_we;
+  logic [SLOT_W-1:0] link_close_addr;
+  logic link_app_we;
+  logic [SLOT_W-1:0] link_app_addr;
+
+  // slot pools
+  logic slot_avail;
+  logic [BUF_IDX_W-1:0] slot_idx;
+  logic slot_free;
+  logic [BUF_IDX_W-1:0] slot_free_idx;
+  logic [FREE_COUNT_W-1:0] slot_free_count;
+  logic phantom_avail;
+  logic [PHANTOM_IDX_W-1:0] phantom_idx;
+  logic phantom_free;
+  logic [PHANTOM_IDX_W-1:0] phantom_free_idx;
+  logic [PHANTOM_COUNT_W-1:0] phantom_free_count;
+  logic close_fire;
+  logic [SLOT_W-1:0] app_slot;
+  logic [SLOT_W-1:0] close_slot;
+  info_t app_info;
+  logic same_queue;
+
+  // read side
+  logic ack_read;
+  logic [ACK_COUNT_W-1:0] ack_count;
+  logic ack_inflight_r;
+  logic ack_push_ready;
+  logic [NUM_STREAMS-1:0] engine_grant;
+  logic [STREAM_W-1:0] engine_idx;
+  logic engine_valid;
+  logic rd_fire;
+  logic [QUEUE_W-1:0] rd_queue;
+  logic [SLOT_W-1:0] rd_slot;
+  info_t rd_info;
+  logic [SLOT_W-1:0] rd_next_slot;
+  info_t rd_next_info;
+  logic rd_real;
+  logic rd_valid_r;
+  logic [STREAM_W-1:0] rd_stream_r;
+  rx_meta_t rd_meta_r;
+  logic [FLIT_W-1:0] ram_rd_data;
+
+  // slot allocation
+  assign app_slot = SLOT_W'(slot_idx);
+  assign close_slot = FIRST_PHANTOM + SLOT_W'(phantom_idx);
+  assign close_fire = i_close_valid && phantom_avail;
+  assign o_close_ready = phantom_avail;
+  assign app_info = '{meta: i_app_meta, pool: i_app_pool};
+  assign same_queue = close_fire && i_app_valid && (i_close_queue == i_app_queue);
+
+  brg_free_list #(
+      .DEPTH(BUF_FLITS)
+  ) u_slots (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .o_alloc_valid(slot_avail),
+      .o_alloc_idx  (slot_idx),
+      .i_alloc      (i_app_valid),
+      .i_free       (slot_free),
+      .i_free_idx   (slot_free_idx),
+      .o_free_count (slot_free_count)
+  );
+
+  brg_free_list #(
+      .DEPTH(NUM_PHANTOMS)
+  ) u_phantoms (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .o_alloc_valid(phantom_avail),
+      .o_alloc_idx  (phantom_idx),
+      .i_alloc      (close_fire),
+      .i_free       (phantom_free),
+      .i_free_idx   (phantom_free_idx),
+      .o_free_count (phantom_free_count)
+  );
+
+  // flit storage
+  brg_ram_2p #(
+      .DEPTH(BUF_FLITS),
+      .WIDTH(FLIT_W)
+  ) u_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (i_app_valid),
+      .i_wr_addr(slot_idx),
+      .i_wr_data(i_app_data),
+      .i_rd_en  (rd_fire && rd_real),
+      .i_rd_addr(rd_slot[BUF_IDX_W-1:0]),
+      .o_rd_data(ram_rd_data)
+  );
+
+  // read arbitration: the ack queue first, then an engine
+  assign ack_read = (count_r[ACK_QUEUE] != '0) &&
+      (32'(ack_count) + 32'(ack_inflight_r) < ACK_OUT_DEPTH);
+
+  brg_rr_arb #(
+      .N(NUM_STREAMS)
+  ) u_engine_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (ack_read ? '0 : i_rd_req),
+      .i_take     (engine_valid),
+      .o_grant    (engine_grant),
+      .o_grant_idx(engine_idx),
+      .o_valid    (engine_valid)
+  );
+
+  assign o_rd_grant = engine_grant;
+  assign rd_fire = ack_read || engine_valid;
+  assign rd_queue = ack_read ? QUEUE_W'(ACK_QUEUE) :
+      QUEUE_W'(32'(i_rd_vc[engine_idx]) * NUM_STREAMS + 32'(engine_idx));
+  assign rd_slot = head_r[rd_queue];
+  assign rd_info = head_info_r[rd_queue];
+  assign rd_real = !rd_info.meta.err;
+  assign rd_next_slot = link_slot_r[rd_slot];
+  assign rd_next_info = link_info_r[rd_slot];
+
+  // slot release and credit return
+  assign slot_free = rd_fire && rd_real;
+  assign slot_free_idx = rd_slot[BUF_IDX_W-1:0];
+  assign phantom_free = rd_fire && !rd_real;
+  assign phantom_free_idx = PHANTOM_IDX_W'(rd_slot - FIRST_PHANTOM);
+  assign o_ret_valid = rd_fire && rd_real;
+  assign o_ret_vc = ack_read ? VC_ACK : VC_W'(i_rd_vc[engine_idx]);
+  assign o_ret_pool = rd_info.pool;
+
+  // queue update
+  always_comb begin
+    count_nxt = count_r;
+    tails_nxt = tails_r;
+    head_nxt = head_r;
+    head_info_nxt = head_info_r;
+    tail_nxt = tail_r;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      logic app_close;
+      logic app_flit;
+      logic rd;
+      logic [SLOT_W-1:0] first_slot;
+      info_t first_info;
+      app_close = close_fire && (32'(i_close_queue) == q);
+      app_flit = i_app_valid && (32'(i_app_queue) == q);
+      rd = rd_fire && (32'(rd_queue) == q);
+      first_slot = app_close ? close_slot : app_slot;
+      first_info = app_close ? PHANTOM_INFO : app_info;
+      count_nxt[q] = count_r[q] + COUNT_W'(app_close) + COUNT_W'(app_flit) - COUNT_W'(rd);
+      tails_nxt[q] = tails_r[q] + COUNT_W'(app_close) + COUNT_W'(app_flit && i_app_meta.tail) -
+          COUNT_W'(rd && head_info_r[q].meta.tail);
+      if (rd && (count_r[q] != COUNT_W'(1))) begin
+        head_nxt[q] = rd_next_slot;
+        head_info_nxt[q] = rd_next_info;
+      end else if ((rd || (count_r[q] == '0)) && (app_close || app_flit)) begin
+        head_nxt[q] = first_slot;
+        head_info_nxt[q] = first_info;
+      end
+      if (app_flit) begin
+        tail_nxt[q] = app_slot;
+      end else if (app_close) begin
+        tail_nxt[q] = close_slot;
+      end
+    end
+  end
+
+  // link writes: the synthetic tail after the queue tail, the flit after the
+  // queue tail or after the synthetic tail written in the same cycle
+  assign link_close_we = close_fire && (count_r[i_close_queue] != '0);
+  assign link_close_addr = tail_r[i_close_queue];
+  assign link_app_we = i_app_valid && (same_queue || (count_r[i_app_queue] != '0));
+  assign link_app_addr = same_queue ? close_slot : tail_r[i_app_queue];
+
+  always_ff @(posedge i_clk) begin
+    if (link_close_we) begin
+      link_slot_r[link_close_addr] <= close_slot;
+      link_info_r[link_close_addr] <= PHANTOM_INFO;
+    end
+    if (link_app_we) begin
+      link_slot_r[link_app_addr] <= app_slot;
+      link_info_r[link_app_addr] <= app_info;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r <= '0;
+      tails_r <= '0;
+      head_r <= '0;
+      head_info_r <= '0;
+      tail_r <= '0;
+      ack_inflight_r <= 1'b0;
+      rd_valid_r <= 1'b0;
+      rd_stream_r <= '0;
+      rd_meta_r <= '0;
+    end else begin
+      count_r <= count_nxt;
+      tails_r <= tails_nxt;
+      head_r <= head_nxt;
+      head_info_r <= head_info_nxt;
+      tail_r <= tail_nxt;
+      ack_inflight_r <= ack_read;
+      rd_valid_r <= engine_valid;
+      rd_stream_r <= engine_idx;
+      rd_meta_r <= rd_info.meta;
+    end
+  end
+
+  // queue heads
+  always_comb begin
+    for (int v = 0; v < NUM_DATA_VCS; v++) begin
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        o_q_valid[v][s] = (count_r[v*NUM_STREAMS+s] != '0);
+        o_q_done[v][s]  = (tails_r[v*NUM_STREAMS+s] != '0);
+        o_q_meta[v][s]  = head_info_r[v*NUM_STREAMS+s].meta;
+      end
+    end
+  end
+
+  assign o_rd_valid  = rd_valid_r;
+  assign o_rd_stream = rd_stream_r;
+  assign o_rd_meta   = rd_meta_r;
+  assign o_rd_data   = ram_rd_data;
+
+  // ack output queue
+  brg_fifo #(
+      .WIDTH($bits(ack_t)),
+      .DEPTH(ACK_OUT_DEPTH)
+  ) u_ack_out (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(ack_inflight_r),
+      .o_push_ready(ack_push_ready),
+      .i_push_data (ram_rd_data[$bits(ack_t)-1:0]),
+      .o_pop_valid (o_ack_valid),
+      .i_pop_ready (i_ack_ready),
+      .o_pop_data  (o_ack),
+      .o_count     (ack_count)
+  );
+
+  // assertions
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_app_valid |-> slot_avail)
+  else $error("brg_ingress_buf: flit written with no free slot");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_app_valid |-> i_app_meta.err == 1'b0)
+  else $error("brg_ingress_buf: flit append marked as synthetic");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ack_inflight_r |-> ack_push_ready)
+  else $error("brg_ingress_buf: ack output queue overrun");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) engine_valid |-> count_r[rd_queue] != '0)
+  else $error("brg_ingress_buf: read granted on an empty queue");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rd_fire && !rd_real |-> rd_slot >= FIRST_PHANTOM)
+  else $error("brg_ingress_buf: synthetic tail outside the phantom slots");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rd_fire && rd_real |-> rd_slot < FIRST_PHANTOM)
+  else $error("brg_ingress_buf: flit descriptor on a phantom slot");
+
+  // every slot is either free or on exactly one queue
+  logic [31:0] held_count;
+  logic [31:0] slots_held;
+
+  always_comb begin
+    held_count = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      held_count += 32'(count_r[q]);
+    end
+  end
+
+  assign slots_held = BUF_FLITS - 32'(slot_free_count) + NUM_PHANTOMS - 32'(phantom_free_count);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_count == slots_held)
+  else $error("brg_ingress_buf: %0d flits queued against %0d slots held", held_count, slots_held);
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) tails_r[q] <= count_r[q])
+    else $error("brg_ingress_buf: queue %0d holds more tails than flits", q);
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/ord_tbl/brg_ord_tbl.sv

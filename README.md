@@ -23,11 +23,14 @@ clock.
 
 ## Status
 
-This build contains the shared package, the library blocks (RAM wrappers,
-FIFOs, round-robin arbiter, free list) and the register block with its event
-merge and interrupt. The datapath units are not yet part of the build; their
-outputs at `brg_top` are held idle. The specification is
-[doc/interface.rst](doc/interface.rst), and the review table is
+Every unit is instantiated in `brg_top`. Matching handles exact posts and
+messages, context enable and flow resume; wildcard posts, cancel, purge and
+context resume are not built yet. The host injection unit, the receive path
+(ingress and ejection) and the matching engine pass their own unit tests. The
+top-level tests through two instances are being brought up and are not yet
+part of `make test`. The specification is
+[doc/interface.rst](doc/interface.rst), the microarchitecture of each unit is
+in [doc/units/](doc/units/), and the review table is
 [doc/design_review.rst](doc/design_review.rst).
 
 ## Build and test
