@@ -166,9 +166,11 @@ test: $(TEST_RESULTS)
 	  fi; \
 	done < <(cat $(TEST_LIST) $(wildcard $(KNOWN_FAILING)) | sed -e 's/$(HASH).*//' | awk '$(NORMALIZE_LINE)'); \
 	if [ $$((passed + failed)) -eq 0 ]; then echo "test: no tests listed"; exit 1; fi; \
-	if [ $$known_failed -ne 0 ]; then echo "$$known_failed of the failures are listed in $(KNOWN_FAILING)"; fi; \
-	echo "$$passed passed, $$failed failed"; \
+	echo "$$known_failed known failing, listed in $(KNOWN_FAILING) and not counted below"; \
+	echo "$$passed passed, $$((failed - known_failed)) failed"; \
 	[ $$((failed - known_failed)) -eq 0 ]
+
+include model/model.mk
 
 format:
 	verible-verilog-format --inplace $$(find rtl dv -type f \( -name '*.sv' -o -name '*.svh' \))

@@ -83,5 +83,7 @@ A crash, a time-out or a missing log is a failure. At the end the target
 prints one result per test and the line ``N passed, N failed``.
 
 Tests listed in ``dv/known_failing.txt``, in the same format, are run and
-reported as known failures. They are counted as failed, but they do not make
-the target fail. Any other failure does.
+reported as known failures (``KNOWN FAIL``), each with its reason in the
+known-issues list. They are counted on a line of their own ahead of the closing
+line, which counts the other tests, and they do not make the target fail. Any
+other failure does.

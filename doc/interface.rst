@@ -227,23 +227,33 @@ due control flit before data.
 INIT
 ~~~~
 
-After reset, whenever ``i_link_up`` rises, and when the peer is seen to
-restart, each ingress sends INIT: a control flit with init set, a new 4-bit
-sequence number and its free reserved space per VC and free shared space in
-the return fields. It repeats the INIT every 1,024 cycles until an INIT_ACK
-with that sequence number arrives. Every data flit that arrives between
-sending the INIT and receiving the matching INIT_ACK is dropped and its credit
-is not returned, because it was sent under the old credit view. The next data
-flit expected after the INIT_ACK is a head flit.
+After reset and whenever ``i_link_up`` rises, each ingress sends INIT with
+sequence number 0: a control flit with init set and its free reserved space
+per VC and free shared space in the return fields. Sequence 0 asks the peer to
+start over. The ingress repeats its INIT every 1,024 cycles until an INIT_ACK
+with that sequence number arrives. While it waits, every control flit it sends
+carries the INIT, and it holds its credit returns. Every data flit that arrives
+between sending the INIT and receiving the matching INIT_ACK is dropped and its
+credit is not returned, because it was sent under the old credit view. The
+next data flit expected after the INIT_ACK is a head flit.
 
-An egress answers every INIT with an INIT_ACK carrying its sequence number and
-sets (does not add) its counters from the INIT. An egress that has had no
-INIT since reset or since its link went down has zero credits and sends only
-control flits. An INIT that reaches an egress that has already been
-initialized means the peer restarted: the egress abandons the packet it was
-sending (the rest of that packet is discarded and its ID later times out),
-starts again at a head flit, and its own ingress closes any open packet and
-sends a fresh INIT.
+An egress answers every INIT with an INIT_ACK carrying its sequence number.
+It sets (does not add) its counters from an INIT, except from a repeat of the
+INIT it last applied (same sequence number other than 0), which changes
+nothing. It sends data only after it has seen, since the INIT it applied, a
+control flit from the peer without init set, which confirms that the INIT_ACK
+has arrived. Until then, and while it has had no INIT since reset or since its
+link went down, it has no credits and sends only control flits. Returns that
+reach an egress with no INIT applied are ignored.
+
+An INIT with sequence 0 that reaches an egress means the peer has reset or
+its link came up. If the egress had been sending, it abandons the packet in
+progress (the rest of that packet is discarded and its ID later times out)
+and starts again at a head flit once confirmed. Whatever the egress state, its
+own ingress closes any open packet and sends a fresh INIT with a sequence
+number from 1 to 15, unless it is already waiting for an INIT_ACK. An INIT
+with any other sequence number never triggers a fresh INIT, so the two ends
+cannot restart each other forever.
 
 Link down
 ~~~~~~~~~
@@ -352,14 +362,18 @@ full, when ACK_TIMER cycles have passed since its first ID, or when its slot is
 needed. A packet delivered with a framing error is not acked.
 
 An ack whose ID is live with the same generation frees the ID, decrements the
-flow count of an ordered packet and reports the cookie in an ACK event (up to
-seven cookies per event, when enabled). An ack with a stale generation is
-counted and ignored. An ID older than TIMEOUT ticks (1,024 cycles each) is
-freed with its generation advanced, its flow is frozen if it was ordered, and
-a TIMEOUT event carries cookie, destination, ID and generation. An ID is freed
-exactly once, whichever of ack and timeout comes first; the other is ignored.
-Timeouts are detected within 4,096 cycles of expiring. The timeout must exceed
-the fabric's packet lifetime.
+flow count of an ordered packet and reports the cookie in an ACK event, when
+enabled. An ACK event carries up to seven cookies; it is sent when it is full
+or in a cycle in which no further ack joins it. An ack with a stale generation,
+or with an ID outside the pool, is counted in STALE_ACK and ignored. An ack flit
+whose count is above 8 is taken as 8. An ID older than TIMEOUT ticks (1,024
+cycles each) is freed, its flow is frozen if it was ordered, and a TIMEOUT
+event carries cookie, destination, ID and generation. The generation of an ID
+advances each time it is freed, by ack or by timeout. An ID is freed exactly
+once, whichever of ack and timeout comes first; the other is ignored. While
+the event stream is taken, a timeout is detected within
+(TIMEOUT + 1) x 1,024 + 4,096 cycles of dispatch. The timeout must exceed the
+fabric's packet lifetime.
 
 After reset, arriving acks are dropped and nothing is dispatched until QUIET
 ticks have passed since the end of the init sweep, so that acks from before the

@@ -19,6 +19,7 @@
 #define BRG_IRQ_ENABLE        0x0034u
 #define BRG_ID_STATUS         0x0038u
 #define BRG_STORE_STATUS      0x003Cu
+#define BRG_STALE_ACK         0x0040u
 #define BRG_PORT_CNT(p, c)    (0x0100u + 0x40u * (p) + 4u * (c))
 #define BRG_ERR_COUNT         0x0200u
 #define BRG_ERR_LAST(w)       (0x0210u + 4u * (w))

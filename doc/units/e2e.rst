@@ -202,25 +202,28 @@ written, at the smallest sizes at which requests collide. ``make model`` runs
 them (``model/model.mk``); each file holds two parts that are checked as
 separate runs.
 
-=========  =====================================================  ==========
-Run        Content                                                Result
-=========  =====================================================  ==========
-link       credit protocol with INIT, INIT_ACK and 4-bit          see below
+=========  =====================================================  ===========
+Run        Content                                                States
+=========  =====================================================  ===========
+link       credit protocol with INIT, INIT_ACK and 4-bit          2,195,461
            sequence numbers: two nodes, one VC with one reserved
            and one shared credit, two-flit packets, three
            messages in flight each way, staggered link-up, two
            resets or link drops per run
-order      ordered flows: one entry shared by two aliasing        see below
+order      ordered flows: one entry shared by two aliasing        31,826
            flows, two ports with a fixed FIFO path each, two IDs,
            three packets, acks in any order, timeouts of packets
            still in the fabric, port down, resume with and
            without re-pin
-table      brg_ord_tbl cycle by cycle, one entry hit by every     see below
+table      brg_ord_tbl cycle by cycle, one entry hit by every     133,444
            access, counts wrapping at 4
-tracker    brg_e2e free pipeline cycle by cycle: two IDs, two     see below
+tracker    brg_e2e free pipeline cycle by cycle: two IDs, two     618,752
            generations, allocation, ack intake, scanner with its
            candidate queue, event stall, flow count
-=========  =====================================================  ==========
+=========  =====================================================  ===========
+
+Every run explores its whole state space without an error. On a loaded
+eight-core machine with two threads the runs took 61, 1, 52 and 251 seconds.
 
 Checks: credits never negative (every range is checked) and conserved once a
 direction is initialized, no data accepted under a stale credit view, framing

@@ -117,11 +117,15 @@ active               oldest of up to four first matches (``seq_older``) is
 message, context     NOT_MATCHED when the context is out of range, DISABLED,
 not active           or PURGING after a disable. HANDED_OFF when PURGING
                      after a hand-off or SOFTWARE.
-exact post, context  The exact unexpected chain of its key is walked. The
-active               first match is unlinked from all four lists and a MATCH
-                     event carries the post's cookie and the header's stamp.
-                     Otherwise the post is appended to its exact posted chain
-                     with the context's post sequence, which then advances.
+post, context        The unexpected list of its index is walked: the exact
+active               chain, the (context, tag) chain for ANY_SOURCE, the
+                     (context, rank) chain for ANY_TAG, or the context's age
+                     list when both are wildcards, whose head always fits.
+                     The first match is the oldest. It is unlinked from all
+                     four lists and a MATCH event carries the post's cookie
+                     and the header's stamp. Otherwise the post is appended to
+                     the posted chain of its index with the context's post
+                     sequence, which then advances.
 post, context not    POST_REJECTED event with the cookie. This includes
 active               DISABLED and out-of-range contexts.
 context enable       From DISABLED: ACTIVE, post sequence set from the cookie
@@ -134,8 +138,7 @@ context disable      From ACTIVE or SOFTWARE with no entry held: PURGING, then
 flow resume          Taken at once from the command channel; one cycle later
                      ``o_flow_resume_valid`` pulses with
                      ``flow_hash(rank[19:0], tag[2:0])`` and the repin bit.
-wildcard post,       ERROR BAD_COMMAND, consumed.
-cancel, context
+cancel, context      ERROR BAD_COMMAND, consumed.
 resume, unknown
 opcode
 ===================  ========================================================
@@ -168,8 +171,9 @@ Locks and hazards
 An operation takes its locks at the decision in slot 3. The lock set is the
 context (any in-range context), and, for an active context, every bin it
 reads or writes: a message locks its four posted bins and its three
-unexpected bins, an exact post locks its exact posted bin and its exact
-unexpected bin. Posted and unexpected bins are separate lock spaces, and bins
+unexpected bins, a post locks the posted bin of its index and the unexpected
+bin of the list it walks (none for the age list, which the context lock
+covers). Posted and unexpected bins are separate lock spaces, and bins
 are compared per index as table rows. With one decision per frame and two
 frames in flight, the only operation an incoming one can meet is the one in
 stage 1, so a queue head is blocked exactly when its lock set meets that
@@ -219,8 +223,7 @@ Event queue full.                              An operation is issued only
                                                no event is ever refused.
 =============================================  ===============================
 
-The wildcard posts that follow will lock only the chain they walk and take the
-header's other bins late, through the same path. A purge or cancel walk will
+A purge or cancel walk will
 hold its own bin locks in slot 0; a late lock will then have to wait for it,
 which the frame allows because the walk is bounded.
 
@@ -311,9 +314,11 @@ Design decisions
 * The frame is a fixed four-cycle schedule of two overlapping stages, with
   slot 0 of the entry arrays left for purge and cancel walks, instead of an
   arbiter per array.
-* An exact post locks at issue only the chains it walks and appends to. The
-  header's other chains are locked late, which is the same path wildcard
-  posts need.
+* A post locks at issue only the chains it walks and appends to. The
+  header's other chains are locked late.
+* The index of a post is carried with the operation as two bits
+  (``{any_tag, any_src}``), which number the posted index and the unexpected
+  list alike.
 * Posts to DISABLED or out-of-range contexts are rejected with POST_REJECTED.
 * Disable is accepted from ACTIVE and SOFTWARE when the context holds no
   entry, and refused with ERROR BAD_COMMAND while entries exist, because the
@@ -363,6 +368,6 @@ late_lock fail its audit.
 Not built
 ---------
 
-Wildcard posts, cancel, the purge walk with HANDOFF_DONE and DISABLE_DONE for
+Cancel, the purge walk with HANDOFF_DONE and DISABLE_DONE for
 contexts holding entries, and context resume are not built. Their commands are
 answered with ERROR BAD_COMMAND and consumed.

@@ -35,15 +35,23 @@ package brg_match_pkg;
     OP_POST    = 3'd1,
     OP_ENABLE  = 3'd2,
     OP_DISABLE = 3'd3,
-    OP_BAD     = 3'd4
+    OP_CANCEL  = 3'd4,
+    OP_RESUME  = 3'd5,
+    OP_BAD     = 3'd6
   } op_kind_e;
 
   /* verilator lint_on UNUSEDPARAM */
+
+  // index of a post, which is also the unexpected list its walk follows
+  function automatic logic [1:0] post_index(input logic any_src, input logic any_tag);
+    return {any_tag, any_src};
+  endfunction
 
   // an operation as taken from its queue
   typedef struct packed {
     op_kind_e                 kind;
     logic [2:0]               cmd_op;
+    logic [1:0]               index;
     logic [CTX_W-1:0]         ctx;
     logic [RANK_W-1:0]        rank;
     logic [TAG_W-1:0]         tag;

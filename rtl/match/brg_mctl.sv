@@ -312,13 +312,13 @@ module brg_mctl
   assign o_post_walk_tag = s1_r.op.tag;
 
   assign o_unexp_walk_start = at_walk && s1_valid_r && s1_r.probe && (s1_r.op.kind == OP_POST);
-  assign o_unexp_walk_list = 2'(IDX_EXACT);
+  assign o_unexp_walk_list = s1_r.op.index;
   assign o_unexp_walk_window = o_post_walk_window;
   assign o_unexp_walk_ctx = s1_r.op.ctx;
   assign o_unexp_walk_rank = s1_r.op.rank;
   assign o_unexp_walk_tag = s1_r.op.tag;
-  assign o_unexp_walk_any_src = 1'b0;
-  assign o_unexp_walk_any_tag = 1'b0;
+  assign o_unexp_walk_any_src = s1_r.op.index[0];
+  assign o_unexp_walk_any_tag = s1_r.op.index[1];
 
   always_ff @(posedge i_clk) begin
     if (at_walk) begin
@@ -501,12 +501,12 @@ module brg_mctl
           do_unexp_unlink = 1'b1;
           evt0_valid = 1'b1;
           evt0 = ctx_event(EVT_MATCH, s2_r.op.ctx, s2_r.op.cookie, i_unexp_cand_stamp);
-        end else if ((32'(s2_pbin_r[IDX_EXACT].len) >= CHAIN_LIMIT) ||
-                     !i_post_place_valid[IDX_EXACT]) begin
+        end else if ((32'(s2_pbin_r[s2_r.op.index].len) >= CHAIN_LIMIT) ||
+                     !i_post_place_valid[s2_r.op.index]) begin
           state_wr = 1'b1;
           evt0_valid = 1'b1;
-          evt0 =
-              handoff_event(s2_r.op.ctx, i_post_place_valid[IDX_EXACT] ? HOFF_CHAIN : HOFF_POSTED);
+          evt0 = handoff_event(s2_r.op.ctx,
+                               i_post_place_valid[s2_r.op.index] ? HOFF_CHAIN : HOFF_POSTED);
           evt1_valid = 1'b1;
           evt1 = ctx_event(EVT_POST_REJECTED, s2_r.op.ctx, s2_r.op.cookie, '0);
         end else begin
@@ -660,7 +660,7 @@ module brg_mctl
       .i_x_row             (x_bin_r),
       .i_x_ctx             (x_ctx_r),
       .i_x_bin             (x_ubin_r),
-      .i_post_new          (i_post_place_ptr[IDX_EXACT]),
+      .i_post_new          (i_post_place_ptr[s2_r.op.index]),
       .i_unexp_new         (i_unexp_alloc_ptr),
       .o_post_bin_wr_en    (o_post_bin_wr_en),
       .o_post_bin_wr_bin   (o_post_bin_wr_bin),
@@ -860,7 +860,7 @@ module brg_mctl
   else $error("brg_mctl: unexpected append without a free entry");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_post_alloc_en |-> i_post_place_valid[IDX_EXACT])
+      o_post_alloc_en |-> i_post_place_valid[s2_r.op.index])
   else $error("brg_mctl: posted append without a free entry");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(pick_win))

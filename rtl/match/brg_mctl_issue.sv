@@ -68,8 +68,9 @@ module brg_mctl_issue
       d.ulock = '1;
     end
     if (d.probe && (op.kind == OP_POST)) begin
-      d.plock[IDX_EXACT] = 1'b1;
-      d.ulock[IDX_EXACT] = 1'b1;
+      // the age list of a post with both wildcards is covered by the context lock
+      d.plock = NUM_INDEX'(1) << op.index;
+      d.ulock = NUM_HASHED'((NUM_INDEX)'(1) << op.index);
     end
     return d;
   endfunction
@@ -106,8 +107,9 @@ module brg_mctl_issue
     cand_op[CMD_CAND].rank = cmd.rank;
     cand_op[CMD_CAND].tag = cmd.tag;
     cand_op[CMD_CAND].cookie = cmd.cookie;
+    cand_op[CMD_CAND].index = post_index(cmd.any_src, cmd.any_tag);
     unique case (cmd.op)
-      RCMD_POST: cand_op[CMD_CAND].kind = (cmd.any_src || cmd.any_tag) ? OP_BAD : OP_POST;
+      RCMD_POST: cand_op[CMD_CAND].kind = OP_POST;
       RCMD_CTX_ENABLE: cand_op[CMD_CAND].kind = OP_ENABLE;
       RCMD_CTX_DISABLE: cand_op[CMD_CAND].kind = OP_DISABLE;
       default: cand_op[CMD_CAND].kind = OP_BAD;

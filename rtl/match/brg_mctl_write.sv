@@ -111,7 +111,7 @@ module brg_mctl_write
   ubin_t [NUM_LIST-1:0] unexp_bin;
   ubin_t [NUM_LIST-1:0] x_bin;
 
-  assign post_bin = pbin_t'(i_post_bin[IDX_EXACT]);
+  assign post_bin = pbin_t'(i_post_bin[i_op.index]);
   assign win_bin  = pbin_t'(i_post_bin[i_win_idx]);
 
   always_comb begin
@@ -148,10 +148,10 @@ module brg_mctl_write
       o_post_next_wr_en = (post_bin.len != '0);
       o_post_next_wr_ptr = post_bin.tail;
       o_post_next_wr_data = i_post_new;
-      o_post_bin_wr_en[IDX_EXACT] = 1'b1;
-      o_post_bin_wr_head[IDX_EXACT] = (post_bin.len == '0) ? i_post_new : post_bin.head;
-      o_post_bin_wr_tail[IDX_EXACT] = i_post_new;
-      o_post_bin_wr_len[IDX_EXACT] = post_bin.len + 1'b1;
+      o_post_bin_wr_en[i_op.index] = 1'b1;
+      o_post_bin_wr_head[i_op.index] = (post_bin.len == '0) ? i_post_new : post_bin.head;
+      o_post_bin_wr_tail[i_op.index] = i_post_new;
+      o_post_bin_wr_len[i_op.index] = post_bin.len + 1'b1;
     end
     if (i_write && i_post_unlink) begin
       o_post_next_wr_en = !i_win_head;

@@ -1,0 +1,10 @@
+rtl/pkg/brg_pkg.sv
+rtl/lib/brg_ram_2p.sv
+rtl/lib/brg_fifo.sv
+rtl/lib/brg_fifo_ram.sv
+rtl/lib/brg_rr_arb.sv
+-f rtl/ord_tbl/ord_tbl.f
+-f rtl/e2e/e2e.f
+dv/unit/e2e/tb_ord_tbl_check.sv
+dv/unit/e2e/tb_e2e_check.sv
+dv/unit/e2e/tb_e2e.sv

@@ -1,0 +1,712 @@
+// brg_e2e against a reference model of the tracking rules. Inputs change on
+// the falling edge and handshakes are sampled just before the rising edge.
+module tb_e2e_check;
+  import brg_pkg::*;
+
+  localparam int IDS = NUM_PKT_IDS;
+  localparam int PORTS = NUM_PORTS;
+
+  logic                       clk;
+  logic                       rst_n;
+  logic                       run;
+  cfg_t                       cfg;
+
+  logic                       id_valid;
+  logic     [   PKT_ID_W-1:0] id;
+  logic     [      GEN_W-1:0] id_gen;
+  logic                       id_take;
+  trk_rec_t                   id_rec;
+  logic     [      PORTS-1:0] ack_valid;
+  ack_t     [      PORTS-1:0] ack;
+  logic     [      PORTS-1:0] ack_ready;
+  logic     [NUM_STREAMS-1:0] dlv_valid;
+  dlv_ack_t [NUM_STREAMS-1:0] dlv;
+  logic     [NUM_STREAMS-1:0] dlv_ready;
+  logic                       ack_port_valid;
+  logic     [     PORT_W-1:0] ack_port;
+  logic     [      PORTS-1:0] ackrec_valid;
+  ack_rec_t                   ackrec;
+  logic     [      PORTS-1:0] ackrec_ready;
+  logic                       dec_valid;
+  logic     [     FLOW_W-1:0] dec_flow;
+  logic                       dec_timeout;
+  logic                       evt_valid;
+  evt_t                       evt;
+  logic                       evt_ready;
+  logic     [     PKT_ID_W:0] ids_free;
+  logic                       stale_ack;
+
+  brg_e2e u_dut (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_run             (run),
+      .i_cfg             (cfg),
+      .o_id_valid        (id_valid),
+      .o_id              (id),
+      .o_id_gen          (id_gen),
+      .i_id_take         (id_take),
+      .i_id_rec          (id_rec),
+      .i_ack_valid       (ack_valid),
+      .i_ack             (ack),
+      .o_ack_ready       (ack_ready),
+      .i_dlv_valid       (dlv_valid),
+      .i_dlv             (dlv),
+      .o_dlv_ready       (dlv_ready),
+      .i_ack_port_valid  (ack_port_valid),
+      .i_ack_port        (ack_port),
+      .o_ackrec_valid    (ackrec_valid),
+      .o_ackrec          (ackrec),
+      .i_ackrec_ready    (ackrec_ready),
+      .o_flow_dec_valid  (dec_valid),
+      .o_flow_dec_flow   (dec_flow),
+      .o_flow_dec_timeout(dec_timeout),
+      .o_evt_valid       (evt_valid),
+      .o_evt             (evt),
+      .i_evt_ready       (evt_ready),
+      .o_ids_free        (ids_free),
+      .o_stale_ack       (stale_ack)
+  );
+
+  typedef struct {
+    int id;
+    int gen;
+    int cookie;
+    bit ordered;
+    int flow;
+    int dst;
+    longint alloc_cycle;
+  } live_t;
+
+  typedef struct {
+    longint due;
+    int id;
+    int gen;
+  } sched_t;
+
+  // model state
+  live_t live[int];  // by ID, the newest allocation of each ID
+  live_t inst[int];  // by cookie, every allocation not yet reported
+  int retired;  // allocations whose ID was reused before their event came
+  int last_gen[int];  // generation of the last allocation of an ID
+  sched_t sched[$];  // acks to send, in due order
+  ack_t ackq[PORTS][$];
+  dlv_ack_t dlvq[NUM_STREAMS][$];
+  ack_rec_t recs[$];
+  int rec_ports[$];
+  int exp_dec[int];  // expected decrements per flow
+  int exp_dec_to[int];
+  int got_dec[int];
+  int got_dec_to[int];
+
+  int errors;
+  longint cycle;
+  longint run_cycle;
+  int allocs;
+  int ack_frees;
+  int timeouts;
+  int ack_events;
+  int stales;
+  int exp_stales;
+  int starved;
+  int max_live;
+  int next_port;
+  int acks_sent;
+  int near_races;
+  longint ack_taken[int];
+  longint quiet_first;
+
+  // knobs
+  bit take_enable;
+  int take_pct;
+  int ack_delay_min;
+  int ack_delay_max;
+  int ack_wrong_gen_pct;
+  int evt_ready_pct;
+  int rec_ready_pct;
+  int pairs_per_flit;
+  longint quiet_start;
+  longint first_valid;
+  longint rec_seen_cycle[$];
+  int port_at_show;
+  int port_before_show;
+  int port_prev;
+
+  task automatic fail(string msg);
+    errors++;
+    if (errors < 30) $display("FAIL e2e cycle %0d: %s", cycle, msg);
+  endtask
+
+  // acks due this cycle are packed into flits and spread over the ports
+  task automatic pack_acks();
+    ack_t f;
+    int   n;
+    while (sched.size() > 0 && sched[0].due <= cycle) begin
+      f = '0;
+      n = 0;
+      while (sched.size() > 0 && sched[0].due <= cycle && n < pairs_per_flit) begin
+        f.pairs[n].pkt_id = PKT_ID_W'(sched[0].id);
+        f.pairs[n].gen = GEN_W'(sched[0].gen);
+        void'(sched.pop_front());
+        n++;
+      end
+      f.count = 4'(n);
+      ackq[next_port].push_back(f);
+      next_port = (next_port + 1) % PORTS;
+    end
+  endtask
+
+  task automatic schedule_ack(int ack_id, int ack_gen, longint due);
+    sched_t s;
+    int k;
+    s.due = due;
+    s.id = ack_id;
+    s.gen = ack_gen;
+    k = sched.size();
+    while (k > 0 && sched[k-1].due > due) k--;
+    sched.insert(k, s);
+  endtask
+
+  function automatic trk_rec_t make_rec();
+    trk_rec_t r;
+    r.flow = FLOW_W'($urandom_range(3) * 1000);
+    r.ordered = $urandom_range(99) < 60;
+    r.cookie = COOKIE_W'(allocs);
+    r.dst_nid = NID_W'($urandom);
+    return r;
+  endfunction
+
+  // an allocation is resolved by the event that reports its free
+  task automatic resolve(int cookie, bit by_timeout);
+    live_t l;
+    l = inst[cookie];
+    if (l.ordered) begin
+      if (by_timeout) exp_dec_to[l.flow] = (exp_dec_to.exists(l.flow) ? exp_dec_to[l.flow] : 0) + 1;
+      else exp_dec[l.flow] = (exp_dec.exists(l.flow) ? exp_dec[l.flow] : 0) + 1;
+    end
+    inst.delete(cookie);
+    if (live.exists(l.id) && live[l.id].cookie == cookie) live.delete(l.id);
+    else retired--;
+  endtask
+
+  task automatic on_event(evt_t e);
+    evt_ack_t a;
+    evt_timeout_t t;
+    int c;
+    live_t l;
+    if (e.kind == EVT_ACK) begin
+      a = evt_ack_t'(e.body);
+      ack_events++;
+      if (a.count == 0) fail($sformatf("ACK event with %0d cookies", a.count));
+      for (int i = 0; i < int'(a.count); i++) begin
+        c = int'(a.cookies[i]);
+        if (!inst.exists(c)) begin
+          fail($sformatf("ACK cookie %0d not outstanding", c));
+        end else begin
+          resolve(c, 1'b0);
+          ack_frees++;
+        end
+      end
+    end else if (e.kind == EVT_TIMEOUT) begin
+      t = evt_timeout_t'(e.body);
+      c = int'(t.cookie);
+      if (!inst.exists(
+              c
+          ) || inst[c].id != int'(t.pkt_id) || inst[c].gen != int'(t.gen) ||
+              inst[c].dst != int'(t.dst_nid)) begin
+        fail($sformatf(
+             "TIMEOUT for ID %0d gen %0d cookie %0d that is not outstanding", t.pkt_id, t.gen, c));
+      end else begin
+        l = inst[c];
+        // older than the timeout, and found within a scan pass after it
+        if (cycle - l.alloc_cycle <= longint'(cfg.timeout) * TIME_TICK_CYCLES)
+          fail($sformatf("ID %0d timed out after %0d cycles", l.id, cycle - l.alloc_cycle));
+        if (evt_ready_pct == 100 && cycle - l.alloc_cycle
+            > (longint'(cfg.timeout) + 1) * TIME_TICK_CYCLES + longint'(IDS) + 64)
+          fail($sformatf("ID %0d timed out late, after %0d cycles", l.id, cycle - l.alloc_cycle));
+        // the ack of this packet reached the tracker next to its timeout
+        if (ack_taken.exists(c) && cycle - ack_taken[c] < 12) near_races++;
+        resolve(c, 1'b1);
+        timeouts++;
+      end
+    end else begin
+      fail($sformatf("unexpected event kind %0d", e.kind));
+    end
+  endtask
+
+  // harness
+  always begin
+    @(negedge clk);
+    cycle++;
+    if (run) run_cycle++;
+    pack_acks();
+    for (int p = 0; p < PORTS; p++) begin
+      ack_valid[p] = ackq[p].size() > 0;
+      ack[p] = ackq[p].size() > 0 ? ackq[p][0] : '0;
+    end
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      dlv_valid[s] = dlvq[s].size() > 0;
+      dlv[s] = dlvq[s].size() > 0 ? dlvq[s][0] : '0;
+    end
+    id_take = take_enable && id_valid && ($urandom_range(99) < take_pct);
+    id_rec = make_rec();
+    evt_ready = $urandom_range(99) < evt_ready_pct;
+    for (int p = 0; p < PORTS; p++) ackrec_ready[p] = $urandom_range(99) < rec_ready_pct;
+    if (cycle % 64 == 0) ack_port = PORT_W'($urandom_range(PORTS - 1));
+    #4;
+    if (rst_n) begin
+      if (id_valid && first_valid < 0) first_valid = run_cycle;
+      if (take_enable && quiet_start >= 0 && run_cycle > quiet_start && !id_valid) starved++;
+      // allocation
+      if (id_take) begin
+        // an ID can come back before the event of its free has been taken
+        if (live.exists(int'(id))) begin
+          retired++;
+          if (retired > 3 * ACK_EVT_COOKIES + 4)
+            fail($sformatf("ID %0d handed out while outstanding", id));
+        end
+        if (last_gen.exists(int'(id)) && int'(id_gen) != (last_gen[int'(id)] + 1) % 16)
+          fail($sformatf(
+               "ID %0d reused with generation %0d after %0d", id, id_gen, last_gen[int'(id)]));
+        live[int'(id)] = '{
+            id: int'(id),
+            gen: int'(id_gen),
+            cookie: int'(id_rec.cookie),
+            ordered: id_rec.ordered,
+            flow : int'(id_rec.flow),
+            dst: int'(id_rec.dst_nid),
+            alloc_cycle: cycle
+        };
+        if (inst.exists(int'(id_rec.cookie)))
+          fail($sformatf("test reused cookie %0d", id_rec.cookie));
+        inst[int'(id_rec.cookie)] = live[int'(id)];
+        last_gen[int'(id)] = int'(id_gen);
+        allocs++;
+        if (inst.size() > max_live) max_live = inst.size();
+        if (ack_delay_max > 0) begin
+          if ($urandom_range(99) < ack_wrong_gen_pct) begin
+            schedule_ack(int'(id), (int'(id_gen) + 7) % 16, cycle + longint'(ack_delay_min));
+            exp_stales++;
+          end
+          schedule_ack(int'(id), int'(id_gen), cycle + longint'($urandom_range(
+                       ack_delay_max, ack_delay_min)));
+          acks_sent++;
+        end
+      end
+      for (int p = 0; p < PORTS; p++) begin
+        if (ack_ready[p] && ack_valid[p]) begin
+          // remember when the pair of a one-pair flit reached the tracker
+          if (ackq[p][0].count == 4'd1 && live.exists(
+                  int'(ackq[p][0].pairs[0].pkt_id)
+              ) && live[int'(ackq[p][0].pairs[0].pkt_id)].gen == int'(ackq[p][0].pairs[0].gen))
+            ack_taken[live[int'(ackq[p][0].pairs[0].pkt_id)].cookie] = cycle;
+          void'(ackq[p].pop_front());
+        end
+      end
+      for (int s = 0; s < NUM_STREAMS; s++)
+      if (dlv_ready[s] && dlv_valid[s]) void'(dlvq[s].pop_front());
+      if (evt_valid && evt_ready) on_event(evt);
+      if (stale_ack) stales++;
+      if (dec_valid) begin
+        if (dec_timeout)
+          got_dec_to[int'(dec_flow)] = (got_dec_to.exists(
+            int'(dec_flow)
+          ) ? got_dec_to[int'(dec_flow)] : 0) + 1;
+        else
+          got_dec[int'(dec_flow)] = (got_dec.exists(
+            int'(dec_flow)
+          ) ? got_dec[int'(dec_flow)] : 0) + 1;
+      end
+      if (ackrec_valid != '0 && rec_seen_cycle.size() == 0) begin
+        rec_seen_cycle.push_back(cycle);
+        port_at_show = int'(ack_port);
+        port_before_show = port_prev;
+      end
+      for (int p = 0; p < PORTS; p++) begin
+        if (ackrec_valid[p] && ackrec_ready[p]) begin
+          recs.push_back(ackrec);
+          rec_ports.push_back(p);
+          if (p != port_at_show && p != port_before_show)
+            fail($sformatf("record on port %0d, port choice said %0d", p, port_at_show));
+          rec_seen_cycle.delete();
+        end
+      end
+    end
+    port_prev = int'(ack_port);
+  end
+
+  task automatic defaults();
+    cfg = '0;
+    cfg.enable = 1'b1;
+    cfg.timeout = 16'hffff;
+    cfg.quiet = 16'd0;
+    cfg.ack_timer = 16'd64;
+    cfg.evt_enable = '1;
+    take_enable = 1'b0;
+    take_pct = 100;
+    ack_delay_min = 0;
+    ack_delay_max = 0;
+    ack_wrong_gen_pct = 0;
+    evt_ready_pct = 100;
+    rec_ready_pct = 100;
+    pairs_per_flit = ACK_PAIRS;
+    ack_port_valid = 1'b1;
+    ack_port = '0;
+    quiet_start = -1;
+  endtask
+
+  task automatic clear_model();
+    live.delete();
+    inst.delete();
+    retired = 0;
+    last_gen.delete();
+    sched.delete();
+    for (int p = 0; p < PORTS; p++) ackq[p].delete();
+    for (int s = 0; s < NUM_STREAMS; s++) dlvq[s].delete();
+    recs.delete();
+    rec_ports.delete();
+    ack_taken.delete();
+    exp_dec.delete();
+    exp_dec_to.delete();
+    got_dec.delete();
+    got_dec_to.delete();
+    rec_seen_cycle.delete();
+  endtask
+
+  task automatic reset_dut(int quiet);
+    rst_n = 1'b0;
+    run = 1'b0;
+    cfg.quiet = 16'(quiet);
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (20) @(negedge clk);
+    run = 1'b1;
+    run_cycle = 0;
+    quiet_start = longint'(quiet) * TIME_TICK_CYCLES + 4;
+    first_valid = -1;
+  endtask
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic drain(int limit);
+    int waited;
+    waited = 0;
+    while ((sched.size() > 0 || ackq[0].size() + ackq[1].size() + ackq[2].size() + ackq[3].size() > 0
+            || evt_valid) && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+    // partial events and decrements in flight
+    wait_cycles(40);
+  endtask
+
+  task automatic check_decrements();
+    foreach (exp_dec[f]) begin
+      if (!got_dec.exists(f) || got_dec[f] != exp_dec[f])
+        fail($sformatf(
+             "flow %0d: %0d ack decrements, expected %0d",
+             f,
+             got_dec.exists(
+                 f
+             ) ? got_dec[f] : 0,
+             exp_dec[f]
+             ));
+    end
+    foreach (got_dec[f])
+      if (!exp_dec.exists(f)) fail($sformatf("flow %0d: unexpected decrements", f));
+    foreach (exp_dec_to[f]) begin
+      if (!got_dec_to.exists(f) || got_dec_to[f] != exp_dec_to[f])
+        fail($sformatf(
+             "flow %0d: %0d timeout decrements, expected %0d",
+             f,
+             got_dec_to.exists(
+                 f
+             ) ? got_dec_to[f] : 0,
+             exp_dec_to[f]
+             ));
+    end
+    foreach (got_dec_to[f])
+      if (!exp_dec_to.exists(f)) fail($sformatf("flow %0d: unexpected timeout decrements", f));
+  endtask
+
+  task automatic check_pool();
+    if (int'(ids_free) != IDS - inst.size())
+      fail($sformatf("%0d IDs free, expected %0d", ids_free, IDS - inst.size()));
+  endtask
+
+  // allocation at one per cycle with acks returning at full rate
+  task automatic full_rate();
+    reset_dut(0);
+    take_enable   = 1'b1;
+    ack_delay_min = 2300;
+    ack_delay_max = 2300;
+    take_enable   = 1'b1;
+    wait_cycles(20000);
+    take_enable = 1'b0;
+    drain(10000);
+    if (starved != 0) fail($sformatf("ID pool ran dry in %0d cycles", starved));
+    if (max_live < 2300) fail($sformatf("only %0d packets in flight", max_live));
+    if (inst.size() != 0) fail($sformatf("%0d packets never acked", inst.size()));
+    if (ack_events > ack_frees / ACK_EVT_COOKIES + 8)
+      fail($sformatf("%0d ACK events for %0d acks", ack_events, ack_frees));
+    check_decrements();
+    check_pool();
+    $display("full_rate: %0d allocated, %0d in flight at most, %0d ACK events", allocs, max_live,
+             ack_events);
+  endtask
+
+  // acks land around the moment their ID times out
+  task automatic ack_timeout_race();
+    reset_dut(0);
+    cfg.timeout = 16'd1;
+    take_enable = 1'b1;
+    take_pct = 40;
+    ack_delay_min = 1000;
+    ack_delay_max = 7200;
+    pairs_per_flit = 1;
+    wait_cycles(30000);
+    take_enable = 1'b0;
+    drain(20000);
+    wait_cycles(3 * TIME_TICK_CYCLES + IDS);
+    if (inst.size() != 0) fail($sformatf("%0d packets neither acked nor timed out", inst.size()));
+    if (timeouts == 0 || ack_frees == 0 || near_races == 0)
+      fail($sformatf("race window not reached (%0d acks next to their timeout)", near_races));
+    if (stales + ack_frees != acks_sent)
+      fail($sformatf("%0d stale and %0d freeing acks for %0d sent", stales, ack_frees, acks_sent));
+    check_decrements();
+    check_pool();
+    $display(
+        "ack_timeout_race: %0d acks freed, %0d timeouts, %0d stale, %0d acks next to their timeout",
+        ack_frees, timeouts, stales, near_races);
+  endtask
+
+  // acks with a wrong generation are counted and free nothing
+  task automatic stale_gen();
+    reset_dut(0);
+    take_enable = 1'b1;
+    take_pct = 50;
+    ack_delay_min = 200;
+    ack_delay_max = 900;
+    ack_wrong_gen_pct = 30;
+    wait_cycles(8000);
+    take_enable = 1'b0;
+    drain(10000);
+    if (stales != exp_stales)
+      fail($sformatf("%0d stale acks counted, expected %0d", stales, exp_stales));
+    if (inst.size() != 0) fail($sformatf("%0d packets never acked", inst.size()));
+    check_decrements();
+    check_pool();
+    $display("stale_gen: %0d stale acks", stales);
+  endtask
+
+  // events held back: the free pipeline waits and nothing is lost
+  task automatic event_stall();
+    reset_dut(0);
+    cfg.timeout = 16'd1;
+    take_enable = 1'b1;
+    take_pct = 60;
+    ack_delay_min = 100;
+    ack_delay_max = 6000;
+    evt_ready_pct = 15;
+    wait_cycles(20000);
+    take_enable = 1'b0;
+    drain(60000);
+    evt_ready_pct = 100;
+    wait_cycles(3 * TIME_TICK_CYCLES + 2 * IDS);
+    if (inst.size() != 0) fail($sformatf("%0d packets unresolved", inst.size()));
+    check_decrements();
+    check_pool();
+    $display("event_stall: %0d acks freed, %0d timeouts", ack_frees, timeouts);
+  endtask
+
+  // after reset: acks dropped and no ID offered until QUIET ticks after run
+  task automatic quiet_after_reset();
+    ack_t f;
+    cfg.quiet = 16'd3;
+    reset_dut(3);
+    f = '0;
+    f.count = 4'd2;
+    f.pairs[0].pkt_id = 12'd5;
+    f.pairs[1].pkt_id = 12'd6;
+    for (int i = 0; i < 20; i++) ackq[i%PORTS].push_back(f);
+    take_enable = 1'b1;
+    wait_cycles(2 * TIME_TICK_CYCLES);
+    // a larger QUIET written during the wait applies
+    cfg.quiet = 16'd5;
+    wait_cycles(6 * TIME_TICK_CYCLES);
+    take_enable = 1'b0;
+    if (first_valid < 5 * TIME_TICK_CYCLES || first_valid > 5 * TIME_TICK_CYCLES + 8)
+      fail($sformatf(
+           "first ID offered %0d cycles after run, expected %0d", first_valid, 5 * TIME_TICK_CYCLES
+           ));
+    if (ackq[0].size() + ackq[1].size() + ackq[2].size() + ackq[3].size() != 0)
+      fail("acks not taken during the quiet time");
+    if (stales != 0) fail("acks during the quiet time reached the tracker");
+    quiet_first = first_valid;
+    // reset in mid-traffic, then a take in the first cycle IDs are offered
+    clear_model();
+    ack_delay_min = 50;
+    ack_delay_max = 300;
+    take_enable   = 1'b1;
+    wait_cycles(3000);
+    reset_dut(0);
+    clear_model();
+    wait_cycles(4000);
+    take_enable = 1'b0;
+    drain(4000);
+    if (inst.size() != 0)
+      fail($sformatf("%0d packets unresolved after the second reset", inst.size()));
+    check_pool();
+    $display("quiet: first ID %0d cycles after run", quiet_first);
+  endtask
+
+  // coalescing: flush by count, by timer and by slot
+  function automatic dlv_ack_t mk_dlv(int src, int pid);
+    dlv_ack_t d;
+    d.src_nid = NID_W'(src);
+    d.pkt_id = PKT_ID_W'(pid);
+    d.gen = GEN_W'(pid % 16);
+    return d;
+  endfunction
+
+  task automatic expect_rec(int src, int first_pid, int n, string why);
+    ack_rec_t r;
+    if (recs.size() == 0) begin
+      fail($sformatf("%s: no record", why));
+      return;
+    end
+    r = recs.pop_front();
+    void'(rec_ports.pop_front());
+    if (int'(r.dst_nid) != src || int'(r.count) != n)
+      fail($sformatf(
+           "%s: record for %0d with %0d pairs, expected %0d with %0d",
+           why,
+           r.dst_nid,
+           r.count,
+           src,
+           n
+           ));
+    for (int i = 0; i < n && i < ACK_PAIRS; i++) begin
+      if (int'(r.pairs[i].pkt_id) != first_pid + i || int'(r.pairs[i].gen) != (first_pid + i) % 16)
+        fail($sformatf("%s: pair %0d is %0d/%0d", why, i, r.pairs[i].pkt_id, r.pairs[i].gen));
+    end
+  endtask
+
+  task automatic coalesce();
+    longint t0;
+    reset_dut(0);
+    // by count: eight from one source, split over both streams
+    cfg.ack_timer = 16'd1000;
+    for (int i = 0; i < 8; i++) dlvq[0].push_back(mk_dlv(100, 10 + i));
+    wait_cycles(30);
+    expect_rec(100, 10, 8, "flush by count");
+    // by timer
+    cfg.ack_timer = 16'd100;
+    for (int i = 0; i < 3; i++) dlvq[1].push_back(mk_dlv(200, 40 + i));
+    t0 = cycle;
+    wait_cycles(90);
+    if (recs.size() != 0) fail("timer flush too early");
+    wait_cycles(30);
+    expect_rec(200, 40, 3, "flush by timer");
+    // by slot: nine sources, eight slots, no timer
+    cfg.ack_timer = 16'hffff;
+    for (int s = 0; s < 9; s++) dlvq[s%2].push_back(mk_dlv(300 + s, 60 + s));
+    wait_cycles(30);
+    if (recs.size() != 1) fail($sformatf("slot flush: %0d records, expected 1", recs.size()));
+    else begin
+      ack_rec_t r;
+      r = recs[0];
+      if (r.count != 4'd1 || int'(r.dst_nid) < 300 || int'(r.dst_nid) > 307)
+        fail("slot flush: wrong record");
+      recs.delete();
+      rec_ports.delete();
+    end
+    // random deliveries from a few sources with backpressure: every pair
+    // goes out once, in order per source
+    cfg.ack_timer = 16'd40;
+    rec_ready_pct = 40;
+    begin
+      int sent_cnt[int];
+      int got_cnt [int];
+      int pid;
+      pid = 0;
+      for (int i = 0; i < 3000; i++) begin
+        int src;
+        src = 500 + $urandom_range(11);
+        dlvq[$urandom_range(1)].push_back(mk_dlv(src, pid % IDS));
+        pid++;
+        sent_cnt[src] = (sent_cnt.exists(src) ? sent_cnt[src] : 0) + 1;
+        if ($urandom_range(3) == 0) wait_cycles(1);
+      end
+      wait_cycles(4000);
+      foreach (recs[i]) begin
+        if (recs[i].count == 0 || recs[i].count > 4'(ACK_PAIRS)) fail("record with a bad count");
+        if (int'(recs[i].dst_nid) >= 500)
+          got_cnt[int'(recs[i].dst_nid)] = (got_cnt.exists(
+              int'(recs[i].dst_nid)
+          ) ? got_cnt[int'(recs[i].dst_nid)] : 0) + int'(recs[i].count);
+      end
+      foreach (sent_cnt[s]) begin
+        if (!got_cnt.exists(s) || got_cnt[s] != sent_cnt[s])
+          fail($sformatf(
+               "source %0d: %0d pairs acked, %0d delivered",
+               s,
+               got_cnt.exists(
+                   s
+               ) ? got_cnt[s] : 0,
+               sent_cnt[s]
+               ));
+      end
+    end
+    // no port available: records wait
+    recs.delete();
+    ack_port_valid = 1'b0;
+    cfg.ack_timer  = 16'd10;
+    dlvq[0].push_back(mk_dlv(900, 1));
+    wait_cycles(100);
+    if (recs.size() != 0) fail("record sent without a port choice");
+    ack_port_valid = 1'b1;
+    wait_cycles(20);
+    expect_rec(900, 1, 1, "record after the port choice returns");
+    $display("coalesce: done");
+  endtask
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // held in reset unless its test runs
+  initial begin
+    rst_n = 1'b0;
+    run = 1'b0;
+    id_take = 1'b0;
+    cfg = '0;
+    ack_port_valid = 1'b0;
+    ack_port = '0;
+    take_enable = 1'b0;
+  end
+
+  task automatic run_test(string test, int unsigned seed);
+    void'($urandom(seed));
+    errors = 0;
+    cycle = 0;
+    next_port = 0;
+    defaults();
+    clear_model();
+    rst_n = 1'b0;
+    run = 1'b0;
+    id_take = 1'b0;
+    case (test)
+      "e2e_full_rate": full_rate();
+      "e2e_ack_timeout_race": ack_timeout_race();
+      "e2e_stale_gen": stale_gen();
+      "e2e_event_stall": event_stall();
+      "e2e_quiet": quiet_after_reset();
+      "e2e_coalesce": coalesce();
+      default: fail($sformatf("unknown test %s", test));
+    endcase
+  endtask
+
+endmodule

@@ -1,0 +1,400 @@
+// brg_ord_tbl against a reference model of the flow rules. Inputs change on
+// the falling edge; every result is compared with the model after the events
+// of its own cycle have been applied.
+module tb_ord_tbl_check;
+  import brg_pkg::*;
+
+  localparam int FLOWS = NUM_FLOWS;
+  localparam int FW = FLOW_W;
+
+  logic              clk;
+  logic              rst_n;
+  logic              init_done;
+  logic              lk_valid;
+  logic [    FW-1:0] lk_flow;
+  logic              lk_out_valid;
+  logic [PORT_W-1:0] lk_port;
+  logic              lk_busy;
+  logic              lk_frozen;
+  logic              upd_valid;
+  logic [    FW-1:0] upd_flow;
+  logic [PORT_W-1:0] upd_port;
+  logic              upd_send;
+  logic              upd_freeze;
+  logic              dec_valid;
+  logic [    FW-1:0] dec_flow;
+  logic              dec_timeout;
+  logic              resume_valid;
+  logic [    FW-1:0] resume_flow;
+  logic              resume_repin;
+
+  brg_ord_tbl u_dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .o_init_done   (init_done),
+      .i_lk_valid    (lk_valid),
+      .i_lk_flow     (lk_flow),
+      .o_lk_valid    (lk_out_valid),
+      .o_lk_port     (lk_port),
+      .o_lk_busy     (lk_busy),
+      .o_lk_frozen   (lk_frozen),
+      .i_upd_valid   (upd_valid),
+      .i_upd_flow    (upd_flow),
+      .i_upd_port    (upd_port),
+      .i_upd_send    (upd_send),
+      .i_upd_freeze  (upd_freeze),
+      .i_dec_valid   (dec_valid),
+      .i_dec_flow    (dec_flow),
+      .i_dec_timeout (dec_timeout),
+      .i_resume_valid(resume_valid),
+      .i_resume_flow (resume_flow),
+      .i_resume_repin(resume_repin)
+  );
+
+  // reference model
+  int m_out       [int];
+  int m_pin       [int];
+  bit m_frozen    [int];
+  bit m_kept      [int];
+  int errors;
+  int checks;
+  int busy_seen;
+  int idle_seen;
+  int frozen_seen;
+  int kept_seen;
+  int lk_hist     [$];  // flow of each cycle's lookup, -1 for none
+  int cycle;
+
+  function automatic int out_of(int f);
+    return m_out.exists(f) ? m_out[f] : 0;
+  endfunction
+
+  task automatic fail(string msg);
+    errors++;
+    if (errors < 20) $display("FAIL ord_tbl cycle %0d: %s", cycle, msg);
+  endtask
+
+  task automatic idle_inputs();
+    lk_valid = 1'b0;
+    lk_flow = '0;
+    upd_valid = 1'b0;
+    upd_flow = '0;
+    upd_port = '0;
+    upd_send = 1'b0;
+    upd_freeze = 1'b0;
+    dec_valid = 1'b0;
+    dec_flow = '0;
+    dec_timeout = 1'b0;
+    resume_valid = 1'b0;
+    resume_flow = '0;
+    resume_repin = 1'b0;
+  endtask
+
+  // the rules, applied in presentation order within one cycle
+  task automatic model_apply();
+    bit set_frozen;
+    bit set_kept;
+    if (upd_valid && upd_send) begin
+      m_out[int'(upd_flow)] = out_of(int'(upd_flow)) + 1;
+      m_pin[int'(upd_flow)] = int'(upd_port);
+    end
+    if (upd_valid && upd_freeze) m_frozen[int'(upd_flow)] = 1'b1;
+    if (dec_valid) begin
+      if (out_of(int'(dec_flow)) == 0)
+        fail($sformatf("test drove a decrement of flow %0d at zero", dec_flow));
+      m_out[int'(dec_flow)] = out_of(int'(dec_flow)) - 1;
+      if (dec_timeout) begin
+        m_frozen[int'(dec_flow)] = 1'b1;
+        m_kept[int'(dec_flow)]   = 1'b1;
+      end
+    end
+    if (resume_valid) begin
+      // a freeze presented in the same cycle wins
+      set_frozen = (upd_valid && upd_freeze && upd_flow == resume_flow)
+          || (dec_valid && dec_timeout && dec_flow == resume_flow);
+      set_kept = dec_valid && dec_timeout && dec_flow == resume_flow;
+      if (!set_frozen) m_frozen[int'(resume_flow)] = 1'b0;
+      if (resume_repin && !set_kept) m_kept[int'(resume_flow)] = 1'b0;
+    end
+  endtask
+
+  task automatic check_result();
+    int f;
+    bit exp_busy;
+    f = lk_hist.size() >= 3 ? lk_hist[lk_hist.size()-3] : -1;
+    if (lk_out_valid !== (f >= 0)) begin
+      fail($sformatf("lookup valid %0b, expected %0b", lk_out_valid, f >= 0));
+      return;
+    end
+    if (f < 0) return;
+    checks++;
+    exp_busy = out_of(f) != 0 || (m_kept.exists(f) && m_kept[f]);
+    if (lk_busy !== exp_busy)
+      fail($sformatf("flow %0d busy %0b, expected %0b (count %0d)", f, lk_busy, exp_busy, out_of(f)
+           ));
+    if (lk_frozen !== (m_frozen.exists(f) && m_frozen[f]))
+      fail($sformatf(
+           "flow %0d frozen %0b, expected %0b", f, lk_frozen, m_frozen.exists(f) && m_frozen[f]));
+    if (exp_busy && lk_port !== PORT_W'(m_pin[f]))
+      fail($sformatf("flow %0d port %0d, expected %0d", f, lk_port, m_pin[f]));
+    if (exp_busy) busy_seen++;
+    else idle_seen++;
+    if (lk_frozen) frozen_seen++;
+    if (m_kept.exists(f) && m_kept[f]) kept_seen++;
+  endtask
+
+  // one cycle: inputs are already set; the model and the check run before
+  // the rising edge
+  task automatic step();
+    #4;
+    lk_hist.push_back(lk_valid ? int'(lk_flow) : -1);
+    if (lk_hist.size() > 3) void'(lk_hist.pop_front());
+    model_apply();
+    check_result();
+    @(negedge clk);
+    cycle++;
+    idle_inputs();
+  endtask
+
+  task automatic reset_and_sweep();
+    int waited;
+    idle_inputs();
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n  = 1'b1;
+    waited = 0;
+    while (!init_done) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 5000) begin
+        fail("init sweep longer than 5,000 cycles");
+        return;
+      end
+    end
+    m_out.delete();
+    m_pin.delete();
+    m_frozen.delete();
+    m_kept.delete();
+    lk_hist.delete();
+  endtask
+
+  // random traffic over a few flows; every kind of access may meet every
+  // other on one entry in any cycle
+  task automatic random_traffic(int unsigned seed, int flows_used, int cycles);
+    int flow_set[4];
+    int f;
+    void'($urandom(seed));
+    flow_set[0] = 7;
+    flow_set[1] = FLOWS - 1;
+    flow_set[2] = 0;
+    flow_set[3] = 1234 % FLOWS;
+    for (int c = 0; c < cycles; c++) begin
+      if ($urandom_range(99) < 70) begin
+        lk_valid = 1'b1;
+        lk_flow  = FW'(flow_set[$urandom_range(flows_used-1)]);
+      end
+      if ($urandom_range(99) < 60) begin
+        f = flow_set[$urandom_range(flows_used-1)];
+        upd_valid = 1'b1;
+        upd_flow = FW'(f);
+        if ($urandom_range(99) < 5) begin
+          upd_freeze = 1'b1;
+        end else if (out_of(f) < NUM_PKT_IDS - 2) begin
+          upd_send = 1'b1;
+          upd_port = PORT_W'($urandom_range(NUM_PORTS - 1));
+        end else begin
+          upd_valid = 1'b0;
+        end
+      end
+      if ($urandom_range(99) < 62) begin
+        f = flow_set[$urandom_range(flows_used-1)];
+        if (out_of(f) + ((upd_valid && upd_send && int'(upd_flow) == f) ? 1 : 0) > 0) begin
+          dec_valid = 1'b1;
+          dec_flow = FW'(f);
+          dec_timeout = $urandom_range(999) < 15;
+        end
+      end
+      if ($urandom_range(99) < 4) begin
+        resume_valid = 1'b1;
+        resume_flow  = FW'(flow_set[$urandom_range(flows_used-1)]);
+        resume_repin = $urandom_range(99) < 70;
+      end
+      step();
+    end
+  endtask
+
+  task automatic lookup_now(int f);
+    lk_valid = 1'b1;
+    lk_flow  = FW'(f);
+    step();
+    step();
+  endtask
+
+  // a timeout keeps the pin at count zero until a resume with re-pin
+  task automatic timeout_keep();
+    int a;
+    int b;
+    a = 77;
+    b = 77;  // two flows that hash to one entry share it
+    upd_valid = 1'b1;
+    upd_flow = FW'(a);
+    upd_send = 1'b1;
+    upd_port = 2'd1;
+    step();
+    upd_valid = 1'b1;
+    upd_flow  = FW'(b);
+    upd_send  = 1'b1;
+    upd_port  = 2'd1;
+    step();
+    // first packet acked, second times out in the same cycle as a lookup
+    dec_valid = 1'b1;
+    dec_flow  = FW'(a);
+    lk_valid  = 1'b1;
+    lk_flow   = FW'(a);
+    step();
+    dec_valid = 1'b1;
+    dec_flow = FW'(b);
+    dec_timeout = 1'b1;
+    step();
+    step();
+    lookup_now(a);
+    if (!(lk_busy && lk_frozen && lk_port == 2'd1))
+      fail("entry not kept and frozen after a timeout at count zero");
+    // resume without re-pin: not frozen, still pinned to port 1
+    resume_valid = 1'b1;
+    resume_flow = FW'(a);
+    lk_valid = 1'b1;
+    lk_flow = FW'(a);
+    step();
+    step();
+    if (!(lk_busy && !lk_frozen && lk_port == 2'd1)) fail("resume without re-pin released the pin");
+    // a packet on the kept pin, acked, still kept
+    upd_valid = 1'b1;
+    upd_flow  = FW'(a);
+    upd_send  = 1'b1;
+    upd_port  = 2'd1;
+    step();
+    dec_valid = 1'b1;
+    dec_flow  = FW'(a);
+    step();
+    lookup_now(a);
+    if (!lk_busy) fail("kept pin lost after the count returned to zero");
+    // resume with re-pin in the cycle of the result
+    lk_valid = 1'b1;
+    lk_flow  = FW'(a);
+    step();
+    step();
+    resume_valid = 1'b1;
+    resume_flow  = FW'(a);
+    resume_repin = 1'b1;
+    step();
+    lookup_now(a);
+    if (lk_busy) fail("resume with re-pin left the entry busy");
+    // timeout and resume of one flow in one cycle: the timeout wins
+    upd_valid = 1'b1;
+    upd_flow  = FW'(a);
+    upd_send  = 1'b1;
+    upd_port  = 2'd3;
+    step();
+    dec_valid = 1'b1;
+    dec_flow = FW'(a);
+    dec_timeout = 1'b1;
+    resume_valid = 1'b1;
+    resume_flow = FW'(a);
+    resume_repin = 1'b1;
+    step();
+    lookup_now(a);
+    if (!(lk_busy && lk_frozen && lk_port == 2'd3))
+      fail("resume in the cycle of a timeout cleared it");
+  endtask
+
+  // aliasing flows after a timeout of a packet still in the fabric: the
+  // next packet of the entry must stay on the kept port
+  task automatic alias_reorder();
+    int f0;
+    f0 = 300;
+    upd_valid = 1'b1;
+    upd_flow = FW'(f0);
+    upd_send = 1'b1;
+    upd_port = 2'd0;
+    step();
+    upd_valid = 1'b1;
+    upd_flow  = FW'(f0);
+    upd_send  = 1'b1;
+    upd_port  = 2'd0;
+    step();
+    dec_valid = 1'b1;
+    dec_flow = FW'(f0);
+    dec_timeout = 1'b1;
+    step();
+    dec_valid = 1'b1;
+    dec_flow  = FW'(f0);
+    step();
+    resume_valid = 1'b1;
+    resume_flow  = FW'(f0);
+    step();
+    lookup_now(f0);
+    if (!lk_busy || lk_port != 2'd0)
+      fail("aliased flow may move after a timeout and a plain resume");
+  endtask
+
+  // every entry is idle after the sweep
+  task automatic sweep_check();
+    for (int i = 0; i < 64; i++) begin
+      lk_valid = 1'b1;
+      lk_flow  = FW'($urandom_range(FLOWS - 1));
+      step();
+    end
+    step();
+    step();
+  endtask
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // held in reset unless its test runs
+  initial begin
+    rst_n = 1'b0;
+    idle_inputs();
+  end
+
+  task automatic run(string test, int unsigned seed);
+    errors = 0;
+    checks = 0;
+    cycle  = 0;
+    @(negedge clk);
+    reset_and_sweep();
+    // random RAM contents are swept: entries must read idle
+    sweep_check();
+    case (test)
+      "ord_hazard": random_traffic(seed, 1, 30000);
+      "ord_alias": random_traffic(seed, 4, 30000);
+      "ord_timeout_keep": begin
+        timeout_keep();
+        alias_reorder();
+      end
+      "ord_reset_traffic": begin
+        random_traffic(seed, 2, 2000);
+        // reset in mid-traffic, then an access in the first cycle after it
+        reset_and_sweep();
+        lk_valid = 1'b1;
+        lk_flow  = FW'(7);
+        step();
+        step();
+        step();
+        random_traffic(seed + 1, 2, 2000);
+      end
+      default: fail($sformatf("unknown test %s", test));
+    endcase
+    step();
+    step();
+    if (checks < 20) fail($sformatf("only %0d lookups checked", checks));
+    if (test != "ord_timeout_keep" && (idle_seen < checks / 50 || busy_seen < checks / 50))
+      fail($sformatf("traffic too one-sided: %0d idle and %0d busy results", idle_seen, busy_seen));
+    $display("ord_tbl: %0d lookups checked, %0d busy, %0d idle, %0d frozen, %0d kept", checks,
+             busy_seen, idle_seen, frozen_seen, kept_seen);
+  endtask
+
+endmodule
