@@ -171,6 +171,7 @@ test: $(TEST_RESULTS)
 	[ $$((failed - known_failed)) -eq 0 ]
 
 include model/model.mk
+include dv/mutants/mutants.mk
 
 format:
 	verible-verilog-format --inplace $$(find rtl dv -type f \( -name '*.sv' -o -name '*.svh' \))

@@ -15,15 +15,17 @@ Weaknesses
 
 - The INIT rules of the specification (sequence 0 for a start-over,
   confirmation before data, INIT carried on every control flit of a waiting
-  ingress, returns held until INIT_ACK, returns ignored at an egress with no
-  INIT applied) come from the link model and are not yet built in the ingress
-  and egress, which follow the earlier rule that every INIT at an initialized
-  egress is a peer restart. Two ends can then restart each other, and a
-  repeated INIT applied after data was sent can overrun the receiver.
-
-- Timing at 575 MHz has not been measured for any unit.
-- An ingress port drops an ERROR event when its four-entry event queue is full
-  (the link cannot be stalled); the error is still counted.
+  ingress, returns held until INIT_ACK) are built in the egress but not yet in
+  the ingress. A link whose ingress sends no control flit after its INIT_ACK
+  does not confirm the peer's egress, which then sends no data, so traffic
+  through ``brg_top`` does not start.
+- An ack flit formed from seven pending pairs goes out with count 8, the eighth
+  pair repeating an earlier one. The repeated ack is stale when it arrives and is
+  counted in STALE_ACK, but it would free a reused ID of the same generation.
+- With 588.8 Gb/s offered and one port's credit return at a quarter, 82% is
+  delivered against the 95% target (top-level adaptive test, two instances,
+  600 ns round trip). Host injection shows its room bit low while ports are idle
+  with credits, and host ejection idles while ingress buffers are full.
 
 Failing tests
 -------------

@@ -153,8 +153,8 @@ return.
 
 Control flits from the peer reach the port through its own ingress on
 ``i_rx_ctrl_valid`` and are registered once. A flit without init adds its
-returns to the counters, which is ignored until the first INIT. A flit with
-init sets every counter to its fields and sets ``o_cr_ready``. A flit spent in
+returns to the counters once an INIT has been applied, and is ignored before.
+An applied INIT sets every counter to its fields (see INIT). A flit spent in
 the cycle an INIT is applied is not subtracted, because it leaves before the
 INIT_ACK and the peer drops it. The hint of every received control flit is
 kept as ``o_hint``.
@@ -177,23 +177,40 @@ and are sent before initialization.
 INIT and peer restart
 ---------------------
 
-Every INIT is answered by an INIT_ACK with its sequence number in the next
-control flit selected after the INIT is applied, which is two cycles after it
-is on ``i_rx_ctrl_valid`` when the output queue has space. Because control
-flits come first, no ack or data flit is selected between the INIT and its
-INIT_ACK, so every flit spent under the new counters reaches the peer after
-the INIT_ACK. A second INIT before the INIT_ACK has left replaces the owed
-sequence number.
+The port is in one of three states: no INIT applied (after reset or a link
+down), INIT applied, and confirmed. Only a confirmed port sends ack and data
+flits, and ``o_cr_ready`` is high only while it is confirmed.
 
-An INIT that arrives while ``o_cr_ready`` is high means that the peer
-restarted. ``o_peer_restart`` pulses one cycle after the INIT is applied. Each
-VC whose packet has started on the link (its head selected and its tail not)
-goes into drop mode: its remaining flits are taken from the queue one per
-cycle, without a RAM read or a credit, as they arrive from the engine, up to
-and including the tail. The next flit sent on that VC is a head. Drops use
-the queue pop in cycles in which no data flit is selected. Flits already in
-the CRC stage or the output queue still go out and are dropped by the peer,
-which has not yet received the INIT_ACK.
+==========================================  ===================================
+Received                                    Action
+==========================================  ===================================
+INIT, sequence 0                            Applied. ``o_peer_restart`` pulses.
+INIT repeating the one applied, not yet     Not applied.
+confirmed, under a number other than 0
+any other INIT                              Applied.
+control flit without init, INIT applied     Returns added. Confirms the port.
+control flit without init, none applied     Ignored.
+==========================================  ===================================
+
+Every INIT, applied or not, is answered by an INIT_ACK with its sequence
+number in the next control flit selected, which is two cycles after the INIT
+is on ``i_rx_ctrl_valid`` when the output queue has space. A second INIT
+before the INIT_ACK has left replaces the owed sequence number. Applying an
+INIT sets the counters, records its sequence number and clears the
+confirmation. The port is confirmed by the first control flit without init
+that follows, which the peer sends only after the INIT_ACK has reached it, so
+every flit spent under the new counters reaches the peer after the INIT_ACK.
+``o_peer_restart`` pulses one cycle after an INIT with sequence 0, whatever the
+state of the port. The own ingress decides whether to answer it with a fresh
+INIT.
+
+When an INIT is applied, each VC whose packet has started on the link (its
+head selected and its tail not) goes into drop mode: its remaining flits are
+taken from the queue one per cycle, without a RAM read or a credit, as they
+arrive from the engine, up to and including the tail. The next flit sent on
+that VC is a head. Drops use the queue pop in cycles in which no data flit is
+selected. Flits already in the CRC stage or the output queue still go out and
+are dropped by the peer, which has not yet received the INIT_ACK.
 
 Link down
 ---------
@@ -203,8 +220,8 @@ Link down
 occupancies, free slots, ack records, CRC stage and output queue are cleared,
 the credits are zero, ``o_cr_ready`` is low, drop mode and the INIT_ACK owed
 are cleared and ``o_hint`` is zero. ``o_tx_valid`` falls in the second cycle
-after ``i_link_up`` falls and nothing is sent until the link is back and an
-INIT has arrived. ``o_ackrec_ready`` stays high while the link is down and
+after ``i_link_up`` falls. Once the link is back, control flits can go at
+once, and ack and data flits wait until the port is confirmed again. ``o_ackrec_ready`` stays high while the link is down and
 the records taken are dropped, so brg_e2e never waits on a dead port.
 ``o_ackrec_ready`` is low while ``i_run`` is low and rises one cycle after
 ``i_run``, when the registered link state is valid, so a record offered from
@@ -253,12 +270,14 @@ is in flight                                   free at the earliest, when the
 Flit spent in the cycle an INIT is applied     The INIT sets the counters and
                                                the flit goes before the
                                                INIT_ACK
-Data flit selected after an INIT but before    Control flits come first, and
-its INIT_ACK                                   data also waits while an ack is
-                                               owed
-Packet started on the link when the peer       Drop mode on that VC until its
-restarts                                       tail, the rest may still be in
+Data flit selected after an INIT but before    Data waits for the confirming
+the peer has its INIT_ACK                      control flit, and also while an
+                                               INIT_ACK is owed
+Packet started on the link when an INIT is     Drop mode on that VC until its
+applied                                        tail, the rest may still be in
                                                the engine
+Repeat of the applied INIT after the port      Cannot happen: the peer stops
+has sent data under it                         repeating before it confirms
 Engine writing a packet when the link drops    Open allocations become drops;
                                                their flits are taken and thrown
                                                away
@@ -274,12 +293,8 @@ Decisions where the plan is silent
   at most 127 flits), not of free space.
 * ``i_link_up`` is registered before use, and a low ``i_run`` is handled as a
   link down.
-* Every INIT sets the counters and is answered, and one that reaches an
-  initialized port is treated as a peer restart, including an INIT repeated
-  with the same sequence number. An INIT repeated after its INIT_ACK has left
-  would set counters that no longer match the peer, so the peer must repeat
-  under a new sequence number or accept only the INIT_ACK of its latest INIT.
-* Returns received before the first INIT after a link-up are ignored.
+* A packet in progress is abandoned on every applied INIT, not only on
+  sequence 0, because the peer drops the rest of it until the INIT_ACK.
 * A control flit takes ``i_cr`` only when ``i_cr_due`` is high.
 * Control flits carry zero in VC, head, tail and pool.
 * Header flits have bits 511:288 cleared, whatever the engine wrote there.
@@ -293,9 +308,10 @@ random values in the fields the egress must overwrite, and a peer model. The
 peer follows the link protocol as a receiver with 16 reserved flits per VC and
 208 shared flits. It stores each flit in the pool its sideband names, fails on
 an overrun, returns credits to that pool after a random delay (16 pending or 8
-cycles after the first), sends INIT with a new sequence number on start,
-restart and link-up, repeats an unanswered INIT under a new number, and drops
-data between its INIT and the matching INIT_ACK. The expected flits, with the
+cycles after the first), sends INIT with sequence 0 on start, restart and
+link-up, repeats an unanswered INIT under its number, holds its returns and
+drops data between its INIT and the matching INIT_ACK, and then sends a
+control flit without init at once. The expected flits, with the
 header CRC computed by a byte-wise CRC-32 of the testbench (checked against
 the standard check value), come from the driver.
 
@@ -303,8 +319,10 @@ The testbench checks every flit against its packet in order, head and tail
 bits, the CRC and zero bits of header and ack flits, each ack flit against its
 record, each control flit against the returns taken at ``o_cr_sent``, the
 INIT_ACK in the first control flit formed after an INIT, no data flit before
-an INIT, no queued packet lost other than those with a flit on the link before
-the INIT_ACK, ``o_hint``, ``o_cr_ready`` and the peer restart pulses.
+the confirming control flit has reached the port, no queued packet lost other
+than those with a flit on the link before the INIT_ACK, ``o_hint``,
+``o_cr_ready`` from its own model of the three states, and the peer restart
+pulses.
 
 =====================  ========================================================
 Test                   Case
@@ -318,9 +336,14 @@ ack_first              an ack record overtakes a queued 40-flit request behind
                        at most 4 flits
 rsp_passes_req         requests without credit hold 127 flits, a 65-flit and a
                        20-flit response pass, room values
-restart                peer restarts in the middle of packets, six times
+restart                peer restarts (INIT with sequence 0) in the middle of
+                       packets, six times
 init_repeat            first INIT lost while this end's link is down, repeat
                        answered
+fresh_init             INIT with sequence 5 while packets are held by the
+                       peer, repeated with more free space before its
+                       INIT_ACK returns: the repeat changes nothing (checked
+                       by the conservation test) and no restart is signalled
 link_down              link drop with packets, an open packet and acks queued,
                        a packet offered while down, discard count, state after
 random                 2,000 and 3,000 packets of 1 to 65 flits with gaps, paired
@@ -334,7 +357,10 @@ reset                  reset in mid-traffic, then 20 cycles with ``i_run``
                        taken once and sent
 =====================  ========================================================
 
-The tests run in sequence in one simulation together with the brg_adapt
-directed test and print ``TEST PASSED`` when all pass. Seeds 1 to 40 pass
-except 24 and 32, which stop in the first clock edge on an address assertion
-of the RAM inside ``brg_free_list`` (see the known issues).
+The tests run in sequence in one simulation, together with the brg_adapt
+directed test, whatever ``+test`` names, and the testbench prints
+``TEST PASSED`` when all of them pass. One run is about 150,000 cycles and
+delivers about 5,300 packets and 6,500 ack flits. Seeds 1 to 40 pass except 24
+and 32, which stop at the first clock edge, before reset has taken effect, on
+the address assertion of the RAM inside ``brg_free_list``, whose read is
+issued from the random initial state.

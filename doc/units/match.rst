@@ -13,6 +13,8 @@ brg_mctl           operation intake, locks, the bank frame, oldest pick,
 brg_mctl_issue     queue heads, lock check, arbitration, restart register,
                    flow resume
 brg_mctl_write     the store writes of the write slot
+brg_mctl_purge     purge of a disabled or resumed context, in slot 0 of the
+                   entry arrays
 brg_mctl_ctx       context state, entry and delivery counts, post sequence
                    table, end-of-purge scanner
 brg_mpost          posted store: four banks, four bin tables, four walkers
@@ -26,7 +28,8 @@ brg_match          wires the three units; its ports are those of brg_mctl
 
 brg_mpost and brg_munexp hold data and walk chains. They make no decisions.
 brg_mctl decides the outcome of every operation and drives every write to both
-stores, so the write sequencing of an operation is in one place.
+stores, so the write sequencing of an operation is in one place. The purge
+writes through the same ports in slot 0.
 
 Stores
 ------
@@ -89,8 +92,9 @@ Slot   Stage 1 (operation issued last)     Stage 2 (operation issued before)
 
 Each key, pointer and next array is read at most twice and written at most
 once in a frame (slots 1 and 2 read, slot 3 writes). Slot 0 of the entry
-arrays is kept free for the purge and cancel walks. Bin tables have their own
-read and write ports, read in slots 0 and 1 and written in slot 3.
+arrays is kept for the purge. Bin tables have their own read and write ports,
+read in slots 0 and 1 and written in slot 3 by the operations, and read in the
+other slots and written in slot 0 by the purge.
 
 Walks read one entry per cycle. A walk that needs more than two reads holds
 the frame in slot 2 (the stretch) for one cycle per further read, so the stage
@@ -130,17 +134,26 @@ post, context not    POST_REJECTED event with the cookie. This includes
 active               DISABLED and out-of-range contexts.
 context enable       From DISABLED: ACTIVE, post sequence set from the cookie
                      field. Otherwise ERROR CTX_STATE.
-context disable      From ACTIVE or SOFTWARE with no entry held: PURGING, then
-                     DISABLED with DISABLE_DONE once every result of the
-                     context has been delivered. From ACTIVE with entries:
-                     ERROR BAD_COMMAND, the context stays ACTIVE. Otherwise
-                     ERROR CTX_STATE.
+context disable      From ACTIVE or SOFTWARE: PURGING with the disable kind.
+                     Once the purge has removed every entry of the context
+                     and every result of the context has been delivered,
+                     DISABLED with DISABLE_DONE. Otherwise ERROR CTX_STATE.
+context resume       From SOFTWARE: PURGING with the resume kind. Once the
+                     purge is done and every result of the context (all of
+                     them HANDED_OFF by then) has been delivered, ACTIVE with
+                     RESUME_DONE. Otherwise ERROR CTX_STATE.
 flow resume          Taken at once from the command channel; one cycle later
                      ``o_flow_resume_valid`` pulses with
                      ``flow_hash(rank[19:0], tag[2:0])`` and the repin bit.
-cancel, context      ERROR BAD_COMMAND, consumed.
-resume, unknown
-opcode
+cancel, context      The posted chain named by the command's rank, tag and
+active               wildcard flags (the key the post was made with) is
+                     walked for the first entry of the context with that
+                     key and cookie, which is the oldest. It is unlinked
+                     and CANCEL_DONE carries the cookie. Otherwise
+                     CANCEL_MISS.
+cancel, context      CANCEL_MISS when PURGING or SOFTWARE. ERROR CTX_STATE
+not active           when DISABLED or out of range.
+unknown opcode       ERROR BAD_COMMAND, consumed.
 ===================  ========================================================
 
 ERROR events from the matching engine carry source 15, and detail holds the
@@ -160,10 +173,41 @@ and for a message the HANDOFF event alone marks the cut. The reason is chain
 full chain in a full store reports posted store full. The context goes to
 PURGING with the hand-off kind.
 
-The purge walk is not built. A handed-off context that holds no entry reaches
-SOFTWARE with HANDOFF_DONE once its results are delivered; one that holds
-entries stays PURGING. Context resume is refused, and a context with entries
-cannot be disabled.
+A handed-off context keeps its entries. It reaches SOFTWARE with HANDOFF_DONE
+once every result produced for it has been delivered, and its entries are
+removed by the purge of a later resume or disable. While a context is PURGING
+or SOFTWARE its messages are delivered HANDED_OFF (NOT_MATCHED while a disable
+purges), its posts are rejected, its cancels miss, and enable and resume are
+refused with ERROR CTX_STATE, except resume from SOFTWARE.
+
+Purge
+~~~~~
+
+brg_mctl_purge removes the entries of one context at a time. It picks a
+context that is PURGING with the disable or resume kind and still holds
+entries, looking at one context per cycle, and works only in the slots that
+the operations leave free: slot 0 of every entry array, slot 2 of the
+unexpected bin tables, and slots 1 to 3 of the posted bin tables.
+
+The unexpected headers go first. The head of the context's age list is read
+in slot 2, the header's key and pointer words in slot 0, and its three hashed
+bins are folded from the key. In slot 2 the purge takes the bins of the
+header as locks, reads them with the age list head, and in slot 0 of the
+next frame unlinks the header from all four lists and frees it, two frames
+per header.
+
+The posted entries are found by a scan of the bin rows. A row is read in
+every cycle outside slot 0 (all four indexes at once), and a row with an
+empty chain in every index is passed. A row with entries is locked in all
+four indexes in slot 2 and read again, and its chains are walked one entry
+per frame in slot 0. An entry of the context is unlinked in slot 0 of the
+following frame, with the predecessor known from the walk. The purge ends
+when the context holds no entry, so a full scan (2,048 rows, about 2,700
+cycles on an empty store) is needed only when an entry of the context sits in
+the last rows.
+
+The end of a purge is raised by the end-of-purge scanner of brg_mctl_ctx,
+which also checks the undelivered count. It looks at one context per frame.
 
 Locks and hazards
 -----------------
@@ -173,8 +217,9 @@ context (any in-range context), and, for an active context, every bin it
 reads or writes: a message locks its four posted bins and its three
 unexpected bins, a post locks the posted bin of its index and the unexpected
 bin of the list it walks (none for the age list, which the context lock
-covers). Posted and unexpected bins are separate lock spaces, and bins
-are compared per index as table rows. With one decision per frame and two
+covers), and a cancel locks the posted bin of the post's index. Posted and
+unexpected bins are separate lock spaces, and bins are compared per index as
+table rows. With one decision per frame and two
 frames in flight, the only operation an incoming one can meet is the one in
 stage 1, so a queue head is blocked exactly when its lock set meets that
 operation's. The heads of the four port queues and the command queue are
@@ -213,8 +258,25 @@ A context state change and the next decision.  State is written in slot 1 of
                                                stage 2, before the decision in
                                                slot 3 reads it.
 The end-of-purge scanner and an operation on   The scanner skips contexts held
-the same context.                              by stage 1, stage 2 or the
-                                               restart register.
+the same context.                              by stage 1, stage 2, the
+                                               restart register or the purge.
+The purge unlinks an entry on a chain that an  The purge takes a bin lock in
+operation in flight reads or writes.           slot 2 only when neither stage
+                                               holds the bin, including the
+                                               late bins of a post in stage 2,
+                                               and otherwise reads the header
+                                               again in the next frame. Queue
+                                               heads and the restart register
+                                               wait while the purge holds one
+                                               of their bins.
+A post in stage 1 has read the pointer words   Purge writes pass the same
+of its candidate X' and the purge rewrites     forwarding into the candidate
+one of them in slot 0.                         registers as slot 3 writes.
+The scan reads a posted row without a lock.    A chain of a purging context
+                                               never grows, so a row read
+                                               empty holds none of its
+                                               entries, whatever the
+                                               operations do to it.
 Event queue full.                              An operation is issued only
                                                when the event queue has room
                                                for the events of the two
@@ -223,9 +285,9 @@ Event queue full.                              An operation is issued only
                                                no event is ever refused.
 =============================================  ===============================
 
-A purge or cancel walk will
-hold its own bin locks in slot 0; a late lock will then have to wait for it,
-which the frame allows because the walk is bounded.
+A late lock never meets a purge lock, because
+the purge writes in slot 0, before the late bin read of slot 1, and releases
+its locks in the same cycle.
 
 Results, deliveries and events
 ------------------------------
@@ -312,19 +374,30 @@ Design decisions
 ----------------
 
 * The frame is a fixed four-cycle schedule of two overlapping stages, with
-  slot 0 of the entry arrays left for purge and cancel walks, instead of an
+  slot 0 of the entry arrays left for the purge, instead of an
   arbiter per array.
 * A post locks at issue only the chains it walks and appends to. The
   header's other chains are locked late.
+* A cancel names its post by the full post key as well as the cookie, so
+  that it walks one chain in its frame like a message does, rather than in
+  slot 0. The command format gives the
+  key fields to posts only, so this needs the specification to name them for
+  cancels too. Without the key the post could only be found by a search of
+  the whole posted store.
 * The index of a post is carried with the operation as two bits
   (``{any_tag, any_src}``), which number the posted index and the unexpected
   list alike.
 * Posts to DISABLED or out-of-range contexts are rejected with POST_REJECTED.
-* Disable is accepted from ACTIVE and SOFTWARE when the context holds no
-  entry, and refused with ERROR BAD_COMMAND while entries exist, because the
-  purge is not built.
+* Disable is accepted from ACTIVE and SOFTWARE, and refused while PURGING.
 * The undelivered count covers every result of the context, not only the
   HANDED_OFF ones.
+* A hand-off does not purge. The entries stay until a resume or a disable
+  purges them, and HANDOFF_DONE waits only for the deliveries. A purge at the
+  hand-off would change the chains of other contexts that share bins with
+  the handed-off one, which the hand-off tests of aliasing contexts rule out.
+* The purge runs one context at a time and in the background, with no rate
+  target. Posted entries are found by the row scan, because the posted
+  chains are not linked per context.
 * Flow resume does not enter the frame and is not ordered against other
   commands behind it.
 * A walk issues the read of the next entry before the compare of the current
@@ -347,9 +420,13 @@ Test          Checks
 ============  ==============================================================
 smoke         posts and messages in three contexts, oldest first in both
               directions, sequence wrap, disabled and out-of-range contexts
-commands      enable, disable with DISABLE_DONE after delivery, refused
-              commands and their ERROR events, flow resume hash
-handoff       posted and unexpected chain limits, behaviour after the cut
+commands      enable, disable with DISABLE_DONE after delivery, wildcard
+              posts, cancel by key and cookie, disable of a context with
+              entries in both stores, refused commands and their ERROR
+              events, flow resume hash
+handoff       posted and unexpected chain limits, behaviour after the cut,
+              HANDOFF_DONE with entries held, resume with its purge and
+              RESUME_DONE, matching after resume
 latency       request-to-result latency at chains of at most 2 and of 16
 rate          decisions per cycle over 64 contexts, posts and messages
               mixed, every chain at most 2 entries; pairing of every key
@@ -360,14 +437,12 @@ reset         reset under traffic, requests offered in the first cycle
 stress        random exact traffic with event backpressure and delivery
               gaps, checked against the model
 fill          both stores filled, overflow placement, store-full hand-offs
+purge         contexts disabled and enabled again under traffic on aliasing
+              chains, then every context disabled; both stores must end
+              empty and pass the audit
 ============  ==============================================================
+
+Removing the purge's lock check against stage 1 makes purge fail its audit.
 
 Removing either the pointer forwarding or the late-lock restart makes
 late_lock fail its audit.
-
-Not built
----------
-
-Cancel, the purge walk with HANDOFF_DONE and DISABLE_DONE for
-contexts holding entries, and context resume are not built. Their commands are
-answered with ERROR BAD_COMMAND and consumed.

@@ -92,6 +92,8 @@ module brg_egress
   ctrl_t rx_r;
   // verilator lint_on UNUSEDSIGNAL
   logic rx_init;
+  logic rx_plain;
+  logic init_apply;
   logic rx_return;
 
   // credits
@@ -100,6 +102,8 @@ module brg_egress
   logic [CREDIT_W-1:0] shared_r;
   logic [CREDIT_W-1:0] shared_nxt;
   logic [NUM_VCS-1:0] has_credit;
+  logic applied_r;
+  logic [INIT_SEQ_W-1:0] applied_seq_r;
   logic cr_ready_r;
   logic [MISS_W-1:0] init_total_r;
   logic [MISS_W-1:0] cur_total_r;
@@ -242,12 +246,18 @@ module brg_egress
     end
   end
 
-  assign rx_init   = rx_valid_r && !flush && rx_r.init;
-  assign rx_return = rx_valid_r && !flush && !rx_r.init && cr_ready_r;
+  // an init is applied unless it repeats the one applied and not yet
+  // confirmed, under a number other than 0; the first control flit without
+  // init after it confirms that the peer has the init ack
+  assign rx_init = rx_valid_r && !flush && rx_r.init;
+  assign rx_plain = rx_valid_r && !flush && !rx_r.init;
+  assign init_apply = rx_init &&
+      !(applied_r && !cr_ready_r && (rx_r.init_seq != '0) && (rx_r.init_seq == applied_seq_r));
+  assign rx_return = rx_plain && applied_r;
 
   // issue select: control, then ack, then data vcs round-robin
-  assign out_room  = (32'(out_count) + 32'(s2_valid_r)) < OUT_DEPTH;
-  assign data_ok   = link_ok && cr_ready_r && !ack_owed_r;
+  assign out_room = (32'(out_count) + 32'(s2_valid_r)) < OUT_DEPTH;
+  assign data_ok = link_ok && cr_ready_r && !ack_owed_r;
 
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_credit
     assign has_credit[v] = (rsv_r[v] != '0) || (shared_r != '0);
@@ -316,7 +326,7 @@ module brg_egress
     end
     // an init sets the counters; a flit spent in the same cycle went out
     // under the old view and is dropped by the peer before the init ack
-    if (rx_init) begin
+    if (init_apply) begin
       rsv_nxt = rx_r.ret_rsv;
       shared_nxt = rx_r.ret_shared;
     end
@@ -324,32 +334,42 @@ module brg_egress
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || flush) begin
-      rsv_r        <= '0;
-      shared_r     <= '0;
-      cr_ready_r   <= 1'b0;
-      init_total_r <= '0;
-      cur_total_r  <= '0;
-      missing_r    <= '0;
-      hint_r       <= '0;
-      ack_owed_r   <= 1'b0;
-      ack_seq_r    <= '0;
-      restart_r    <= 1'b0;
+      rsv_r         <= '0;
+      shared_r      <= '0;
+      applied_r     <= 1'b0;
+      applied_seq_r <= '0;
+      cr_ready_r    <= 1'b0;
+      init_total_r  <= '0;
+      cur_total_r   <= '0;
+      missing_r     <= '0;
+      hint_r        <= '0;
+      ack_owed_r    <= 1'b0;
+      ack_seq_r     <= '0;
+      restart_r     <= 1'b0;
     end else begin
       rsv_r <= rsv_nxt;
       shared_r <= shared_nxt;
       cur_total_r <= MISS_W'(rsv_r[VC_REQ]) + MISS_W'(rsv_r[VC_RSP]) +
           MISS_W'(rsv_r[VC_ACK]) + MISS_W'(shared_r);
       missing_r <= (init_total_r > cur_total_r) ? init_total_r - cur_total_r : '0;
-      restart_r <= rx_init && cr_ready_r;
+      // sequence 0 is a start-over of the peer; the own ingress decides
+      // whether to answer it with a fresh init
+      restart_r <= rx_init && (rx_r.init_seq == '0);
       if (rx_valid_r) begin
         hint_r <= rx_r.hint;
       end
-      if (rx_init) begin
-        cr_ready_r <= 1'b1;
+      if (init_apply) begin
+        applied_r <= 1'b1;
+        applied_seq_r <= rx_r.init_seq;
+        cr_ready_r <= 1'b0;
         init_total_r <= MISS_W'(rx_r.ret_rsv[VC_REQ]) + MISS_W'(rx_r.ret_rsv[VC_RSP]) +
             MISS_W'(rx_r.ret_rsv[VC_ACK]) + MISS_W'(rx_r.ret_shared);
+      end else if (rx_plain && applied_r) begin
+        cr_ready_r <= 1'b1;
+      end
+      if (rx_init) begin
         ack_owed_r <= 1'b1;
-        ack_seq_r <= rx_r.init_seq;
+        ack_seq_r  <= rx_r.init_seq;
       end else if (issue_ctrl) begin
         ack_owed_r <= 1'b0;
       end
@@ -361,7 +381,7 @@ module brg_egress
   assign o_hint = hint_r;
   assign o_peer_restart = restart_r;
 
-  // packet state; a peer restart abandons every packet started on the link
+  // packet state; an applied init abandons every packet started on the link
   always_comb begin
     in_prog_nxt = in_prog_r;
     drop_nxt = drop_r;
@@ -371,7 +391,7 @@ module brg_egress
     if (drop_pop && q_last[drop_idx]) begin
       drop_nxt[drop_idx] = 1'b0;
     end
-    if (rx_init && cr_ready_r) begin
+    if (init_apply) begin
       drop_nxt = drop_nxt | in_prog_nxt;
       in_prog_nxt = '0;
     end

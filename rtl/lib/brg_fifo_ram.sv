@@ -60,10 +60,12 @@ module brg_fifo_ram #(
   // written only when both output slots are taken, so a pop every cycle sees no bubble.
   assign out_kept = out_count_r - {1'b0, pop};
   assign bypass = push && (ram_count_r == '0) && (out_kept + {1'b0, read_pending_r} < 2'(OUT_DEPTH));
-  assign ram_write = push && !bypass;
+  assign ram_write = i_rst_n && push && !bypass;
 
-  // ram read issue, only with a free output slot for its data next cycle
-  assign ram_read = (ram_count_r != '0) && (out_kept + {1'b0, read_pending_r} < 2'(OUT_DEPTH));
+  // ram read issue, only with a free output slot for its data next cycle; held off in
+  // reset, where the pointers are not yet defined and the address may be out of range
+  assign ram_read = i_rst_n && (ram_count_r != '0) &&
+      (out_kept + {1'b0, read_pending_r} < 2'(OUT_DEPTH));
 
   always_comb begin
     wr_ptr_nxt = wr_ptr_r;

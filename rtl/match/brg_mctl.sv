@@ -57,6 +57,8 @@ module brg_mctl
     output logic  [        CTX_W-1:0]                    o_post_walk_ctx,
     output logic  [       RANK_W-1:0]                    o_post_walk_rank,
     output logic  [        TAG_W-1:0]                    o_post_walk_tag,
+    output logic                                         o_post_walk_by_cookie,
+    output logic  [POST_COOKIE_W-1:0]                    o_post_walk_cookie,
     input  logic                                         i_post_walk_more,
     input  logic  [    NUM_INDEX-1:0]                    i_post_cand_found,
     input  logic  [    NUM_INDEX-1:0][       PPTR_W-1:0] i_post_cand_ptr,
@@ -66,6 +68,10 @@ module brg_mctl
     input  logic  [    NUM_INDEX-1:0]                    i_post_cand_tail,
     input  logic  [    NUM_INDEX-1:0][        SEQ_W-1:0] i_post_cand_seq,
     input  logic  [    NUM_INDEX-1:0][POST_COOKIE_W-1:0] i_post_cand_cookie,
+    output logic                                         o_post_purge_rd_en,
+    output logic  [       PPTR_W-1:0]                    o_post_purge_rd_ptr,
+    input  logic  [        CTX_W-1:0]                    i_post_purge_ctx,
+    input  logic  [       PPTR_W-1:0]                    i_post_purge_next,
     output logic                                         o_post_key_wr_en,
     output logic  [       PPTR_W-1:0]                    o_post_key_wr_ptr,
     output logic  [        CTX_W-1:0]                    o_post_key_wr_ctx,
@@ -114,6 +120,13 @@ module brg_mctl
     input  logic  [     HANDLE_W-1:0]                    i_unexp_cand_stamp,
     input  logic  [     NUM_LIST-1:0][       UPTR_W-1:0] i_unexp_cand_prev,
     input  logic  [     NUM_LIST-1:0][       UPTR_W-1:0] i_unexp_cand_next,
+    output logic                                         o_unexp_purge_rd_en,
+    output logic  [       UPTR_W-1:0]                    o_unexp_purge_rd_ptr,
+    input  logic  [        CTX_W-1:0]                    i_unexp_purge_ctx,
+    input  logic  [       RANK_W-1:0]                    i_unexp_purge_rank,
+    input  logic  [        TAG_W-1:0]                    i_unexp_purge_tag,
+    input  logic  [     NUM_LIST-1:0][       UPTR_W-1:0] i_unexp_purge_prev,
+    input  logic  [     NUM_LIST-1:0][       UPTR_W-1:0] i_unexp_purge_next,
     output logic                                         o_unexp_key_wr_en,
     output logic  [       UPTR_W-1:0]                    o_unexp_key_wr_ptr,
     output logic  [        CTX_W-1:0]                    o_unexp_key_wr_ctx,
@@ -144,7 +157,6 @@ module brg_mctl
   localparam int EVT_COUNT_W = $clog2(EVT_DEPTH + 1);
   // room for the event pushed now and two events each from two operations
   localparam logic [EVT_COUNT_W-1:0] EVT_ISSUE_LIMIT = EVT_COUNT_W'(EVT_DEPTH - 5);
-  localparam int ENTRY_W = $clog2(POSTED_ENTRIES + UNEXP_ENTRIES + 1);
 
   typedef logic [1:0] phase_t;
   localparam phase_t PHASE_BINS = 2'd0;
@@ -223,7 +235,6 @@ module brg_mctl
   logic state_wr_en;
   ctx_state_e state_wr_state;
   purge_kind_e state_wr_kind;
-  logic [ENTRY_W-1:0] s2_entries;
   logic entry_inc;
   logic entry_dec;
   logic seq_rd_en;
@@ -250,6 +261,68 @@ module brg_mctl
   pbin_t [NUM_INDEX-1:0] s2_pbin_r;
   ubin_t [NUM_LIST-1:0] s2_ubin_r;
   logic [SEQ_W-1:0] s2_seq_r;
+
+  // purge
+  logic purge_lock_valid;
+  issue_t purge_lock;
+  logic purge_busy;
+  logic [CTX_IDX_W-1:0] purge_ctx;
+  logic [NUM_CTX-1:0] has_entries;
+  logic late_next_r;
+  logic purge_post_bin_rd_en;
+  logic [BIN_IDX_W-1:0] purge_post_bin_rd_bin;
+  logic purge_unexp_bin_rd_en;
+  logic [NUM_HASHED-1:0][BIN_IDX_W-1:0] purge_unexp_bin_rd_bin;
+  logic [NUM_INDEX-1:0] purge_post_bin_wr_en;
+  logic [BIN_IDX_W-1:0] purge_post_bin_wr_bin;
+  logic [PPTR_W-1:0] purge_post_bin_wr_head;
+  logic [PPTR_W-1:0] purge_post_bin_wr_tail;
+  logic [LEN_W-1:0] purge_post_bin_wr_len;
+  logic purge_post_next_wr_en;
+  logic [PPTR_W-1:0] purge_post_next_wr_ptr;
+  logic [PPTR_W-1:0] purge_post_next_wr_data;
+  logic purge_post_free_en;
+  logic [PPTR_W-1:0] purge_post_free_ptr;
+  logic [NUM_LIST-1:0] purge_unexp_bin_wr_en;
+  logic [NUM_HASHED-1:0][BIN_IDX_W-1:0] purge_unexp_bin_wr_bin;
+  logic [NUM_LIST-1:0][UPTR_W-1:0] purge_unexp_bin_wr_head;
+  logic [NUM_LIST-1:0][UPTR_W-1:0] purge_unexp_bin_wr_tail;
+  logic [NUM_LIST-1:0][ULEN_W-1:0] purge_unexp_bin_wr_len;
+  logic [NUM_LIST-1:0] purge_unexp_prev_wr_en;
+  logic [NUM_LIST-1:0][UPTR_W-1:0] purge_unexp_prev_wr_ptr;
+  logic [NUM_LIST-1:0][UPTR_W-1:0] purge_unexp_prev_wr_data;
+  logic [NUM_LIST-1:0] purge_unexp_next_wr_en;
+  logic [NUM_LIST-1:0][UPTR_W-1:0] purge_unexp_next_wr_ptr;
+  logic [NUM_LIST-1:0][UPTR_W-1:0] purge_unexp_next_wr_data;
+  logic purge_unexp_free_en;
+  logic [UPTR_W-1:0] purge_unexp_free_ptr;
+  logic purge_entry_dec;
+
+  // writes of the operation in stage 2
+  logic [NUM_INDEX-1:0] write_post_bin_wr_en;
+  logic [NUM_INDEX-1:0][BIN_IDX_W-1:0] write_post_bin_wr_bin;
+  logic [NUM_INDEX-1:0][PPTR_W-1:0] write_post_bin_wr_head;
+  logic [NUM_INDEX-1:0][PPTR_W-1:0] write_post_bin_wr_tail;
+  logic [NUM_INDEX-1:0][LEN_W-1:0] write_post_bin_wr_len;
+  logic write_post_next_wr_en;
+  logic [PPTR_W-1:0] write_post_next_wr_ptr;
+  logic [PPTR_W-1:0] write_post_next_wr_data;
+  logic write_post_free_en;
+  logic [PPTR_W-1:0] write_post_free_ptr;
+  logic [NUM_LIST-1:0] write_unexp_bin_wr_en;
+  logic [NUM_HASHED-1:0][BIN_IDX_W-1:0] write_unexp_bin_wr_bin;
+  logic [CTX_IDX_W-1:0] write_unexp_bin_wr_ctx;
+  logic [NUM_LIST-1:0][UPTR_W-1:0] write_unexp_bin_wr_head;
+  logic [NUM_LIST-1:0][UPTR_W-1:0] write_unexp_bin_wr_tail;
+  logic [NUM_LIST-1:0][ULEN_W-1:0] write_unexp_bin_wr_len;
+  logic [NUM_LIST-1:0] write_unexp_prev_wr_en;
+  logic [NUM_LIST-1:0][UPTR_W-1:0] write_unexp_prev_wr_ptr;
+  logic [NUM_LIST-1:0][UPTR_W-1:0] write_unexp_prev_wr_data;
+  logic [NUM_LIST-1:0] write_unexp_next_wr_en;
+  logic [NUM_LIST-1:0][UPTR_W-1:0] write_unexp_next_wr_ptr;
+  logic [NUM_LIST-1:0][UPTR_W-1:0] write_unexp_next_wr_data;
+  logic write_unexp_free_en;
+  logic [UPTR_W-1:0] write_unexp_free_ptr;
 
   // issue
   logic [EVT_COUNT_W-1:0] evt_count;
@@ -281,6 +354,8 @@ module brg_mctl
       .i_kind             (ctx_kind),
       .i_held_valid       (s1_valid_r),
       .i_held             (s1_r),
+      .i_purge_valid      (purge_lock_valid),
+      .i_purge            (purge_lock),
       .i_abort            (abort),
       .i_abort_op         (s1_r.op),
       .o_issue_fire       (issue_fire),
@@ -295,17 +370,20 @@ module brg_mctl
   // stage 1: bin reads, walks
   logic late_read;
 
-  assign o_post_bin_rd_en = at_bins && s1_valid_r && s1_r.probe;
+  assign o_post_bin_rd_en = (at_bins && s1_valid_r && s1_r.probe) || purge_post_bin_rd_en;
   always_comb begin
     for (int i = 0; i < NUM_INDEX; i++) begin
-      o_post_bin_rd_bin[i] = BIN_IDX_W'(s1_r.bin[i]);
+      o_post_bin_rd_bin[i] = purge_post_bin_rd_en ? purge_post_bin_rd_bin : BIN_IDX_W'(s1_r.bin[i]);
     end
   end
 
   assign seq_rd_en = at_bins && s1_valid_r && s1_r.probe;
 
-  assign o_post_walk_start = at_walk && s1_valid_r && s1_r.probe && (s1_r.op.kind == OP_MSG);
-  assign o_post_walk_mask = '1;
+  assign o_post_walk_start = at_walk && s1_valid_r && s1_r.probe &&
+      ((s1_r.op.kind == OP_MSG) || (s1_r.op.kind == OP_CANCEL));
+  assign o_post_walk_mask = (s1_r.op.kind == OP_CANCEL) ? NUM_INDEX'(1) << s1_r.op.index : '1;
+  assign o_post_walk_by_cookie = (s1_r.op.kind == OP_CANCEL);
+  assign o_post_walk_cookie = s1_r.op.cookie;
   assign o_post_walk_window = at_walk || (phase_r == PHASE_STRETCH);
   assign o_post_walk_ctx = s1_r.op.ctx;
   assign o_post_walk_rank = s1_r.op.rank;
@@ -350,8 +428,9 @@ module brg_mctl
   logic unexp_hit;
   logic s2_decide;
 
-  assign s2_decide  = at_bins && s2_valid_r;
-  assign pick_found = (s2_r.probe && (s2_r.op.kind == OP_MSG)) ? i_post_cand_found : '0;
+  assign s2_decide = at_bins && s2_valid_r;
+  assign pick_found = (s2_r.probe && ((s2_r.op.kind == OP_MSG) || (s2_r.op.kind == OP_CANCEL))) ?
+      i_post_cand_found : '0;
 
   always_comb begin
     for (int i = 0; i < NUM_INDEX; i++) begin
@@ -513,6 +592,17 @@ module brg_mctl
           do_post_append = 1'b1;
         end
       end
+      OP_CANCEL: begin
+        evt0_valid = 1'b1;
+        if (s2_r.probe && pick_any) begin
+          do_post_unlink = 1'b1;
+          evt0 = ctx_event(EVT_CANCEL_DONE, s2_r.op.ctx, s2_r.op.cookie, '0);
+        end else if (s2_r.in_range && (s2_r.state != CTX_DISABLED)) begin
+          evt0 = ctx_event(EVT_CANCEL_MISS, s2_r.op.ctx, s2_r.op.cookie, '0);
+        end else begin
+          evt0 = error_event(ERR_CTX_STATE, s2_r.op);
+        end
+      end
       OP_ENABLE: begin
         if (s2_r.in_range && (s2_r.state == CTX_DISABLED)) begin
           do_enable = 1'b1;
@@ -525,15 +615,10 @@ module brg_mctl
         end
       end
       OP_DISABLE: begin
-        // the purge walk is not built, so only a context without entries is disabled
-        if (s2_r.in_range && ((s2_r.state == CTX_ACTIVE) || (s2_r.state == CTX_SOFTWARE)) &&
-            (s2_entries == '0)) begin
+        if (s2_r.in_range && ((s2_r.state == CTX_ACTIVE) || (s2_r.state == CTX_SOFTWARE))) begin
           state_wr = 1'b1;
           state_wr_state_nxt = CTX_PURGING;
           state_wr_kind_nxt = PURGE_DISABLE;
-        end else if (s2_r.in_range && (s2_r.state == CTX_ACTIVE)) begin
-          evt0_valid = 1'b1;
-          evt0 = error_event(ERR_BAD_COMMAND, s2_r.op);
         end else begin
           evt0_valid = 1'b1;
           evt0 = error_event(ERR_CTX_STATE, s2_r.op);
@@ -621,13 +706,16 @@ module brg_mctl
   // stage 2, second cycle: late bin read of the header's lists
   assign late_read = at_walk && do_unexp_unlink_r;
 
-  assign o_unexp_bin_rd_en = (at_bins && s1_valid_r && s1_r.probe) || late_read;
+  assign o_unexp_bin_rd_en = (at_bins && s1_valid_r && s1_r.probe) || late_read ||
+      purge_unexp_bin_rd_en;
   always_comb begin
     for (int l = 0; l < NUM_HASHED; l++) begin
-      o_unexp_bin_rd_bin[l] = late_read ? x_bin_r[l] : BIN_IDX_W'(s1_r.bin[l]);
+      o_unexp_bin_rd_bin[l] = purge_unexp_bin_rd_en ? purge_unexp_bin_rd_bin[l] :
+          late_read ? x_bin_r[l] : BIN_IDX_W'(s1_r.bin[l]);
     end
   end
-  assign o_unexp_bin_rd_ctx = late_read ? x_ctx_r : CTX_IDX_W'(s1_r.op.ctx);
+  assign o_unexp_bin_rd_ctx = purge_unexp_bin_rd_en ? purge_ctx :
+      late_read ? x_ctx_r : CTX_IDX_W'(s1_r.op.ctx);
 
   // stage 2, last cycle: writes
   brg_mctl_write #(
@@ -662,11 +750,11 @@ module brg_mctl
       .i_x_bin             (x_ubin_r),
       .i_post_new          (i_post_place_ptr[s2_r.op.index]),
       .i_unexp_new         (i_unexp_alloc_ptr),
-      .o_post_bin_wr_en    (o_post_bin_wr_en),
-      .o_post_bin_wr_bin   (o_post_bin_wr_bin),
-      .o_post_bin_wr_head  (o_post_bin_wr_head),
-      .o_post_bin_wr_tail  (o_post_bin_wr_tail),
-      .o_post_bin_wr_len   (o_post_bin_wr_len),
+      .o_post_bin_wr_en    (write_post_bin_wr_en),
+      .o_post_bin_wr_bin   (write_post_bin_wr_bin),
+      .o_post_bin_wr_head  (write_post_bin_wr_head),
+      .o_post_bin_wr_tail  (write_post_bin_wr_tail),
+      .o_post_bin_wr_len   (write_post_bin_wr_len),
       .o_post_key_wr_en    (o_post_key_wr_en),
       .o_post_key_wr_ptr   (o_post_key_wr_ptr),
       .o_post_key_wr_ctx   (o_post_key_wr_ctx),
@@ -674,35 +762,150 @@ module brg_mctl
       .o_post_key_wr_tag   (o_post_key_wr_tag),
       .o_post_key_wr_seq   (o_post_key_wr_seq),
       .o_post_key_wr_cookie(o_post_key_wr_cookie),
-      .o_post_next_wr_en   (o_post_next_wr_en),
-      .o_post_next_wr_ptr  (o_post_next_wr_ptr),
-      .o_post_next_wr_data (o_post_next_wr_data),
+      .o_post_next_wr_en   (write_post_next_wr_en),
+      .o_post_next_wr_ptr  (write_post_next_wr_ptr),
+      .o_post_next_wr_data (write_post_next_wr_data),
       .o_post_alloc_en     (o_post_alloc_en),
       .o_post_alloc_ptr    (o_post_alloc_ptr),
-      .o_post_free_en      (o_post_free_en),
-      .o_post_free_ptr     (o_post_free_ptr),
-      .o_unexp_bin_wr_en   (o_unexp_bin_wr_en),
-      .o_unexp_bin_wr_bin  (o_unexp_bin_wr_bin),
-      .o_unexp_bin_wr_ctx  (o_unexp_bin_wr_ctx),
-      .o_unexp_bin_wr_head (o_unexp_bin_wr_head),
-      .o_unexp_bin_wr_tail (o_unexp_bin_wr_tail),
-      .o_unexp_bin_wr_len  (o_unexp_bin_wr_len),
+      .o_post_free_en      (write_post_free_en),
+      .o_post_free_ptr     (write_post_free_ptr),
+      .o_unexp_bin_wr_en   (write_unexp_bin_wr_en),
+      .o_unexp_bin_wr_bin  (write_unexp_bin_wr_bin),
+      .o_unexp_bin_wr_ctx  (write_unexp_bin_wr_ctx),
+      .o_unexp_bin_wr_head (write_unexp_bin_wr_head),
+      .o_unexp_bin_wr_tail (write_unexp_bin_wr_tail),
+      .o_unexp_bin_wr_len  (write_unexp_bin_wr_len),
       .o_unexp_key_wr_en   (o_unexp_key_wr_en),
       .o_unexp_key_wr_ptr  (o_unexp_key_wr_ptr),
       .o_unexp_key_wr_ctx  (o_unexp_key_wr_ctx),
       .o_unexp_key_wr_rank (o_unexp_key_wr_rank),
       .o_unexp_key_wr_tag  (o_unexp_key_wr_tag),
       .o_unexp_key_wr_stamp(o_unexp_key_wr_stamp),
-      .o_unexp_prev_wr_en  (o_unexp_prev_wr_en),
-      .o_unexp_prev_wr_ptr (o_unexp_prev_wr_ptr),
-      .o_unexp_prev_wr_data(o_unexp_prev_wr_data),
-      .o_unexp_next_wr_en  (o_unexp_next_wr_en),
-      .o_unexp_next_wr_ptr (o_unexp_next_wr_ptr),
-      .o_unexp_next_wr_data(o_unexp_next_wr_data),
+      .o_unexp_prev_wr_en  (write_unexp_prev_wr_en),
+      .o_unexp_prev_wr_ptr (write_unexp_prev_wr_ptr),
+      .o_unexp_prev_wr_data(write_unexp_prev_wr_data),
+      .o_unexp_next_wr_en  (write_unexp_next_wr_en),
+      .o_unexp_next_wr_ptr (write_unexp_next_wr_ptr),
+      .o_unexp_next_wr_data(write_unexp_next_wr_data),
       .o_unexp_alloc_en    (o_unexp_alloc_en),
-      .o_unexp_free_en     (o_unexp_free_en),
-      .o_unexp_free_ptr    (o_unexp_free_ptr)
+      .o_unexp_free_en     (write_unexp_free_en),
+      .o_unexp_free_ptr    (write_unexp_free_ptr)
   );
+
+  // purge of disabled contexts, in slot 0 of the entry arrays
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      late_next_r <= 1'b0;
+    end else begin
+      late_next_r <= at_late;
+    end
+  end
+
+  brg_mctl_purge #(
+      .NUM_CTX       (NUM_CTX),
+      .POSTED_ENTRIES(POSTED_ENTRIES),
+      .UNEXP_ENTRIES (UNEXP_ENTRIES),
+      .MATCH_BINS    (MATCH_BINS),
+      .CHAIN_LIMIT   (CHAIN_LIMIT)
+  ) u_purge (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_run               (run_ok),
+      .i_at_bins           (at_bins),
+      .i_at_late           (at_late),
+      .i_late_next         (late_next_r),
+      .i_state             (ctx_state),
+      .i_kind              (ctx_kind),
+      .i_has_entries       (has_entries),
+      .i_s1_valid          (s1_valid_r),
+      .i_s1                (s1_r),
+      .i_s2_valid          (s2_valid_r),
+      .i_s2                (s2_r),
+      .i_late_valid        (do_unexp_unlink_r),
+      .i_late_bin          (x_bin_r),
+      .o_lock_valid        (purge_lock_valid),
+      .o_lock              (purge_lock),
+      .o_busy              (purge_busy),
+      .o_ctx               (purge_ctx),
+      .o_unexp_rd_en       (o_unexp_purge_rd_en),
+      .o_unexp_rd_ptr      (o_unexp_purge_rd_ptr),
+      .i_unexp_rd_ctx      (i_unexp_purge_ctx),
+      .i_unexp_rd_rank     (i_unexp_purge_rank),
+      .i_unexp_rd_tag      (i_unexp_purge_tag),
+      .i_unexp_rd_prev     (i_unexp_purge_prev),
+      .i_unexp_rd_next     (i_unexp_purge_next),
+      .o_unexp_bin_rd_en   (purge_unexp_bin_rd_en),
+      .o_unexp_bin_rd_bin  (purge_unexp_bin_rd_bin),
+      .i_unexp_bin_head    (i_unexp_bin_head),
+      .i_unexp_bin_tail    (i_unexp_bin_tail),
+      .i_unexp_bin_len     (i_unexp_bin_len),
+      .o_unexp_prev_wr_en  (purge_unexp_prev_wr_en),
+      .o_unexp_prev_wr_ptr (purge_unexp_prev_wr_ptr),
+      .o_unexp_prev_wr_data(purge_unexp_prev_wr_data),
+      .o_unexp_next_wr_en  (purge_unexp_next_wr_en),
+      .o_unexp_next_wr_ptr (purge_unexp_next_wr_ptr),
+      .o_unexp_next_wr_data(purge_unexp_next_wr_data),
+      .o_unexp_bin_wr_en   (purge_unexp_bin_wr_en),
+      .o_unexp_bin_wr_bin  (purge_unexp_bin_wr_bin),
+      .o_unexp_bin_wr_head (purge_unexp_bin_wr_head),
+      .o_unexp_bin_wr_tail (purge_unexp_bin_wr_tail),
+      .o_unexp_bin_wr_len  (purge_unexp_bin_wr_len),
+      .o_unexp_free_en     (purge_unexp_free_en),
+      .o_unexp_free_ptr    (purge_unexp_free_ptr),
+      .o_post_rd_en        (o_post_purge_rd_en),
+      .o_post_rd_ptr       (o_post_purge_rd_ptr),
+      .i_post_rd_ctx       (i_post_purge_ctx),
+      .i_post_rd_next      (i_post_purge_next),
+      .o_post_bin_rd_en    (purge_post_bin_rd_en),
+      .o_post_bin_rd_bin   (purge_post_bin_rd_bin),
+      .i_post_bin_head     (i_post_bin_head),
+      .i_post_bin_tail     (i_post_bin_tail),
+      .i_post_bin_len      (i_post_bin_len),
+      .o_post_next_wr_en   (purge_post_next_wr_en),
+      .o_post_next_wr_ptr  (purge_post_next_wr_ptr),
+      .o_post_next_wr_data (purge_post_next_wr_data),
+      .o_post_bin_wr_en    (purge_post_bin_wr_en),
+      .o_post_bin_wr_bin   (purge_post_bin_wr_bin),
+      .o_post_bin_wr_head  (purge_post_bin_wr_head),
+      .o_post_bin_wr_tail  (purge_post_bin_wr_tail),
+      .o_post_bin_wr_len   (purge_post_bin_wr_len),
+      .o_post_free_en      (purge_post_free_en),
+      .o_post_free_ptr     (purge_post_free_ptr),
+      .o_entry_dec         (purge_entry_dec)
+  );
+
+  // purge writes in slot 0, operation writes in slot 3
+  always_comb begin
+    o_post_bin_wr_en = write_post_bin_wr_en | purge_post_bin_wr_en;
+    for (int i = 0; i < NUM_INDEX; i++) begin
+      o_post_bin_wr_bin[i]  = purge_post_bin_wr_en[i] ? purge_post_bin_wr_bin : write_post_bin_wr_bin[i];
+      o_post_bin_wr_head[i] = purge_post_bin_wr_en[i] ? purge_post_bin_wr_head : write_post_bin_wr_head[i];
+      o_post_bin_wr_tail[i] = purge_post_bin_wr_en[i] ? purge_post_bin_wr_tail : write_post_bin_wr_tail[i];
+      o_post_bin_wr_len[i]  = purge_post_bin_wr_en[i] ? purge_post_bin_wr_len : write_post_bin_wr_len[i];
+    end
+    o_post_next_wr_en = write_post_next_wr_en || purge_post_next_wr_en;
+    o_post_next_wr_ptr = purge_post_next_wr_en ? purge_post_next_wr_ptr : write_post_next_wr_ptr;
+    o_post_next_wr_data = purge_post_next_wr_en ? purge_post_next_wr_data : write_post_next_wr_data;
+    o_post_free_en = write_post_free_en || purge_post_free_en;
+    o_post_free_ptr = purge_post_free_en ? purge_post_free_ptr : write_post_free_ptr;
+
+    o_unexp_bin_wr_en = write_unexp_bin_wr_en | purge_unexp_bin_wr_en;
+    o_unexp_bin_wr_bin  = (purge_unexp_bin_wr_en != '0) ? purge_unexp_bin_wr_bin : write_unexp_bin_wr_bin;
+    o_unexp_bin_wr_ctx = (purge_unexp_bin_wr_en != '0) ? purge_ctx : write_unexp_bin_wr_ctx;
+    o_unexp_bin_wr_head = (purge_unexp_bin_wr_en != '0) ? purge_unexp_bin_wr_head : write_unexp_bin_wr_head;
+    o_unexp_bin_wr_tail = (purge_unexp_bin_wr_en != '0) ? purge_unexp_bin_wr_tail : write_unexp_bin_wr_tail;
+    o_unexp_bin_wr_len  = (purge_unexp_bin_wr_en != '0) ? purge_unexp_bin_wr_len : write_unexp_bin_wr_len;
+    o_unexp_prev_wr_en = write_unexp_prev_wr_en | purge_unexp_prev_wr_en;
+    o_unexp_next_wr_en = write_unexp_next_wr_en | purge_unexp_next_wr_en;
+    for (int l = 0; l < NUM_LIST; l++) begin
+      o_unexp_prev_wr_ptr[l]  = purge_unexp_prev_wr_en[l] ? purge_unexp_prev_wr_ptr[l] : write_unexp_prev_wr_ptr[l];
+      o_unexp_prev_wr_data[l] = purge_unexp_prev_wr_en[l] ? purge_unexp_prev_wr_data[l] : write_unexp_prev_wr_data[l];
+      o_unexp_next_wr_ptr[l]  = purge_unexp_next_wr_en[l] ? purge_unexp_next_wr_ptr[l] : write_unexp_next_wr_ptr[l];
+      o_unexp_next_wr_data[l] = purge_unexp_next_wr_en[l] ? purge_unexp_next_wr_data[l] : write_unexp_next_wr_data[l];
+    end
+    o_unexp_free_en  = write_unexp_free_en || purge_unexp_free_en;
+    o_unexp_free_ptr = purge_unexp_free_en ? purge_unexp_free_ptr : write_unexp_free_ptr;
+  end
 
   // arrival stamps
   always_ff @(posedge i_clk) begin
@@ -718,7 +921,7 @@ module brg_mctl
   assign state_wr_state = state_wr_state_r;
   assign state_wr_kind = state_wr_kind_r;
   assign entry_inc = at_write && (do_post_append_r || do_unexp_append_r);
-  assign entry_dec = at_write && (do_post_unlink_r || do_unexp_unlink_r);
+  assign entry_dec = (at_write && (do_post_unlink_r || do_unexp_unlink_r)) || purge_entry_dec;
   assign seq_wr_en = at_write && (do_post_append_r || do_enable_r);
   assign seq_wr_data = do_enable_r ? s2_r.op.cookie : s2_seq_r + 1'b1;
   assign scan_allow = at_bins && run_ok && (evt_count <= EVT_ISSUE_LIMIT);
@@ -727,7 +930,7 @@ module brg_mctl
       .NUM_CTX       (NUM_CTX),
       .POSTED_ENTRIES(POSTED_ENTRIES),
       .UNEXP_ENTRIES (UNEXP_ENTRIES),
-      .NUM_BUSY      (3)
+      .NUM_BUSY      (4)
   ) u_ctx (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -737,11 +940,10 @@ module brg_mctl
       .i_state_wr_ctx(CTX_IDX_W'(s2_r.op.ctx)),
       .i_state_wr_state(state_wr_state),
       .i_state_wr_kind(state_wr_kind),
-      .i_lookup_ctx(CTX_IDX_W'(s2_r.op.ctx)),
-      .o_lookup_entries(s2_entries),
+      .o_has_entries(has_entries),
       .i_entry_inc(entry_inc),
       .i_entry_dec(entry_dec),
-      .i_entry_ctx(CTX_IDX_W'(s2_r.op.ctx)),
+      .i_entry_ctx(purge_entry_dec ? purge_ctx : CTX_IDX_W'(s2_r.op.ctx)),
       .i_result_en(mres_valid_r && mres_count_r),
       .i_result_ctx(CTX_IDX_W'(s2_r.op.ctx)),
       .i_mdlv_valid(i_mdlv_valid),
@@ -753,8 +955,8 @@ module brg_mctl
       .i_seq_wr_ctx(CTX_IDX_W'(s2_r.op.ctx)),
       .i_seq_wr_data(seq_wr_data),
       .i_scan_allow(scan_allow),
-      .i_busy_valid({restart_valid, s2_valid_r, s1_valid_r}),
-      .i_busy_ctx({restart_ctx, CTX_IDX_W'(s2_r.op.ctx), CTX_IDX_W'(s1_r.op.ctx)}),
+      .i_busy_valid({purge_busy, restart_valid, s2_valid_r, s1_valid_r}),
+      .i_busy_ctx({purge_ctx, restart_ctx, CTX_IDX_W'(s2_r.op.ctx), CTX_IDX_W'(s1_r.op.ctx)}),
       .o_done_valid(done_valid),
       .o_done_ctx(done_ctx),
       .o_done_kind(done_kind)

@@ -20,8 +20,7 @@ module brg_mctl_ctx
     input  ctx_state_e                                   i_state_wr_state,
     input  purge_kind_e                                  i_state_wr_kind,
     // entries held and results not yet delivered
-    input  logic        [  CTX_IDX_W-1:0]                i_lookup_ctx,
-    output logic        [    ENTRY_W-1:0]                o_lookup_entries,
+    output logic        [    NUM_CTX-1:0]                o_has_entries,
     input  logic                                         i_entry_inc,
     input  logic                                         i_entry_dec,
     input  logic        [  CTX_IDX_W-1:0]                i_entry_ctx,
@@ -124,8 +123,13 @@ module brg_mctl_ctx
   end
 
   assign o_state = state_r;
-  assign o_kind = kind_r;
-  assign o_lookup_entries = entries_r[i_lookup_ctx];
+  assign o_kind  = kind_r;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      o_has_entries[c] = (entries_r[c] != '0);
+    end
+  end
 
   // post sequence table
   brg_ram_1p #(

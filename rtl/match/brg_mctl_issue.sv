@@ -26,6 +26,9 @@ module brg_mctl_issue
     // operation in stage 1, which still holds its locks in the next frame
     input  logic                        i_held_valid,
     input  issue_t                      i_held,
+    // bins held by the purge
+    input  logic                        i_purge_valid,
+    input  issue_t                      i_purge,
     // stage 1 operation dropped by a late lock
     input  logic                        i_abort,
     input  op_t                         i_abort_op,
@@ -55,7 +58,7 @@ module brg_mctl_issue
     d.state = d.in_range ? states[idx] : CTX_DISABLED;
     d.purge = d.in_range ? kinds[idx] : PURGE_DISABLE;
     d.probe = d.in_range && (d.state == CTX_ACTIVE) &&
-        ((op.kind == OP_MSG) || (op.kind == OP_POST));
+        ((op.kind == OP_MSG) || (op.kind == OP_POST) || (op.kind == OP_CANCEL));
     d.bin[IDX_EXACT] = BIN_W'(BIN_IDX_W'(bin_exact(op.ctx, op.rank, op.tag)));
     d.bin[IDX_CTX_TAG] = BIN_W'(BIN_IDX_W'(bin_ctx_tag(op.ctx, op.tag)));
     d.bin[IDX_CTX_RANK] = BIN_W'(BIN_IDX_W'(bin_ctx_rank(op.ctx, op.rank)));
@@ -63,6 +66,9 @@ module brg_mctl_issue
     d.ctx_lock = d.in_range;
     d.plock = '0;
     d.ulock = '0;
+    if (d.probe && (op.kind == OP_CANCEL)) begin
+      d.plock = NUM_INDEX'(1) << op.index;
+    end
     if (d.probe && (op.kind == OP_MSG)) begin
       d.plock = '1;
       d.ulock = '1;
@@ -110,6 +116,7 @@ module brg_mctl_issue
     cand_op[CMD_CAND].index = post_index(cmd.any_src, cmd.any_tag);
     unique case (cmd.op)
       RCMD_POST: cand_op[CMD_CAND].kind = OP_POST;
+      RCMD_CANCEL: cand_op[CMD_CAND].kind = OP_CANCEL;
       RCMD_CTX_ENABLE: cand_op[CMD_CAND].kind = OP_ENABLE;
       RCMD_CTX_DISABLE: cand_op[CMD_CAND].kind = OP_DISABLE;
       default: cand_op[CMD_CAND].kind = OP_BAD;
@@ -120,7 +127,11 @@ module brg_mctl_issue
   // a head that meets a lock of the held operation waits, others may pass it
   for (genvar q = 0; q < NUM_CAND; q++) begin : g_cand
     assign cand[q] = decode(cand_op[q], i_state, i_kind);
-    assign cand_req[q] = cand_valid[q] && !(i_held_valid && conflicts(cand[q], i_held));
+    assign cand_req[q] = cand_valid[q] && !(i_held_valid && conflicts(
+        cand[q], i_held
+    )) && !(i_purge_valid && conflicts(
+        cand[q], i_purge
+    ));
   end
 
   // restart register
@@ -133,8 +144,10 @@ module brg_mctl_issue
   logic issue_queue;
 
   assign restart_issue = decode(restart_r, i_state, i_kind);
-  assign issue_restart = i_slot && restart_valid_r;
-  assign issue_queue   = i_slot && !restart_valid_r && cand_any;
+  assign issue_restart = i_slot && restart_valid_r && !(i_purge_valid && conflicts(
+      restart_issue, i_purge
+  ));
+  assign issue_queue = i_slot && !restart_valid_r && cand_any;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -35,6 +35,8 @@ module brg_mpost
     input  logic [                   CTX_W-1:0]                    i_walk_ctx,
     input  logic [                  RANK_W-1:0]                    i_walk_rank,
     input  logic [                   TAG_W-1:0]                    i_walk_tag,
+    input  logic                                                   i_walk_by_cookie,
+    input  logic [           POST_COOKIE_W-1:0]                    i_walk_cookie,
     output logic                                                   o_walk_more,
     output logic [               NUM_INDEX-1:0]                    o_cand_found,
     output logic [               NUM_INDEX-1:0][        PTR_W-1:0] o_cand_ptr,
@@ -44,6 +46,11 @@ module brg_mpost
     output logic [               NUM_INDEX-1:0]                    o_cand_tail,
     output logic [               NUM_INDEX-1:0][        SEQ_W-1:0] o_cand_seq,
     output logic [               NUM_INDEX-1:0][POST_COOKIE_W-1:0] o_cand_cookie,
+    // purge read of one entry
+    input  logic                                                   i_purge_rd_en,
+    input  logic [                   PTR_W-1:0]                    i_purge_rd_ptr,
+    output logic [                   CTX_W-1:0]                    o_purge_ctx,
+    output logic [                   PTR_W-1:0]                    o_purge_next,
     // entry writes
     input  logic                                                   i_key_wr_en,
     input  logic [                   PTR_W-1:0]                    i_key_wr_ptr,
@@ -162,6 +169,8 @@ module brg_mpost
         .i_ctx        (i_walk_ctx),
         .i_rank       (i_walk_rank),
         .i_tag        (i_walk_tag),
+        .i_by_cookie  (i_walk_by_cookie),
+        .i_cookie     (i_walk_cookie),
         .i_window     (i_walk_window),
         .o_req        (walk_req[i]),
         .o_req_ptr    (walk_req_ptr[i]),
@@ -229,6 +238,10 @@ module brg_mpost
           read_addr = walk_req_ptr[i][BANK_ADDR_W-1:0];
         end
       end
+      if (i_purge_rd_en && (i_purge_rd_ptr[PTR_W-1-:BANK_W] == BANK_W'(b))) begin
+        read_en   = 1'b1;
+        read_addr = i_purge_rd_ptr[BANK_ADDR_W-1:0];
+      end
     end
 
     assign key_write = i_key_wr_en && (i_key_wr_ptr[PTR_W-1-:BANK_W] == BANK_W'(b));
@@ -272,6 +285,18 @@ module brg_mpost
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !(read_en && (key_write || next_write)))
     else $error("brg_mpost: bank %0d read and written in one cycle", b);
   end
+
+  // purge read data
+  logic [BANK_W-1:0] purge_bank_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_purge_rd_en) begin
+      purge_bank_r <= i_purge_rd_ptr[PTR_W-1-:BANK_W];
+    end
+  end
+
+  assign o_purge_ctx  = bank_entry[purge_bank_r].ctx;
+  assign o_purge_next = bank_next[purge_bank_r];
 
   // free lists, one per bank
   logic [NUM_INDEX-1:0] free_alloc_valid;
@@ -330,6 +355,9 @@ module brg_mpost
   end
 
   // assertions
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_purge_rd_en |-> walk_req == '0)
+  else $error("brg_mpost: purge read while a walk reads");
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_alloc_en |-> free_alloc_valid[i_alloc_ptr[PTR_W-1-:BANK_W]] &&
       free_alloc_idx[i_alloc_ptr[PTR_W-1-:BANK_W]] == i_alloc_ptr[BANK_ADDR_W-1:0])

@@ -16,6 +16,9 @@ module brg_mpost_walk
     input  logic [        CTX_W-1:0] i_ctx,
     input  logic [       RANK_W-1:0] i_rank,
     input  logic [        TAG_W-1:0] i_tag,
+    // a cancel also compares the cookie
+    input  logic                     i_by_cookie,
+    input  logic [POST_COOKIE_W-1:0] i_cookie,
     // read slots of the frame
     input  logic                     i_window,
     // entry read
@@ -66,6 +69,8 @@ module brg_mpost_walk
   logic [CTX_W-1:0] ctx_r;
   logic [RANK_W-1:0] rank_r;
   logic [TAG_W-1:0] tag_r;
+  logic by_cookie_r;
+  logic [POST_COOKIE_W-1:0] cookie_r;
 
   // candidate
   logic found_r;
@@ -86,6 +91,9 @@ module brg_mpost_walk
   logic [CTX_W-1:0] cur_ctx;
   logic [RANK_W-1:0] cur_rank;
   logic [TAG_W-1:0] cur_tag;
+  logic cur_by_cookie;
+  logic [POST_COOKIE_W-1:0] cur_cookie;
+  logic key_hit;
   logic cur_found;
   logic hit;
   logic capture;
@@ -102,6 +110,8 @@ module brg_mpost_walk
       cur_ctx    = i_ctx;
       cur_rank   = i_rank;
       cur_tag    = i_tag;
+      cur_by_cookie = i_by_cookie;
+      cur_cookie = i_cookie;
       cur_found  = 1'b0;
     end else begin
       cur_active = active_r;
@@ -112,19 +122,22 @@ module brg_mpost_walk
       cur_ctx    = ctx_r;
       cur_rank   = rank_r;
       cur_tag    = tag_r;
+      cur_by_cookie = by_cookie_r;
+      cur_cookie = cookie_r;
       cur_found  = found_r;
     end
   end
 
   // compare of the entry read in the previous cycle
   always_comb begin
-    hit = pend_r && (i_rd_ctx == ctx_r);
+    key_hit = 1'b1;
     if (COMPARE_RANK) begin
-      hit = hit && (i_rd_rank == rank_r);
+      key_hit = key_hit && (i_rd_rank == rank_r);
     end
     if (COMPARE_TAG) begin
-      hit = hit && (i_rd_tag == tag_r);
+      key_hit = key_hit && (i_rd_tag == tag_r);
     end
+    hit = pend_r && (i_rd_ctx == ctx_r) && key_hit && (!by_cookie_r || (i_rd_cookie == cookie_r));
   end
 
   assign capture   = hit && !found_r;
@@ -188,6 +201,8 @@ module brg_mpost_walk
     ctx_r       <= cur_ctx;
     rank_r      <= cur_rank;
     tag_r       <= cur_tag;
+    by_cookie_r <= cur_by_cookie;
+    cookie_r    <= cur_cookie;
     if (capture) begin
       cand_ptr_r    <= pend_ptr_r;
       cand_prev_r   <= pend_prev_r;

@@ -48,6 +48,14 @@ module brg_munexp
     output logic [  HANDLE_W-1:0]                o_cand_stamp,
     output logic [  NUM_LIST-1:0][    PTR_W-1:0] o_cand_prev,
     output logic [  NUM_LIST-1:0][    PTR_W-1:0] o_cand_next,
+    // purge read of one entry
+    input  logic                                 i_purge_rd_en,
+    input  logic [     PTR_W-1:0]                i_purge_rd_ptr,
+    output logic [     CTX_W-1:0]                o_purge_ctx,
+    output logic [    RANK_W-1:0]                o_purge_rank,
+    output logic [     TAG_W-1:0]                o_purge_tag,
+    output logic [  NUM_LIST-1:0][    PTR_W-1:0] o_purge_prev,
+    output logic [  NUM_LIST-1:0][    PTR_W-1:0] o_purge_next,
     // entry writes
     input  logic                                 i_key_wr_en,
     input  logic [     PTR_W-1:0]                i_key_wr_ptr,
@@ -310,6 +318,16 @@ module brg_munexp
   assign o_cand_prev  = cand_prev_r;
   assign o_cand_next  = cand_next_r;
 
+  // purge reads share the entry arrays in slot 0
+  logic [PTR_W-1:0] read_addr;
+
+  assign read_addr = i_purge_rd_en ? i_purge_rd_ptr : addr_nxt;
+  assign o_purge_ctx = rd_key.ctx;
+  assign o_purge_rank = rd_key.rank;
+  assign o_purge_tag = rd_key.tag;
+  assign o_purge_prev = rd_prev;
+  assign o_purge_next = rd_next;
+
   // key store
   key_t key_wdata;
 
@@ -325,9 +343,9 @@ module brg_munexp
       .WIDTH(KEY_W)
   ) u_key (
       .i_clk  (i_clk),
-      .i_en   (walk_read || i_key_wr_en),
+      .i_en   (walk_read || i_purge_rd_en || i_key_wr_en),
       .i_we   (i_key_wr_en),
-      .i_addr (i_key_wr_en ? i_key_wr_ptr : addr_nxt),
+      .i_addr (i_key_wr_en ? i_key_wr_ptr : read_addr),
       .i_wdata(key_wdata),
       .o_rdata(rd_key)
   );
@@ -339,9 +357,9 @@ module brg_munexp
         .WIDTH(PTR_W)
     ) u_prev (
         .i_clk  (i_clk),
-        .i_en   (walk_read || i_prev_wr_en[l]),
+        .i_en   (walk_read || i_purge_rd_en || i_prev_wr_en[l]),
         .i_we   (i_prev_wr_en[l]),
-        .i_addr (i_prev_wr_en[l] ? i_prev_wr_ptr[l] : addr_nxt),
+        .i_addr (i_prev_wr_en[l] ? i_prev_wr_ptr[l] : read_addr),
         .i_wdata(i_prev_wr_data[l]),
         .o_rdata(rd_prev[l])
     );
@@ -351,9 +369,9 @@ module brg_munexp
         .WIDTH(PTR_W)
     ) u_next (
         .i_clk  (i_clk),
-        .i_en   (walk_read || i_next_wr_en[l]),
+        .i_en   (walk_read || i_purge_rd_en || i_next_wr_en[l]),
         .i_we   (i_next_wr_en[l]),
-        .i_addr (i_next_wr_en[l] ? i_next_wr_ptr[l] : addr_nxt),
+        .i_addr (i_next_wr_en[l] ? i_next_wr_ptr[l] : read_addr),
         .i_wdata(i_next_wr_data[l]),
         .o_rdata(rd_next[l])
     );
@@ -374,6 +392,10 @@ module brg_munexp
   );
 
   // assertions
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_purge_rd_en |-> !walk_read && !i_key_wr_en && (i_prev_wr_en == '0) && (i_next_wr_en == '0))
+  else $error("brg_munexp: purge read meets a walk read or a write");
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(walk_read && (i_key_wr_en || (|i_prev_wr_en) || (|i_next_wr_en))))
   else $error("brg_munexp: walk read and write in one cycle");

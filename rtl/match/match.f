@@ -5,5 +5,6 @@ rtl/match/brg_munexp.sv
 rtl/match/brg_mctl_ctx.sv
 rtl/match/brg_mctl_issue.sv
 rtl/match/brg_mctl_write.sv
+rtl/match/brg_mctl_purge.sv
 rtl/match/brg_mctl.sv
 rtl/match/brg_match.sv

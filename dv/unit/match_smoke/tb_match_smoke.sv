@@ -467,6 +467,7 @@ module tb_match_smoke;
       "stress": test_stress();
       "reset": test_reset();
       "fill": test_fill();
+      "purge": test_purge();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (errors == 0) begin

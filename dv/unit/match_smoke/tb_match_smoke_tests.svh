@@ -259,6 +259,7 @@ endtask
 // commands, context enable and disable
 task automatic test_commands();
   int m[$];
+  int w[$];
   enable(5, 0);
   settle();
   check_no_event();
@@ -267,13 +268,42 @@ task automatic test_commands();
   check_error(ERR_CTX_STATE, 5);
   command(RCMD_CANCEL, 5, 1, 1, 'h11);
   settle();
-  check_error(ERR_BAD_COMMAND, 5);
-  command(RCMD_POST, 5, 1, 1, 'h12, 1'b1, 1'b0);
+  check_event(EVT_CANCEL_MISS, 5, 'h11);
+
+  // cancel takes the oldest post of its key with the cookie, from the post's own chain
+  post(5, 1, 1, 'h11);
+  post(5, 1, 1, 'h11);
+  command(RCMD_POST, 5, 1, 1, 'h11, 1'b1, 1'b0);
+  post(5, 1, 1, 'h14);
+  command(RCMD_CANCEL, 5, 1, 1, 'h11);
+  command(RCMD_CANCEL, 5, 2, 1, 'h11, 1'b1, 1'b0);
+  command(RCMD_CANCEL, 5, 1, 2, 'h14);
+  command(RCMD_CANCEL, 5, 1, 1, 'h11, 1'b0, 1'b1);
   settle();
-  check_error(ERR_BAD_COMMAND, 5);
+  check_event(EVT_CANCEL_DONE, 5, 'h11);
+  check_event(EVT_CANCEL_DONE, 5, 'h11);
+  check_event(EVT_CANCEL_MISS, 5, 'h14);
+  check_event(EVT_CANCEL_MISS, 5, 'h11);
+  w.push_back(msg(1, 5, 1, 1));
+  w.push_back(msg(1, 5, 1, 1));
+  settle();
+  check_result(w[0], MST_MATCHED, 'h11);
+  check_result(w[1], MST_MATCHED, 'h14);
+  w.delete();
+  check_no_event();
+  audit();
+
+  // wildcard posts are stored silently and taken by the messages they fit
+  command(RCMD_POST, 5, 1, 1, 'h12, 1'b1, 1'b0);
   command(RCMD_POST, 5, 1, 1, 'h13, 1'b0, 1'b1);
   settle();
-  check_error(ERR_BAD_COMMAND, 5);
+  check_no_event();
+  w.push_back(msg(0, 5, 9, 1));
+  settle();
+  w.push_back(msg(0, 5, 1, 9));
+  settle();
+  check_result(w[0], MST_MATCHED, 'h12);
+  check_result(w[1], MST_MATCHED, 'h13);
   command(RCMD_RESUME_CTX, 5, 0, 0, 0);
   settle();
   check_error(ERR_BAD_COMMAND, 5);
@@ -315,14 +345,32 @@ task automatic test_commands();
   settle();
   check_result(m[1], MST_MATCHED, 'hE1);
 
-  // the purge is not built: disable of a context with entries is refused
+  // disable of a context with entries purges both stores
+  w.delete();
   post(5, 3, 3, 'hE2);
-  command(RCMD_CTX_DISABLE, 5, 0, 0, 0);
+  command(RCMD_POST, 5, 3, 3, 'hE4, 1'b1, 1'b1);
   settle();
-  check_error(ERR_BAD_COMMAND, 5);
+  w.push_back(msg(0, 5, 8, 8));
+  settle();
+  w.push_back(msg(0, 5, 8, 9));
+  settle();
+  check_result(w[0], MST_MATCHED, 'hE4);
+  check_result(w[1], MST_UNEXPECTED, '0, 1'b0);
+  command(RCMD_POST, 5, 6, 6, 'hE5, 1'b1, 1'b0);
+  settle();
+  w.push_back(msg(0, 5, 8, 8));
+  settle();
+  check_result(w[2], MST_UNEXPECTED, '0, 1'b0);
+  command(RCMD_CTX_DISABLE, 5, 0, 0, 0);
+  settle(4000);
+  check_event(EVT_DISABLE_DONE, 5);
+  check_free(POSTED_ENTRIES, UNEXP_ENTRIES);
+  audit();
   m.push_back(msg(2, 5, 3, 3));
   settle();
-  check_result(m[2], MST_MATCHED, 'hE2);
+  check_result(m[2], MST_NOT_MATCHED, '0);
+  enable(5, 9);
+  settle();
 
   // DISABLE_DONE waits for every result of the context to be delivered
   random_dlv_gap = 1'b0;
@@ -775,7 +823,8 @@ function automatic void model_command(input rcmd_t c);
     end
     RCMD_POST: begin
       if (c.any_src || c.any_tag) begin
-        model_error(ERR_BAD_COMMAND, c);
+        $display("FAIL the exact-matching model takes no wildcard post");
+        errors++;
       end else if (state_of(c.ctx) != MODEL_ACTIVE) begin
         model_event(EVT_POST_REJECTED, c.ctx, c.cookie, '0);
       end else if (model_unexp.exists(k) && model_unexp[k].size() != 0) begin
@@ -969,5 +1018,82 @@ task automatic test_fill();
   settle();
   $display("fill: unexpected store holds %0d free entries", unexp_free);
   model_check();
+  audit();
+endtask
+
+// purges under traffic: contexts are disabled and enabled again while others
+// keep matching on aliasing chains, then every context is disabled and both
+// stores must be empty and well formed
+task automatic test_purge();
+  localparam int FIRST_CTX = 100;
+  localparam int NUM_PURGE_CTX = 24;
+  localparam int ROUNDS = 5;
+  longint tags[4];
+  bit disabled[NUM_PURGE_CTX];
+  int disables;
+  int done_count;
+  int bad_count;
+  int ctx;
+  tags[0] = alias_tag(0, 'h5);
+  tags[1] = alias_tag(1, 'h5);
+  tags[2] = 'h42;
+  tags[3] = 'h7;
+  disables = 0;
+  random_evt_stall = 1'b1;
+  random_dlv_gap = 1'b1;
+  events.delete();
+  for (int c = 0; c < NUM_PURGE_CTX; c++) begin
+    enable(FIRST_CTX + c, longint'($urandom));
+  end
+  settle();
+  for (int round = 0; round < ROUNDS; round++) begin
+    for (int c = 0; c < NUM_PURGE_CTX; c++) disabled[c] = 1'b0;
+    for (int i = 0; i < 300; i++) begin
+      int c;
+      c   = int'($urandom % NUM_PURGE_CTX);
+      ctx = FIRST_CTX + c;
+      if ($urandom % 100 < 50) begin
+        int port;
+        port = int'($urandom % NP);
+        while (outstanding[port].num() >= 128) @(posedge clk);
+        void'(msg(port, ctx, 1 + int'($urandom % 3), tags[$urandom%4]));
+      end else begin
+        command(RCMD_POST, ctx, 1 + int'($urandom % 3), tags[$urandom%4], 'h7000_0000 + i,
+                $urandom % 4 == 0, $urandom % 4 == 1);
+      end
+      if ((i % 50 == 25) && !disabled[c]) begin
+        command(RCMD_CTX_DISABLE, ctx, 0, 0, 0);
+        disabled[c] = 1'b1;
+        disables++;
+      end
+      if ($urandom % 4 == 0) begin
+        repeat ($urandom % 4) @(posedge clk);
+      end
+    end
+    settle(25000);
+    for (int c = 0; c < NUM_PURGE_CTX; c++) begin
+      if (disabled[c]) enable(FIRST_CTX + c, longint'($urandom));
+    end
+    settle();
+  end
+
+  // everything out
+  for (int c = 0; c < NUM_PURGE_CTX; c++) begin
+    command(RCMD_CTX_DISABLE, FIRST_CTX + c, 0, 0, 0);
+    disables++;
+  end
+  settle(100000);
+  done_count = 0;
+  bad_count  = 0;
+  foreach (events[i]) begin
+    if (events[i].kind == EVT_DISABLE_DONE) done_count++;
+    if (events[i].kind == EVT_ERROR || events[i].kind == EVT_HANDOFF) bad_count++;
+  end
+  events.delete();
+  if (done_count != disables || bad_count != 0) begin
+    fail($sformatf("%0d DISABLE_DONE events for %0d disables, %0d errors or hand-offs", done_count,
+                   disables, bad_count));
+  end
+  check_free(POSTED_ENTRIES, UNEXP_ENTRIES);
   audit();
 endtask

@@ -1,0 +1,299 @@
+Matching engine verification
+============================
+
+The matching engine (``brg_mctl``, ``brg_mpost`` and ``brg_munexp``) is checked
+against a transaction-level reference model, ``match_model``, written from the
+Matching, Receive commands and Events sections of the interface specification.
+The model does not import ``brg_pkg``. It folds its own bin keys and decodes
+its own command and event layouts, so that an error in the package is caught
+rather than shared. The top-level scoreboard can call the same model.
+
+Reference model
+---------------
+
+The model keeps, per context, a state (disabled, enabled or handed off), the
+next post sequence, its live posts in post order and its unexpected headers in
+arrival order. It also keeps the length of every chain: four indexes of 2,048
+bins for posts and three for headers. A chain counts the entries of every
+context whose key folds to its bin. The bin of a key is the XOR of the 11-bit
+slices of the 80-bit key, as given in the specification.
+
+==========================  ==================================================
+Method                      Effect
+==========================  ==================================================
+``message``                 returns status and handle of an arriving message
+                            (ctx, rank, tag)
+``command``                 applies one 128-bit receive command
+``post``                    takes the oldest eligible header (MATCH event) or
+                            stores the post (ctx, rank, any_src, tag, any_tag,
+                            cookie)
+``enable``                  enables a context at a first sequence
+``disable_ctx``             purges and disables a context
+``resume_ctx``              purges a handed-off context and enables it again
+``cancel``                  removes a live post
+``delivered``               one result of the context reached the host
+``check_stamp``             relates a model stamp to a design stamp
+``check_stamps``            final stamp checks
+==========================  ==================================================
+
+Events are appended to the ``events`` queue and flow resumes to
+``flow_resumes``, in the order in which the engine must raise them for one
+context. The static functions ``bin_exact``, ``bin_any_src``, ``bin_any_tag``,
+``bin_both``, ``flow_hash`` and ``encode`` are used by the tests to build
+colliding keys and commands.
+
+A message to a context that is disabled, or numbered 256 or above, is
+NOT_MATCHED. Otherwise the model picks, among the posts of the context that
+accept the rank and tag, the one whose sequence is oldest by the wrap-safe
+compare (``a - b`` negative as a signed 32-bit number). With no match the
+message becomes an unexpected header, unless the unexpected store is full
+(HANDOFF reason 3) or one of its three chains already holds 16 entries
+(reason 1). A post takes the header of its context with the oldest stamp that
+it accepts, or is stored unless the posted store is full (reason 2) or its
+chain holds 16 entries (reason 1). When both a full store and a full chain
+apply, the store reason is given. A hand-off does not apply the operation. It
+raises HANDOFF, then POST_REJECTED for a post, and every later message of the
+context is HANDED_OFF and every later post POST_REJECTED.
+
+Arrival stamps
+~~~~~~~~~~~~~~
+
+The specification gives the stamp its width but not its first value. The model
+numbers stored headers from zero, one per stored header across all contexts,
+and compares the design's stamps as a relation. The first design stamp seen
+for a header is recorded against the model's stamp, and every later sight of
+either must agree. At the end of a test, the design stamps must be distinct,
+must cover a range without gaps, one value per stored header, and must rise
+(wrap-safe) within each context in arrival order. Because contexts are taken
+in any relative order, the order of stamps between contexts is not checked.
+
+Rules the model assumes
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The specification does not yet state the following. The model follows these
+rules, and the tests that depend on them are in the later list until the
+specification settles them.
+
+* A POST or CANCEL to a disabled or out-of-range context raises ERROR
+  CTX_STATE from source 15. So does CTX_ENABLE of a context that is not
+  disabled, CTX_DISABLE of a disabled context and RESUME_CTX of a context
+  that is not handed off. Only the code and source of a command ERROR are
+  compared.
+* An op of 6 or 7 raises ERROR BAD_COMMAND. Reserved bits are ignored.
+* CTX_DISABLE purges the live posts and headers of the context and disables
+  it. DISABLE_DONE is raised once every result of the context issued before
+  the disable has been reported delivered.
+* HANDOFF_DONE is raised once every result of the context issued up to the
+  cut, including the HANDED_OFF result that caused it, has been reported
+  delivered. It is raised at once when none is outstanding.
+* RESUME_CTX purges the context, enables it again with its sequence continuing,
+  and raises RESUME_DONE.
+* CANCEL removes the oldest live post of the context with that cookie
+  (CANCEL_DONE), or raises CANCEL_MISS when there is none or the context is
+  handed off.
+* RESUME_FLOW raises no event. It is forwarded with the flow index
+  ``flow_hash(rank[19:0], tag[2:0])`` and the repin flag.
+
+Unit testbench
+--------------
+
+The testbench (``dv/unit/match``) drives the engine through
+``brg_match_harness``, which instantiates the three modules together and has
+the ports below. Requests and results are packed with the first listed field
+in the most significant bits. The testbench imports ``brg_pkg`` only for the
+type of ``i_cfg``.
+
+=====================  =====  ======  ==========================================
+Port                   Dir    Width   Meaning
+=====================  =====  ======  ==========================================
+i_run                  in     1       held high
+i_cfg                  in     cfg_t   all events enabled
+o_init_done            out    1       end of the init sweep
+i_mreq_valid           in     4       match request, per port
+i_mreq                 in     4x82    ctx 16, rank 24, tag 32, port 2, ticket 8
+o_mreq_ready           out    4       request taken
+i_cmd_tvalid           in     1       receive command valid
+o_cmd_tready           out    1       receive command taken
+i_cmd_tdata            in     128     receive command
+o_mres_valid           out    1       result, always taken
+o_mres                 out    45      port 2, ticket 8, status 3, handle 32
+i_mdlv_valid           in     2       delivery report, per stream
+i_mdlv                 in     2x19    ctx 16, status 3
+o_flow_resume_valid    out    1       flow resume
+o_flow_resume_flow     out    12      flow index
+o_flow_resume_repin    out    1       release the kept pin too
+o_evt_valid            out    1       event valid
+o_evt                  out    128     event record
+i_evt_ready            in     1       event taken
+o_posted_free          out    14      free posted entries
+o_unexp_free           out    14      free unexpected entries
+=====================  =====  ======  ==========================================
+
+The model is called at the handshake of each request and command, in the
+cycle in which it is taken. The specification lets the engine take messages
+of one context on different ports, and a post and a message of one context
+that arrive together, in either order. The driver removes that freedom from
+the stimulus so that the expected values are exact: all messages of a context
+that are in flight use one port, and a command is never offered in the same
+cycle as a message of its context. Operations of different contexts are free
+to meet in one cycle and on one chain.
+
+Each result is checked for its ticket, its status and its handle, and for
+coming after every earlier result of its context. A delivery report follows
+each result after a random delay on a random stream. Events are compared per
+context in order (MATCH with cookie and stamp, HANDOFF with reason,
+POST_REJECTED and CANCEL events with cookie). HANDOFF_DONE and DISABLE_DONE
+depend on the timing of deliveries, so they are matched by context only, and
+are required only by the tests that check those rules. Command errors are
+compared in order. At the end of each test, and at points inside some tests,
+``o_posted_free`` and ``o_unexp_free`` must equal the model's free counts
+within 64 cycles. No result, event or command handshake may appear before
+``o_init_done``.
+
+A test fails on any mismatch, on a stall of 5,000 cycles with work
+outstanding, at its cycle limit, and when its own counts show that it did not
+exercise what it names. Random tests vary the offer gaps, the event
+backpressure and the delivery delay.
+
+Tests
+-----
+
+Tests are listed in ``dv/unit/match/tests.txt``. Those of features not yet
+built are in ``dv/unit/match/tests_later.txt`` and move to the first list
+when they pass.
+
+==================  ============================================================
+Test                Checks
+==================  ============================================================
+smoke_exact         exact posts and messages in both orders, back-to-back
+                    operations of one context
+random_exact        6,000 random operations over 64 contexts with keys from
+                    small pools, idle and out-of-range contexts mixed in
+hazard_exact        random traffic over two contexts, so that operations of
+                    one context follow each other closely
+collide_exact       keys of four contexts folding to one exact bin, chains up
+                    to 14 entries, unlinking from any position
+collide_race        a post taking a header from a shared (context, tag) chain
+                    while a message of another context appends to that chain,
+                    offset from -12 to +11 cycles, with the chain drained and
+                    counted after every round
+chain_count         exact traffic unlinking headers from shared ANY_SOURCE
+                    and ANY_TAG chains, which are then counted by filling them
+                    from a fresh context up to the hand-off
+seq_wrap_exact      posts crossing the wrap of the sequence at 0xFFFFFFF0,
+                    0x7FFFFFF8 and 0xFFFFFFFF
+ctx_disabled        NOT_MATCHED for contexts never enabled and 256 and above
+chain_handoff       a posted chain of 16 shared by two contexts, then the
+                    unexpected exact, ANY_SOURCE and ANY_TAG chains of one
+                    context reached by messages of three others
+store_full_posted   8,192 posts, then a hand-off with reason 2
+store_full_unexp    8,192 headers, then a hand-off with reason 3
+latency_short       match latency with chains of at most 2
+latency_long        match latency against a posted chain of 16
+match_rate          2,048 matched messages over 64 contexts and four ports
+reset_traffic       reset in mid-traffic, a CTX_ENABLE offered in the first
+                    cycle after reset, contexts disabled after reset
+resume_flow         40 RESUME_FLOW commands forwarded with their flow index
+wild_smoke          each wildcard form against messages and headers
+wild_older          every pair of post forms, older one first, for one key
+random_wild         random traffic with wildcard posts
+seq_wrap_wild       exact and wildcard posts interleaved across the wrap
+cancel              CANCEL_DONE and CANCEL_MISS, wildcard posts cancelled
+disable_purge       purge on disable, DISABLE_DONE, chains usable to 16 again
+resume_ctx          hand-off with results in flight, HANDOFF_DONE, RESUME_DONE
+bad_command         BAD_COMMAND and CTX_STATE errors
+==================  ============================================================
+
+Measurements
+~~~~~~~~~~~~
+
+Latency is counted from the cycle in which a request is taken to the cycle in
+which its result is valid, on an otherwise idle engine. The targets are the
+engine's share of the ejection targets of the specification (16 and 36 cycles
+from first flit to header beat): 9 cycles with chains of at most 2 and 29
+cycles at 16. The long test measures messages that match the oldest and the
+newest post of a posted chain of 16 and messages that match none of it. The
+match rate is the number of results divided by the cycles between the first
+and the last result, with every port carrying the messages of 16 contexts, and
+must be at least one per 4 cycles. A test fails when its figure misses the
+target.
+
+==========================  ========  ======================================
+Figure                      Target    Last measured
+==========================  ========  ======================================
+latency, chains up to 2     9         6 cycles (128 messages)
+latency, chain of 16        29        20 cycles (24 messages)
+match rate                  0.25      0.250 per cycle (2,047 intervals, all
+                                      4 cycles)
+==========================  ========  ======================================
+
+Mutants
+-------
+
+One-line faults are drawn once and kept in ``dv/mutants/mutants.tsv`` with
+their catching tests. ``dv/mutants/draw.sh COUNT`` reads the RTL files of
+``rtl/brg.f`` (following nested file lists), leaves out ``brg_pkg`` and the
+library blocks, and lists candidate lines: statements inside ``always``
+blocks and continuous assignments, but not declarations, comments, assertion
+blocks, properties or code guarded for simulation or formal. Candidates are
+split into control lines (conditions, case selects, ternaries, and state,
+valid, ready and enable assignments) and data lines. Half the count is drawn
+from each with ``shuf``, using the fixed random source ``dv/mutants/seed``
+(a chain of SHA-256 digests of a fixed phrase, in hex). A line already in the
+table is not drawn again, so a later draw only adds rows.
+
+Each drawn line gets the first fault from a fixed operator list that applies
+to it, starting at a position given by the row number:
+
+==========  ===============================================================
+Operator    Fault
+==========  ===============================================================
+cond        the condition of an ``if`` forced to ``1'b0`` or ``1'b1``
+eq, ne      ``==`` and ``!=`` swapped
+land, lor   ``&&`` and ``||`` swapped
+not, inv    ``!`` or ``~`` removed
+lt, gt, ge  ``<`` to ``<=``, ``>`` to ``>=``, ``>=`` to ``>``
+const       a sized constant plus one, or ``'0`` and ``'1`` swapped (this
+            also changes reset values)
+and, or     ``&`` and ``|`` swapped
+xor         ``^`` to ``|``
+bit         a constant bit index with its lowest bit flipped
+add, sub    ``+`` and ``-`` swapped
+==========  ===============================================================
+
+Control lines try the condition and comparison operators first, data lines
+the arithmetic and bitwise ones. The catching tests of a row come from
+``dv/mutants/units.map``, which maps an RTL path prefix to a testbench folder,
+one or more tests and a seed.
+
+The table starts with a line stating that its rows are deliberate test bugs,
+planted only in temporary copies of the RTL. Its columns are the row number,
+file, line, old text, new text, testbench folder, tests and seed. A row
+leaves the table only when it does not build or its line is gone.
+
+``make mutants`` runs ``dv/mutants/run.sh``, which takes all rows or, with
+``MUTANT_SELECT``, the rows of one path prefix or one row number. For each
+test set it first builds and runs the unchanged repository, because a kill
+counts only against a passing baseline. Each row is then applied to its own
+copy of the repository (without ``build/`` and ``.git``). A line that has
+moved is found by its old text. The copy is built as the test flow builds it,
+and the tests are run until one fails. The verdicts are written to
+``build/mutants/results.tsv``:
+
+============  ==============================================================
+Verdict       Meaning
+============  ==============================================================
+killed        a test failed, including by its cycle watchdog
+survived      every test passed
+waived        survived, and listed with a reason in ``dv/mutants/waivers.tsv``
+build_error   the mutated copy did not build (not a kill)
+timeout       a build or test ran past ``MUTANT_TIMEOUT`` seconds, 900 by
+              default (not a kill)
+gone          the old text is no longer in the file
+no_test       no tests are mapped for the file
+baseline      the unchanged repository fails the mapped tests
+============  ==============================================================
+
+The run fails unless every row is killed or waived, and at most two rows may
+be waived. A survivor needs a new test, or a proof by ``eqy`` that the change
+is equivalent, before it can be waived.
