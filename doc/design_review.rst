@@ -5,8 +5,9 @@ The plan was reviewed before design work by reviewers who had no part in it,
 working concrete cases through it. Each fault they could show is listed with
 its failing case, its severity, the fix taken (or the reason for none) and the
 test or run that covers it. Rows 18 to 21 come from a second review of the
-plan. A test named in the last column is in the test list of the Verification
-document; an entry marked "planned" names a test that is not yet in the suite.
+plan, and rows 22 to 25 from the Murphi models of the link and the flow
+table. The last column names the tests by their folder below ``dv`` and their name
+(``top`` is the two-instance top-level testbench); ``make test`` runs them.
 
 .. list-table::
    :header-rows: 1
@@ -29,8 +30,9 @@ document; an entry marked "planned" names a test that is not yet in the suite.
        abandoned, the egress restarts at a head flit, and its own ingress
        closes its open packet and sends a fresh INIT. Data between INIT and
        INIT_ACK is dropped.
-     - Murphi link model (make model); planned: top-level staggered link-up,
-       reset of one instance, link drop during INIT
+     - Murphi link model (make model); unit/egress init_repeat, fresh_init,
+       restart, link_down; unit/ingress init_repeat, peer_restart; top
+       init_drop, reset_traffic
    * - 2
      - A link drops in the middle of a MSG packet that was already matched.
        Dropping it loses the consumed post and shifts later results, and an
@@ -39,14 +41,14 @@ document; an entry marked "planned" names a test that is not yet in the suite.
      - A stored packet is never dropped. A lost tail is replaced by a
        synthetic tail, the packet is delivered with its match result and the
        tuser error bit, and it is not acked.
-     - planned: top-level link drop mid-packet, buffered and mid-ejection
+     - unit/ingress link_down, framing, phantoms; top link_down
    * - 3
      - After reset a reused packet ID and generation is freed early by an ack
        from before the reset, so an ordered flow moves with a packet still
        outstanding.
      - major
      - Acks are dropped and dispatch is held for the QUIET time after reset.
-     - planned: top-level reset under traffic with delayed acks
+     - unit/e2e e2e_quiet, ord_reset_traffic; top reset_traffic
    * - 4
      - A matched message waits on a stalled host stream while its context is
        handed off; a later message is delivered HANDED_OFF and software
@@ -73,7 +75,7 @@ document; an entry marked "planned" names a test that is not yet in the suite.
      - The ingress read port is granted every cycle, acks first, then an
        engine that can take a flit. Engines keep a small prefetch buffer per
        port, and responses go first at packet boundaries.
-     - planned: top-level stall_response
+     - unit/ingress rsp_pass, ack_prio; top stall_response
    * - 7
      - A post that matches an unexpected header unlinks it from a bin it could
        not lock at issue, while a message of another context appends to that
@@ -83,8 +85,8 @@ document; an entry marked "planned" names a test that is not yet in the suite.
        write, waiting only for older operations; younger operations do not
        write the unexpected store before it has them. The purge unlinks one
        entry at a time under its bin locks.
-     - planned: matching-engine collision test; formal configuration with two
-       aliasing contexts
+     - unit/match collide_exact, collide_race; unit/match_smoke late_lock;
+       the formal configuration is not yet run
    * - 8
      - Ordered packet A on stream 0, then B of the same flow on stream 1.
        Stream 0's engine is busy with a long packet, so B is dispatched first.
@@ -92,22 +94,20 @@ document; an entry marked "planned" names a test that is not yet in the suite.
      - A per-class order FIFO of stream numbers dispatches ordered packets of
        a class in first-beat order across both streams, stream 0 first on a
        tie.
-     - planned: host_tx unit test and top-level ordered test with alternating
-       streams
+     - unit/host_tx alternate; top ordered
    * - 9
      - The timeout scanner and an ack both read ID X as live; both free it, it
        enters the free FIFO twice and the flow count falls twice.
      - major
      - Ack and timeout frees share one read-modify-write pipeline that frees
        only an ID still live with the same generation.
-     - Murphi pipeline model (make model); free-list double-free assertion;
-       planned: e2e unit test of an ack in the scan window
+     - Murphi pipeline model (make model); unit/e2e e2e_ack_timeout_race
    * - 10
      - Full rate in two-flit packets needs an allocation write, an ack read
        and a scan read on the tracker every cycle, against one read port.
      - major
      - The tracker is split by reader into separate tables.
-     - planned: e2e unit test at one allocation per cycle with acks returning
+     - unit/e2e e2e_full_rate; top dispatch_rate
    * - 11
      - The flow table needs a dispatch and an ack read-modify-write every
        cycle, two reads and two writes on a 1R1W table.
@@ -115,7 +115,7 @@ document; an entry marked "planned" names a test that is not yet in the suite.
      - The dispatch side owns pin, frozen bit and a sent count; the ack side
        owns a returned count with a copy for dispatch; outstanding is their
        difference modulo 2^13.
-     - Murphi pipeline model (make model); planned: ord_tbl unit hazard test
+     - Murphi pipeline model (make model); unit/e2e ord_hazard, ord_alias
    * - 12
      - A post that takes a header from the middle of its context's age list
        needs five accesses on a one-port store when prev and next share a
@@ -124,8 +124,8 @@ document; an entry marked "planned" names a test that is not yet in the suite.
      - prev and next are kept in separate arrays, so each pointer update is
        one whole-word write, and each bank works in a fixed four-slot frame
        with one slot kept for purge and cancel.
-     - planned: match-rate test with mixed posts and messages over 64
-       contexts
+     - unit/match match_rate; unit/match_smoke rate (one decision per 4
+       cycles over 64 contexts)
    * - 13
      - Adaptive target: one VC holds at most 224 flits against 234 that a
        600 ns round trip needs, so a good port carries about 184 Gb/s and three
@@ -134,34 +134,33 @@ document; an entry marked "planned" names a test that is not yet in the suite.
      - A slow port is masked only when it cannot take the packet, and credit
        returns are bounded (16 pending or 8 cycles). The test states packet
        sizes, weights and round trip.
-     - planned: top-level adaptive test
+     - top adaptive (fails its target, see the known-issues list)
    * - 14
      - The host header and payload flit 0 written in one cycle to one write
        port stall the host one beat per packet.
      - none
      - No change. Rates are counted in flits with the header included, the
        reading under which the packet ID sizing holds.
-     - planned: host_tx unit test at one dispatch per cycle in two-flit
-       packets
+     - unit/host_tx throughput; top dispatch_rate
    * - 15
      - One ACK event per packet at one packet per cycle, plus MATCH events,
        exceeds one event per beat; ack intake stalls and the ID pool runs dry.
      - major
      - ACK events carry up to seven cookies.
-     - planned: e2e unit test at full rate with ACK events enabled
+     - unit/e2e e2e_full_rate, e2e_event_stall
    * - 16
      - An ack flit and an engine's packet flit are written to one egress
        buffer in one cycle, two writes on one port.
      - minor
      - Ack records are held in their own eight-entry queue per egress port
        and formed into flits at the output.
-     - planned: egress unit test of ack injection while a packet is written
+     - unit/egress ack_first and random (within the egress test)
    * - 17
      - An ANY_SOURCE post that stays posted while 2^31 newer posts are made
        loses to a newer exact post.
      - minor
      - None in hardware. The limit is stated in the specification.
-     - planned: post sequence wrap test within the limit
+     - unit/match seq_wrap_exact, seq_wrap_wild
    * - 18
      - Request credits are exhausted because the remote host stopped taking
        requests. The local host sends 65-flit requests on a stream; the third
@@ -172,7 +171,7 @@ document; an entry marked "planned" names a test that is not yet in the suite.
      - Each stream shows per class whether a maximum-size packet fits
        (o_inj_room), and a host offers a packet only while its bit is high.
        65 flits per stream are kept for the response classes.
-     - planned: host_tx unit test with a blocked request class
+     - unit/host_tx host_room, room_contract, room_pending
    * - 19
      - Post P matches header E and needs E's (context, tag) bin, which
        message M of another context has locked and read for its append. If P
@@ -181,7 +180,7 @@ document; an entry marked "planned" names a test that is not yet in the suite.
      - When an older post needs a bin held by a younger operation, the
        younger one releases its locks and restarts from its bin reads after
        the unlink.
-     - planned: matching-engine collision test
+     - unit/match_smoke late_lock; unit/match collide_race
    * - 20
      - Host stream 1 is stalled and its requests hold all but one of port 0's
        request credits. A request for stream 0 starts cut-through and takes
@@ -191,7 +190,7 @@ document; an entry marked "planned" names a test that is not yet in the suite.
      - A packet starts before its tail has arrived only if its port and VC
        hold no flits for the other stream; otherwise it waits until it is
        fully received.
-     - planned: ingress unit test and top-level stall_response
+     - unit/ingress deadlock_rule; top stall_response
    * - 21
      - An ordered packet A times out while still waiting at the receiver (a
        host stall longer than the timeout). Its count falls to zero, software
@@ -201,5 +200,37 @@ document; an entry marked "planned" names a test that is not yet in the suite.
        Resume clears the frozen bit; resume with the re-pin flag also releases
        the pin, set by software only after the destination confirms earlier
        packets were delivered or lost.
-     - Murphi link model (make model); planned: ord_tbl unit test and
-       top-level ack_timeout
+     - Murphi order model (make model); unit/e2e ord_timeout_keep; top
+       ack_timeout
+   * - 22
+     - Every INIT that reaches an initialized egress is taken as a peer
+       restart, so the two ends answer each other's INITs with fresh INITs
+       forever.
+     - critical
+     - Sequence 0 is kept for the INIT after reset or link-up and asks the peer
+       to start over; only it triggers a fresh INIT (1 to 15), and only when
+       the ingress is not already waiting.
+     - Murphi link model (make model); unit/egress fresh_init
+   * - 23
+     - A repeated INIT applied after the egress has started sending gives it
+       more credits than the receiver has room for.
+     - critical
+     - An egress sends data only after a control flit without INIT confirms
+       its INIT_ACK arrived; a repeat of the last applied INIT changes nothing;
+       a waiting ingress sends the INIT on every control flit and holds its
+       returns.
+     - Murphi link model (make model); unit/egress init_repeat,
+       conservation
+   * - 24
+     - Returns that belong to an INIT from before a reset reach the egress
+       after it and inflate its counters.
+     - major
+     - Returns at an egress with no INIT applied are ignored.
+     - Murphi link model (make model); unit/egress no_init
+   * - 25
+     - A node resets while the peer's egress has never received an INIT; the
+       peer's ingress stays silent and one direction never gets credits.
+     - major
+     - An INIT with sequence 0 triggers a fresh INIT whatever the egress
+       state.
+     - Murphi link model (make model); top init_drop

@@ -184,7 +184,8 @@ Bits      Field      Meaning
 151:132   src_nid    acking node
 131:128   count      number of valid pairs, 1 to 8
 127:0     pairs      pair i in bits 16i+15:16i, packet ID in the upper 12 bits
-                     and generation in the lower 4
+                     and generation in the lower 4; pairs at and above count
+                     are zero
 ========  =========  ==========================================================
 
 Control flit (ctrl set; VC, head, tail and pool are zero and ignored):
@@ -253,7 +254,10 @@ and starts again at a head flit once confirmed. Whatever the egress state, its
 own ingress closes any open packet and sends a fresh INIT with a sequence
 number from 1 to 15, unless it is already waiting for an INIT_ACK. An INIT
 with any other sequence number never triggers a fresh INIT, so the two ends
-cannot restart each other forever.
+cannot restart each other forever. A control flit that carries both the peer's
+INIT with sequence 0 and the INIT_ACK that the ingress is waiting for triggers
+no fresh INIT, because the peer has already applied the ingress's INIT since it
+restarted.
 
 Link down
 ~~~~~~~~~
@@ -365,7 +369,8 @@ An ack whose ID is live with the same generation frees the ID, decrements the
 flow count of an ordered packet and reports the cookie in an ACK event, when
 enabled. An ACK event carries up to seven cookies; it is sent when it is full
 or in a cycle in which no further ack joins it. An ack with a stale generation,
-or with an ID outside the pool, is counted in STALE_ACK and ignored. An ack flit
+or with an ID outside the pool, is counted in STALE_ACK (one count per pair)
+and ignored. An ack flit
 whose count is above 8 is taken as 8. An ID older than TIMEOUT ticks (1,024
 cycles each) is freed, its flow is frozen if it was ordered, and a TIMEOUT
 event carries cookie, destination, ID and generation. The generation of an ID
@@ -389,8 +394,8 @@ An arriving packet whose header CRC is wrong, or whose dst_nid is not
 LOCAL_NID, is dropped before it is stored, its credits are returned at once,
 it is counted and an ERROR event (HDR_CRC or DST_NID, source = port) is raised.
 A flit that arrives without the credit its pool bit claims is dropped and
-counted, ERROR OVERRUN is raised, and the packet it belonged to is closed as a
-framing error.
+counted, no credit is returned for it, ERROR OVERRUN is raised, and the packet
+it belonged to is closed as a framing error.
 
 A packet whose header has been stored is always delivered. If its tail is lost
 (link down, peer restart, an overrun body flit, or a head where a body was

@@ -13,12 +13,6 @@ Features not yet built
 Weaknesses
 ----------
 
-- The INIT rules of the specification (sequence 0 for a start-over,
-  confirmation before data, INIT carried on every control flit of a waiting
-  ingress, returns held until INIT_ACK) are built in the egress but not yet in
-  the ingress. A link whose ingress sends no control flit after its INIT_ACK
-  does not confirm the peer's egress, which then sends no data, so traffic
-  through ``brg_top`` does not start.
 - An ack flit formed from seven pending pairs goes out with count 8, the eighth
   pair repeating an earlier one. The repeated ack is stale when it arrives and is
   counted in STALE_ACK, but it would free a reused ID of the same generation.

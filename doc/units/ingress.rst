@@ -204,24 +204,53 @@ timing in this design.
 INIT
 ----
 
-INIT starts after reset once ``i_run`` and ``i_link_up`` are high, on every
-rising edge of ``i_link_up``, and on ``i_peer_restart``. Each start takes a new
-4-bit sequence number. While INIT is pending, ``o_cr`` carries init, the
-sequence number and the free space per pool (pool size minus stored flits),
-and ``o_cr_due`` is high until the egress sends it. Pending returns are
-cleared when the INIT is sent, because the free space it advertises includes
-them. If no matching INIT_ACK has arrived 1,024 cycles after the INIT was sent,
-the same INIT (same sequence number, fresh free space) is due again. Between
-repeats ``o_cr`` shows zero returns and no init. An INIT_ACK counts only after
-an INIT with its sequence number has been sent. Every data flit that arrives
-before the matching INIT_ACK is dropped, and the next flit of each VC must be
-a head. Link down leaves INIT pending without sending, so the link is
-initialized again when it comes up.
+INIT starts with sequence number 0 once ``i_run`` and ``i_link_up`` are both
+high after reset, and on every rising edge of ``i_link_up``. A peer restart
+(``i_peer_restart``) that is taken starts a fresh INIT with the next number of
+the rotation 1 to 15. A start clears the pending returns, because the free
+space the INIT advertises already holds them.
 
-A repeated INIT keeps its sequence number. If the first INIT was delivered and
-answered after the repeat had been sent, the peer sets its counters twice. The
-1,024-cycle period is far above the link round trip, so this needs an answer
-that took more than 1,024 cycles.
+While INIT is pending, ``o_cr`` carries init, the sequence number and, per
+pool, the pool size less the stored flits and the pending returns. No flit is
+stored while INIT is pending, so this value stays at the free space of the
+start, and every copy of one INIT carries the same fields. Whichever copy the
+peer applies, the returns that arise later are still pending and are sent after
+the INIT_ACK, so none is counted twice. ``o_cr_due`` is raised when a copy is
+due:
+
+==============================  ===============================================
+Copy                            When
+==============================  ===============================================
+first                           third cycle after the start
+repeat                          1,024 cycles after the last copy was sent, until
+                                the INIT_ACK arrives
+with the INIT_ACK               from the second cycle after an INIT is on
+                                ``o_rx_ctrl`` until the next ``i_cr_sent``
+==============================  ===============================================
+
+The third row exists because the own egress answers every INIT with a control
+flit. Without the INIT in it, that flit would have init clear and the peer would
+take it as the confirmation that the INIT_ACK has arrived. The timing matches
+the egress, which owes the INIT_ACK from the second cycle after the INIT is
+registered and clears it with its next control flit. Returns are held while
+INIT is pending.
+
+An INIT_ACK counts only when its sequence number is the pending one and a copy
+has been sent. It ends the INIT state and raises ``o_cr_due`` at once for a
+control flit without init, which carries the returns pending (possibly none)
+and confirms the port at the peer. Every data and ack flit that arrives while
+INIT is pending is dropped with no return and no event, and the next flit of
+each VC must be a head. Link down leaves INIT pending without sending, and the
+link starts again with sequence 0 when it comes up.
+
+A peer restart is taken only when INIT was not pending in the cycle the
+peer's INIT reached stage 1, nor when the restart reaches stage 2. The first
+condition covers a flit that carries both the peer's INIT 0 and the INIT_ACK
+of the pending INIT. The peer's egress has then applied the own INIT after its
+restart, so a fresh INIT would only make the peer start over once more. A taken
+restart closes the open packets (synthetic tail, ERROR FRAMING) and starts the
+fresh INIT. An INIT with a number other than 0 only produces an INIT_ACK in the
+egress.
 
 Match requests
 --------------
@@ -262,13 +291,50 @@ Decisions not given by the specification
 - Flits of a VC with a close pending are dropped with their credit returned.
 - The match request queue has 256 entries rather than 224, to keep its RAM a
   power of two deep.
-- The peer's INIT repeat uses the same sequence number, as specified; see the
-  hazard under INIT.
+- Every copy of one INIT carries the free space of its start, so a repeat or a
+  copy sent with an INIT_ACK is the same whether the peer applies it or not.
+- While INIT is pending the INIT rides on the control flit that carries the
+  own egress's INIT_ACK.
+- A peer restart whose INIT arrives together with the INIT_ACK of the pending
+  INIT is not answered with a fresh INIT.
 
 Verification
 ------------
 
 The testbench ``dv/unit/ingress`` runs four brg_ingress instances and
-brg_eject against a model of the peer egress (credits, INIT_ACK), of brg_mctl
-(results with random delay) and of the host. Its tests are listed in
-doc/units/eject.rst.
+brg_eject against models of the own egress, the link and the peer, of
+brg_mctl (results with random delay) and of the host. The own-egress model
+owes an INIT_ACK from the second cycle after an INIT is on ``o_rx_ctrl``,
+pulses ``i_peer_restart`` for sequence 0 in that cycle, and sends a control
+flit when ``o_cr_due`` or the INIT_ACK asks for one. Control flits reach the
+peer after a set flight time. The peer's egress answers every INIT, sets its
+counters from it except from a repeat of the one it applied under a number
+other than 0 before confirmation, adds returns only after an INIT, and sends
+data only after a control flit without init has confirmed the port. The peer's
+ingress sends INIT 0 when its link comes up and after a restart, and a fresh
+INIT when it receives INIT 0 while not waiting. The testbench keeps its own
+view of the INIT state of the port and checks the sequence number of every
+INIT, that no INIT is sent after its INIT_ACK, and that no control flit
+without init leaves while INIT is pending. Credits may never exceed the pool
+sizes at the peer.
+
+The directed tests of the INIT rules are listed below. The other tests are
+listed under Verification in the brg_eject manual.
+
+==============  ==============================================================
+Test            Case
+==============  ==============================================================
+init_stagger    peer link up 2,500 cycles late: three INIT 0 copies at
+                1,024 cycles, then the INIT rides on the INIT_ACK of the
+                peer's INIT 0, no fresh INIT, confirmed within 200 cycles,
+                credits conserved, no repeat afterwards
+restart_wait    peer restart while the first INIT was lost and the port waits,
+                and again while the INIT is on the link: no fresh INIT,
+                confirmed within 200 cycles, credits conserved
+restart_run     three peer restarts with both data VCs in mid-packet and
+                flits held in the buffer: packets closed, fresh INIT 1, 2,
+                3, one copy each, credits conserved
+drop_in_flight  link drop while the INIT is on the link, then while its
+                INIT_ACK is, with flits held in the buffer: handshake
+                completes, credits conserved
+==============  ==============================================================

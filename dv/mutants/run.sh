@@ -61,13 +61,27 @@ record() {
   printf '%-4s %-10s %s:%s %s\n' "$1" "$4" "$2" "$3" "$5"
 }
 
+# baselines first, one per testbench and test set, then the rows in parallel
+jobs=${MUTANT_JOBS:-4}
+selected() {
+  local id=$1 file=$2
+  [ -z "$select" ] || [ "$select" = "$id" ] || [[ $file == "$select"* ]]
+}
 while IFS=$'\t' read -r id file line old new tb tests seed; do
   [[ $id =~ ^[0-9]+$ ]] || continue
-  if [ -n "$select" ] && [ "$select" != "$id" ] && [[ $file != "$select"* ]]; then continue; fi
-  if [ "$tb" = - ]; then record "$id" "$file" "$line" no_test "no test mapped"; continue; fi
+  selected "$id" "$file" || continue
+  [ "$tb" = - ] && continue
+  key="$tb $tests $seed"
+  [ -n "${baseline[$key]:-}" ] && continue
+  baseline[$key]=$(check_baseline "$tb" "$tests" "$seed")
+  echo "baseline $key: ${baseline[$key]}"
+done <"$table"
 
-  base=$(check_baseline "$tb" "$tests" "$seed")
-  if [ "$base" != ok ]; then record "$id" "$file" "$line" baseline "unchanged RTL: $base"; continue; fi
+one_row() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 tb=$6 tests=$7 seed=$8 dir target verdict detail
+  if [ "$tb" = - ]; then record "$id" "$file" "$line" no_test "no test mapped"; return; fi
+  base=${baseline["$tb $tests $seed"]}
+  if [ "$base" != ok ]; then record "$id" "$file" "$line" baseline "unchanged RTL: $base"; return; fi
 
   dir=$(mktemp -d)
   copy_repo "$dir"
@@ -77,7 +91,7 @@ while IFS=$'\t' read -r id file line old new tb tests seed; do
     if [ "$(echo "$target" | grep -c .)" -ne 1 ]; then
       record "$id" "$file" "$line" gone "line not found"
       rm -rf "$dir"
-      continue
+      return
     fi
   fi
   NEW=$new awk -v n="$target" 'NR == n { print ENVIRON["NEW"]; next } { print }' \
@@ -87,7 +101,7 @@ while IFS=$'\t' read -r id file line old new tb tests seed; do
     record "$id" "$file" "$target" build_error "see the build log of row $id"
     cp "$dir/build.log" "$out/build_$id.log"
     rm -rf "$dir"
-    continue
+    return
   fi
   verdict=survived
   detail=""
@@ -103,7 +117,15 @@ while IFS=$'\t' read -r id file line old new tb tests seed; do
   fi
   record "$id" "$file" "$target" "$verdict" "$detail"
   rm -rf "$dir"
+}
+
+while IFS=$'\t' read -r id file line old new tb tests seed; do
+  [[ $id =~ ^[0-9]+$ ]] || continue
+  selected "$id" "$file" || continue
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+  one_row "$id" "$file" "$line" "$old" "$new" "$tb" "$tests" "$seed" &
 done <"$table"
+wait
 
 echo
 cut -f4 "$results" | tail -n +2 | sort | uniq -c

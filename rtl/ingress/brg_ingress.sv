@@ -72,12 +72,6 @@ module brg_ingress
     PKT_DROP
   } pkt_state_e;
 
-  typedef enum logic [1:0] {
-    CR_RETURN,
-    CR_INIT,
-    CR_NONE
-  } cr_mode_e;
-
   typedef struct packed {
     logic fall;
     logic restart;
@@ -165,18 +159,25 @@ module brg_ingress
   logic [VC_W-1:0] buf_ret_vc;
   logic buf_ret_pool;
   logic [POOL_IDX_W-1:0] buf_pool_idx;
-  cr_mode_e cr_mode;
   logic cr_flush;
+  logic ret_due;
 
   // INIT handshake
   logic init_wait_r;
   logic init_due_r;
   logic init_sent_r;
   logic [INIT_SEQ_W-1:0] init_seq_r;
+  logic [INIT_SEQ_W-1:0] init_seq_nxt;
   logic [INIT_TIMER_W-1:0] init_timer_r;
   logic init_start;
+  logic restart_take;
   logic init_ack_match;
   logic init_send;
+  logic rx_init;
+  logic echo_arm_r;
+  logic echo_due_r;
+  logic confirm_due_r;
+  logic [1:0] wait_seen_r;
 
   // match requests and events
   logic [TICKET_W-1:0] ticket_r;
@@ -199,7 +200,9 @@ module brg_ingress
   assign link_now = i_run && i_link_up;
   assign mark0.fall = link_up_r && !link_now;
   assign mark0.rise = link_now && !link_up_r;
-  assign mark0.restart = link_now && i_peer_restart;
+  // a restart whose INIT reached stage 1 while INIT was pending is not
+  // answered, even when the same flit carried the matching INIT_ACK
+  assign mark0.restart = link_now && i_peer_restart && !wait_seen_r[1];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -394,10 +397,10 @@ module brg_ingress
       close_pending_nxt[dvc] = 1'b1;
     end
 
-    // link down and peer restart close what is open, INIT then waits for a head
-    if (s2_mark_r != '0) begin
+    // link down and a taken restart close what is open, INIT then waits for a head
+    if (s2_mark_r.fall || s2_mark_r.rise || restart_take) begin
       for (int v = 0; v < NUM_DATA_VCS; v++) begin
-        if (s2_mark_r.fall || s2_mark_r.restart) begin
+        if (s2_mark_r.fall || restart_take) begin
           if (pkt_state_nxt[v] == PKT_OPEN) begin
             close_pending_nxt[v] = 1'b1;
           end
@@ -463,11 +466,15 @@ module brg_ingress
   end
 
   // INIT handshake
-  assign init_start = s2_mark_r.rise || s2_mark_r.restart;
+  // sequence 0 after reset and link-up, 1 to 15 in rotation for a restart
+  assign restart_take = s2_mark_r.restart && !init_wait_r;
+  assign init_start = s2_mark_r.rise || restart_take;
+  assign init_seq_nxt = s2_mark_r.rise ? '0 :
+      ((init_seq_r == '1) ? INIT_SEQ_W'(1) : init_seq_r + 1'b1);
   assign init_ack_match = s1_valid_r && s1_side_r.ctrl && s1_ctrl.init_ack &&
       (s1_ctrl.init_ack_seq == init_seq_r) && init_sent_r && init_wait_r;
-  assign cr_mode = !init_wait_r ? CR_RETURN : (init_due_r ? CR_INIT : CR_NONE);
-  assign init_send = i_cr_sent && (cr_mode == CR_INIT);
+  assign init_send = i_cr_sent && init_wait_r;
+  assign rx_init = o_rx_ctrl_valid && s1_ctrl.init;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -480,7 +487,7 @@ module brg_ingress
       init_wait_r  <= 1'b1;
       init_due_r   <= 1'b1;
       init_sent_r  <= 1'b0;
-      init_seq_r   <= init_seq_r + 1'b1;
+      init_seq_r   <= init_seq_nxt;
       init_timer_r <= '0;
     end else if (s2_mark_r.fall) begin
       init_wait_r <= 1'b1;
@@ -501,9 +508,32 @@ module brg_ingress
     end
   end
 
+  // The own egress owes an INIT_ACK from the second cycle after an INIT is on
+  // o_rx_ctrl until its next control flit. While INIT is pending that flit must
+  // carry the INIT too, or the peer would take it as the confirmation.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      echo_arm_r <= 1'b0;
+      echo_due_r <= 1'b0;
+      confirm_due_r <= 1'b0;
+      wait_seen_r <= '0;
+    end else begin
+      echo_arm_r  <= rx_init;
+      echo_due_r  <= init_wait_r && !s2_mark_r.fall && (echo_arm_r || (echo_due_r && !i_cr_sent));
+      wait_seen_r <= {wait_seen_r[0], init_wait_r};
+      if (init_start || s2_mark_r.fall) begin
+        confirm_due_r <= 1'b0;
+      end else if (init_ack_match) begin
+        confirm_due_r <= 1'b1;
+      end else if (i_cr_sent) begin
+        confirm_due_r <= 1'b0;
+      end
+    end
+  end
+
   // credit accounting: occupancy per pool and returns not yet sent
   assign buf_pool_idx = buf_ret_pool ? POOL_IDX_W'(SHARED_POOL) : POOL_IDX_W'(buf_ret_vc);
-  assign cr_flush = i_cr_sent && (cr_mode != CR_NONE);
+  assign cr_flush = i_cr_sent && !init_wait_r;
 
   always_comb begin
     ret_new_total = '0;
@@ -515,9 +545,16 @@ module brg_ingress
           CREDIT_W'(buf_ret_valid && (32'(buf_pool_idx) == p));
       ret_nxt[p] = cr_flush ? new_ret : ret_r[p] + new_ret;
       ret_new_total = ret_new_total + RET_TOTAL_W'(new_ret);
+      // a new INIT advertises free space, which holds every return so far
+      if (init_start) begin
+        ret_nxt[p] = '0;
+      end
     end
     ret_total_nxt = cr_flush ? ret_new_total : ret_total_r + ret_new_total;
-    if (cr_flush || (ret_total_r == '0)) begin
+    if (init_start) begin
+      ret_total_nxt = '0;
+    end
+    if (cr_flush || init_start || (ret_total_r == '0)) begin
       age_nxt = '0;
     end else begin
       age_nxt = (age_r == AGE_LAST) ? age_r : age_r + 1'b1;
@@ -539,31 +576,29 @@ module brg_ingress
   end
 
   // control flit contents for the own egress
+  // Returns are held while INIT is pending, so free space less pending returns
+  // stays at the value of the INIT's start and every copy is the same.
   always_comb begin
     o_cr = '0;
-    case (cr_mode)
-      CR_INIT: begin
-        o_cr.init = 1'b1;
-        o_cr.init_seq = init_seq_r;
-        for (int v = 0; v < NUM_VCS; v++) begin
-          o_cr.ret_rsv[v] = pool_cap[v] - occ_r[v];
-        end
-        o_cr.ret_shared = pool_cap[SHARED_POOL] - occ_r[SHARED_POOL];
+    if (init_wait_r) begin
+      o_cr.init = 1'b1;
+      o_cr.init_seq = init_seq_r;
+      for (int v = 0; v < NUM_VCS; v++) begin
+        o_cr.ret_rsv[v] = pool_cap[v] - occ_r[v] - ret_r[v];
       end
-      CR_RETURN: begin
-        for (int v = 0; v < NUM_VCS; v++) begin
-          o_cr.ret_rsv[v] = ret_r[v];
-        end
-        o_cr.ret_shared = ret_r[SHARED_POOL];
+      o_cr.ret_shared = pool_cap[SHARED_POOL] - occ_r[SHARED_POOL] - ret_r[SHARED_POOL];
+    end else begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        o_cr.ret_rsv[v] = ret_r[v];
       end
-      default: begin
-      end
-    endcase
+      o_cr.ret_shared = ret_r[SHARED_POOL];
+    end
   end
 
-  assign o_cr_due = link_now && ((cr_mode == CR_INIT) || ((cr_mode == CR_RETURN) &&
-      (ret_total_r != '0) && ((ret_total_r >= RET_TOTAL_W'(CREDIT_RETURN_PENDING)) ||
-      (age_r == AGE_LAST))));
+  assign ret_due = (ret_total_r != '0) &&
+      ((ret_total_r >= RET_TOTAL_W'(CREDIT_RETURN_PENDING)) || (age_r == AGE_LAST));
+  assign o_cr_due = link_now && (init_wait_r ? (init_due_r || (echo_due_r && init_sent_r)) :
+      (confirm_due_r || ret_due));
 
   // match requests
   assign mreq_data = '{

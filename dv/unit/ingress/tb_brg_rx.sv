@@ -67,7 +67,16 @@ module tb_brg_rx;
   dlv_ack_t [S-1:0] dlv;
   logic [S-1:0] dlv_ready;
 
-  assign cr_sent = cr_due & cr_gate;
+  // own egress: a control flit goes when returns are due or an INIT_ACK is owed,
+  // and takes o_cr only when it is due
+  logic [P-1:0] ack_owed;
+  logic [P-1:0][INIT_SEQ_W-1:0] ack_seq;
+  logic [P-1:0] rx_init_d1;
+  logic [P-1:0][INIT_SEQ_W-1:0] rx_seq_d1;
+  logic [P-1:0] ctrl_issue;
+
+  assign ctrl_issue = (cr_due | ack_owed) & cr_gate & link_up;
+  assign cr_sent = ctrl_issue & cr_due;
 
   for (genvar p = 0; p < P; p++) begin : g_ingress
     brg_ingress #(
@@ -196,6 +205,26 @@ module tb_brg_rx;
     int crd_rsv[P][NUM_VCS];
     int crd_shr[P];
     bit peer_init[P];
+    // peer egress: INIT applied and its sequence number; peer_init is the confirmation
+    bit applied[P];
+    logic [INIT_SEQ_W-1:0] applied_seq[P];
+    bit peer_up[P];
+    bit peer_live[P];
+    bit peer_init0[P];
+    // peer ingress: its own INIT and whether it waits for the INIT_ACK
+    bit peer_wait[P];
+    logic [INIT_SEQ_W-1:0] peer_seq[P];
+    // control flits on their way from the dut's egress to the peer
+    ctrl_t fly_q[P][$];
+    longint unsigned fly_at[P][$];
+    int fly_delay = 2;
+    // the dut's INIT as the specification has it
+    bit dut_wait[P];
+    bit dut_sent[P];
+    logic [INIT_SEQ_W-1:0] exp_seq[P];
+    longint unsigned wait_since[P];
+    int fresh_count[P];
+    int ctrl_flits[P];
     bit ignore_init[P];
     int init_ack_delay = 30;
     int send_pct[P];
@@ -487,8 +516,93 @@ module tb_brg_rx;
       end
       crd_shr[p]   = 0;
       peer_init[p] = 1'b0;
+      applied[p]   = 1'b0;
       ctrlq[p].delete();
       ctrl_at[p].delete();
+      fly_q[p].delete();
+      fly_at[p].delete();
+    endfunction
+
+    function automatic logic [INIT_SEQ_W-1:0] next_seq(logic [INIT_SEQ_W-1:0] q);
+      return (q == '1) ? INIT_SEQ_W'(1) : q + 1'b1;
+    endfunction
+
+    // the dut (re)starts INIT with sequence 0: reset, link-up
+    function automatic void dut_start(int p);
+      dut_wait[p] = 1'b1;
+      dut_sent[p] = 1'b0;
+      exp_seq[p] = '0;
+      wait_since[p] = now;
+    endfunction
+
+    // the peer's ingress starts over and asks for an INIT with sequence 0
+    function automatic void peer_start(int p, int delay = 1);
+      ctrl_t c;
+      peer_wait[p] = 1'b1;
+      peer_seq[p]  = '0;
+      if (!peer_init0[p]) return;
+      c = '0;
+      c.init = 1'b1;
+      c.init_seq = '0;
+      ctrlq[p].push_back(c);
+      ctrl_at[p].push_back(now + longint'(delay));
+    endfunction
+
+    // a control flit of the dut reaches the peer's egress and ingress
+    function automatic void peer_receive(int p, ctrl_t c);
+      if (c.init) begin
+        if (!ignore_init[p]) begin
+          ctrl_t a;
+          if (!(applied[p] && !peer_init[p] && c.init_seq != '0 && c.init_seq == applied_seq[p]))
+          begin
+            for (int v = 0; v < NUM_VCS; v++) crd_rsv[p][v] = 32'(c.ret_rsv[v]);
+            crd_shr[p] = 32'(c.ret_shared);
+            applied[p] = 1'b1;
+            applied_seq[p] = c.init_seq;
+            peer_init[p] = 1'b0;
+          end
+          a = '0;
+          a.init_ack = 1'b1;
+          a.init_ack_seq = c.init_seq;
+          // sequence 0: the peer's ingress sends a fresh INIT unless it waits
+          if (c.init_seq == '0 && !peer_wait[p]) begin
+            peer_wait[p] = 1'b1;
+            peer_seq[p] = next_seq(peer_seq[p]);
+            a.init = 1'b1;
+            a.init_seq = peer_seq[p];
+          end
+          ctrlq[p].push_back(a);
+          ctrl_at[p].push_back(now + longint'(init_ack_delay));
+        end
+      end else if (applied[p]) begin
+        for (int v = 0; v < NUM_VCS; v++) crd_rsv[p][v] += 32'(c.ret_rsv[v]);
+        crd_shr[p] += 32'(c.ret_shared);
+        peer_init[p] = 1'b1;
+      end
+      if (c.init_ack && peer_wait[p] && c.init_ack_seq == peer_seq[p]) peer_wait[p] = 1'b0;
+      for (int v = 0; v < NUM_VCS; v++) begin
+        if (crd_rsv[p][v] > RSV)
+          fail($sformatf("port %0d VC %0d reserved credits %0d above %0d", p, v, crd_rsv[p][v], RSV
+               ));
+      end
+      if (crd_shr[p] > SHR)
+        fail($sformatf("port %0d shared credits %0d above %0d", p, crd_shr[p], SHR));
+    endfunction
+
+    // a control flit of the peer reaches the dut
+    function automatic void dut_receive(int p, ctrl_t c);
+      if (c.init_ack && dut_wait[p] && dut_sent[p] && c.init_ack_seq == exp_seq[p]) begin
+        dut_wait[p] = 1'b0;
+      end
+      if (c.init && c.init_seq == '0 && !dut_wait[p]) begin
+        // a restart of a running port: the open packets close and a fresh INIT follows
+        dut_wait[p] = 1'b1;
+        dut_sent[p] = 1'b0;
+        exp_seq[p] = next_seq(exp_seq[p]);
+        wait_since[p] = now;
+        fresh_count[p]++;
+        close_open(p);
+      end
     endfunction
 
     // the block was reset: nothing it held is delivered any more
@@ -498,6 +612,8 @@ module tb_brg_rx;
       end
       for (int p = 0; p < P; p++) begin
         peer_flush(p);
+        dut_start(p);
+        peer_live[p] = 1'b0;
         for (int v = 0; v < NUM_VCS; v++) dropping[p][v] = 1'b0;
         for (int v = 0; v < NUM_DATA_VCS; v++) begin
           open_pkt[p][v] = -1;
@@ -615,57 +731,81 @@ module tb_brg_rx;
   always @(posedge clk) begin
     for (int p = 0; p < P; p++) begin
       // control flits from the dut's egress
-      if (rst_n && cr_sent[p]) begin
-        if (cr[p].init) begin
+      if (rst_n && ctrl_issue[p]) begin
+        ctrl_t c;
+        c = '0;
+        if (cr_due[p]) begin
+          c.init = cr[p].init;
+          c.init_seq = cr[p].init_seq;
+          c.ret_rsv = cr[p].ret_rsv;
+          c.ret_shared = cr[p].ret_shared;
+        end
+        c.init_ack = ack_owed[p];
+        c.init_ack_seq = ack_owed[p] ? ack_seq[p] : '0;
+        m.ctrl_flits[p]++;
+        // the dut needs some cycles to see a restart; check after them
+        if (m.dut_wait[p] && cycle > m.wait_since[p] + 8 && !c.init)
+          m.fail($sformatf("port %0d: control flit without INIT while INIT is pending", p));
+        if (cr_sent[p] && cr[p].init) begin
           m.init_count[p]++;
           m.last_init_seq[p] = cr[p].init_seq;
           m.last_init_at[p]  = cycle;
-          if (!m.ignore_init[p]) begin
-            ctrl_t a;
-            for (int v = 0; v < NUM_VCS; v++) begin
-              m.crd_rsv[p][v] = 32'(cr[p].ret_rsv[v]);
-            end
-            m.crd_shr[p] = 32'(cr[p].ret_shared);
-            m.peer_init[p] = 1'b0;
-            a = '0;
-            a.init_ack = 1'b1;
-            a.init_ack_seq = cr[p].init_seq;
-            m.ctrlq[p].push_back(a);
-            m.ctrl_at[p].push_back(cycle + longint'(m.init_ack_delay));
-          end
-        end else begin
-          for (int v = 0; v < NUM_VCS; v++) begin
-            m.crd_rsv[p][v] += 32'(cr[p].ret_rsv[v]);
-          end
-          m.crd_shr[p] += 32'(cr[p].ret_shared);
-        end
-        for (int v = 0; v < NUM_VCS; v++) begin
-          if (m.crd_rsv[p][v] > RSV)
+          if (!m.dut_wait[p] && cycle > m.wait_since[p] + 8)
+            m.fail($sformatf("port %0d: INIT %0d sent after its INIT_ACK", p, cr[p].init_seq));
+          else if (cr[p].init_seq != m.exp_seq[p] && cycle > m.wait_since[p] + 8)
             m.fail($sformatf(
-                   "port %0d VC %0d reserved credits %0d above %0d", p, v, m.crd_rsv[p][v], RSV));
+                   "port %0d: INIT sequence %0d, expected %0d", p, cr[p].init_seq, m.exp_seq[p]));
+          m.dut_sent[p] = 1'b1;
         end
-        if (m.crd_shr[p] > SHR)
-          m.fail($sformatf("port %0d shared credits %0d above %0d", p, m.crd_shr[p], SHR));
+        m.fly_q[p].push_back(c);
+        m.fly_at[p].push_back(cycle + longint'(m.fly_delay));
+      end
+      while (m.fly_q[p].size() != 0 && m.fly_at[p][0] <= cycle) begin
+        ctrl_t c;
+        c = m.fly_q[p].pop_front();
+        void'(m.fly_at[p].pop_front());
+        if (m.peer_up[p]) m.peer_receive(p, c);
+      end
+
+      // own egress: INIT_ACK owed and peer restart, two cycles after o_rx_ctrl
+      rx_init_d1[p] <= rx_ctrl_valid[p] && rx_ctrl[p].init;
+      rx_seq_d1[p] <= rx_ctrl[p].init_seq;
+      peer_restart[p] <= rst_n && link_up[p] && rx_init_d1[p] && rx_seq_d1[p] == '0;
+      if (!rst_n || !link_up[p]) begin
+        ack_owed[p] <= 1'b0;
+      end else if (rx_init_d1[p]) begin
+        ack_owed[p] <= 1'b1;
+        ack_seq[p]  <= rx_seq_d1[p];
+      end else if (ctrl_issue[p]) begin
+        ack_owed[p] <= 1'b0;
       end
 
       // next flit on the link
       rx_valid[p] <= 1'b0;
-      rx_side[p] <= '0;
-      peer_restart[p] <= 1'b0;
+      rx_side[p]  <= '0;
       if (!rst_n) begin
         link_up[p] <= m.link_cmd[p];
       end else if (m.link_cmd[p] != link_up[p]) begin
         if (!m.link_cmd[p]) begin
           m.peer_flush(p);
           m.close_open(p);
+          m.peer_live[p] = 1'b0;
         end
+        m.dut_start(p);
         link_up[p] <= m.link_cmd[p];
       end else if (m.restart_cmd[p]) begin
+        // the peer is reset: its egress forgets the INIT, its ingress sends INIT 0
         m.restart_cmd[p] = 1'b0;
-        peer_restart[p] <= 1'b1;
         m.peer_flush(p);
-        m.close_open(p);
+        m.peer_start(p, 0);
+      end else if (!m.peer_up[p]) begin
+        if (m.peer_live[p]) m.peer_flush(p);
+        m.peer_live[p] = 1'b0;
       end else if (link_up[p]) begin
+        if (run && !m.peer_live[p]) begin
+          m.peer_live[p] = 1'b1;
+          m.peer_start(p);
+        end
         if (m.ctrlq[p].size() != 0 && m.ctrl_at[p][0] <= cycle) begin
           ctrl_t c;
           c = m.ctrlq[p].pop_front();
@@ -673,9 +813,7 @@ module tb_brg_rx;
           rx_valid[p] <= 1'b1;
           rx_data[p]  <= FLIT_W'(c);
           rx_side[p]  <= '{ctrl: 1'b1, vc: '0, head: 1'b0, tail: 1'b0, pool: 1'b0};
-          if (c.init_ack) begin
-            m.peer_init[p] = 1'b1;
-          end
+          m.dut_receive(p, c);
         end else if (($urandom % 100) < m.send_pct[p]) begin
           int vc;
           vc = -1;
@@ -1044,6 +1182,18 @@ module tb_brg_rx;
       m.send_pct[p] = 100;
       m.ignore_init[p] = 1'b0;
       m.peer_init[p] = 1'b0;
+      m.applied[p] = 1'b0;
+      m.peer_up[p] = 1'b1;
+      m.peer_live[p] = 1'b0;
+      m.peer_init0[p] = 1'b1;
+      m.peer_wait[p] = 1'b0;
+      m.peer_seq[p] = '0;
+      m.dut_wait[p] = 1'b1;
+      m.dut_sent[p] = 1'b0;
+      m.exp_seq[p] = '0;
+      m.wait_since[p] = 0;
+      m.fresh_count[p] = 0;
+      m.ctrl_flits[p] = 0;
       m.rr_vc[p] = 0;
       m.ticket_ctr[p] = 0;
       for (int v = 0; v < NUM_DATA_VCS; v++) m.open_pkt[p][v] = -1;

@@ -156,6 +156,7 @@ task automatic test_init_repeat();
   logic [INIT_SEQ_W-1:0] seq1;
   int g;
   m.ignore_init[0] = 1'b1;
+  m.peer_init0[0]  = 1'b0;
   for (int p = 0; p < P; p++) m.link_cmd[p] = 1'b1;
   wait_cycles(5);
   rst_n = 1'b1;
@@ -183,6 +184,8 @@ task automatic test_init_repeat();
     if (m.last_init_seq[0] != seq1)
       m.fail("init_repeat: repeated INIT changed its sequence number");
   end
+  // the repeat is still on its way to the peer, which loses it as well
+  wait_cycles(m.fly_delay + 1);
   m.ignore_init[0] = 1'b0;
   while (m.init_count[0] < 3) @(posedge clk);
   if (m.last_init_at[0] - t1 != 2 * INIT_REPEAT_CYCLES)
@@ -560,6 +563,205 @@ task automatic test_chaos();
   m.final_checks(link_up);
 endtask
 
+// every credit of a port is back at the peer once its buffer has drained
+task automatic check_credits(int p, string name);
+  int guard;
+  guard = 0;
+  while (guard < 2000 && !(m.peer_init[p] && m.crd_shr[p] == SHR && m.crd_rsv[p][VC_REQ] == RSV &&
+                           m.crd_rsv[p][VC_RSP] == RSV && m.crd_rsv[p][VC_ACK] == RSV)) begin
+    @(posedge clk);
+    guard++;
+  end
+  if (!m.peer_init[p]) m.fail($sformatf("%s: port %0d not confirmed", name, p));
+  for (int v = 0; v < NUM_VCS; v++) begin
+    if (m.crd_rsv[p][v] != RSV)
+      m.fail($sformatf("%s: port %0d VC %0d holds %0d reserved credits", name, p, v, m.crd_rsv[p][v]
+             ));
+  end
+  if (m.crd_shr[p] != SHR)
+    m.fail($sformatf("%s: port %0d holds %0d shared credits", name, p, m.crd_shr[p]));
+endtask
+
+// hold some flits in the buffer so that an INIT advertises less than the whole pool
+task automatic fill_some(int p);
+  m.tready_hold[0] = 1'b1;
+  m.tready_hold[1] = 1'b1;
+  for (int i = 0; i < 4; i++) m.send_pkt(p, i % 2, i / 2, 0, 64 * (1 + $urandom % 20));
+  m.send_ack(p);
+  wait_cycles(150);
+endtask
+
+task automatic release_host();
+  m.tready_hold[0] = 1'b0;
+  m.tready_hold[1] = 1'b0;
+endtask
+
+// the peer's link comes up 2,500 cycles after this end's: INIT 0 is repeated
+// every 1,024 cycles into the void, then travels with the INIT_ACK of the
+// peer's own INIT 0, which is not answered with a fresh INIT
+task automatic test_init_stagger();
+  longint unsigned t_up;
+  int n0;
+  m.peer_up[0] = 1'b0;
+  m.fly_delay = 12;
+  m.init_ack_delay = 40;
+  for (int p = 0; p < P; p++) m.link_cmd[p] = 1'b1;
+  wait_cycles(5);
+  rst_n = 1'b1;
+  wait_cycles(3);
+  run = 1'b1;
+  for (int p = 1; p < P; p++) wait_init(p);
+  wait_cycles(2500);
+  if (m.init_count[0] != 3)
+    m.fail($sformatf("init_stagger: %0d INITs before the peer is up, expected 3", m.init_count[0]));
+  if (m.last_init_seq[0] != '0) m.fail("init_stagger: a repeat changed its sequence number");
+  n0 = m.init_count[0];
+  m.peer_up[0] = 1'b1;
+  t_up = cycle;
+  wait_init(0);
+  $display("init_stagger: confirmed %0d cycles after the peer came up, %0d INIT copies",
+           cycle - t_up, m.init_count[0]);
+  if (cycle - t_up > 200)
+    m.fail($sformatf(
+           "init_stagger: handshake took %0d cycles, the INIT did not ride on the INIT_ACK",
+           cycle - t_up
+           ));
+  if (m.init_count[0] != n0 + 1)
+    m.fail($sformatf(
+           "init_stagger: %0d INIT copies after the peer came up, expected 1", m.init_count[0] - n0
+           ));
+  if (m.fresh_count[0] != 0 || m.last_init_seq[0] != '0)
+    m.fail("init_stagger: fresh INIT while this end was waiting");
+  for (int i = 0; i < 40; i++) m.send_pkt(0, $urandom % 2, $urandom % S, 1, rand_len());
+  drain();
+  check_credits(0, "init_stagger");
+  wait_cycles(2 * INIT_REPEAT_CYCLES);
+  if (m.init_count[0] != n0 + 1) m.fail("init_stagger: INIT repeated after the handshake");
+  m.final_checks(link_up);
+endtask
+
+// the peer restarts while this end still waits for its own INIT_ACK: no
+// fresh INIT, the waiting INIT 0 goes with the INIT_ACK and completes
+task automatic test_restart_wait();
+  longint unsigned t_rs;
+  int n0;
+  m.ignore_init[1] = 1'b1;
+  m.peer_init0[1] = 1'b0;
+  m.fly_delay = 6;
+  for (int p = 0; p < P; p++) m.link_cmd[p] = 1'b1;
+  wait_cycles(5);
+  rst_n = 1'b1;
+  wait_cycles(3);
+  run = 1'b1;
+  for (int p = 0; p < P; p++) if (p != 1) wait_init(p);
+  while (m.init_count[1] == 0) @(posedge clk);
+  wait_cycles(300);
+  m.ignore_init[1] = 1'b0;
+  m.peer_init0[1] = 1'b1;
+  n0 = m.init_count[1];
+  m.restart_cmd[1] = 1'b1;
+  t_rs = cycle;
+  wait_init(1);
+  $display("restart_wait: confirmed %0d cycles after the restart", cycle - t_rs);
+  if (cycle - t_rs > 200)
+    m.fail($sformatf("restart_wait: handshake took %0d cycles after the restart", cycle - t_rs));
+  if (m.fresh_count[1] != 0 || m.last_init_seq[1] != '0)
+    m.fail($sformatf("restart_wait: INIT %0d sent, expected only sequence 0", m.last_init_seq[1]));
+  if (m.init_count[1] != n0 + 1)
+    m.fail($sformatf(
+           "restart_wait: %0d INIT copies after the restart, expected 1", m.init_count[1] - n0));
+  // again while the INIT itself is still on its way
+  m.restart_cmd[1] = 1'b0;
+  m.link_cmd[1] = 1'b0;
+  wait_cycles(20);
+  m.link_cmd[1] = 1'b1;
+  while (!m.dut_sent[1]) @(posedge clk);
+  m.restart_cmd[1] = 1'b1;
+  wait_init(1);
+  if (m.last_init_seq[1] != '0) m.fail("restart_wait: fresh INIT after a restart during INIT");
+  for (int i = 0; i < 40; i++) m.send_pkt(1, $urandom % 2, $urandom % S, 1, rand_len());
+  drain();
+  check_credits(1, "restart_wait");
+  m.final_checks(link_up);
+endtask
+
+// the peer restarts while this end runs with open packets and a part-full
+// buffer: packets closed, fresh INIT 1, 2, 3 in turn, credits conserved
+task automatic test_restart_run();
+  start();
+  m.fly_delay = 8;
+  for (int k = 1; k <= 3; k++) begin
+    int r;
+    int q;
+    int n0;
+    fill_some(2);
+    m.send_pct[2] = 50;
+    r = m.new_pkt(2, VC_REQ, 0, 1, 1500);
+    q = m.new_pkt(2, VC_RSP, 1, 0, 2500);
+    m.push_flits(r);
+    m.push_flits(q);
+    while (m.pk[r].n_sent < 4 || m.pk[q].n_sent < 4) @(posedge clk);
+    n0 = m.init_count[2];
+    m.restart_cmd[2] = 1'b1;
+    wait_cycles(5);
+    wait_init(2);
+    if (m.fresh_count[2] != k)
+      m.fail($sformatf("restart_run: %0d fresh INITs expected %0d", m.fresh_count[2], k));
+    if (m.init_count[2] != n0 + 1)
+      m.fail($sformatf("restart_run: %0d INITs after restart %0d", m.init_count[2] - n0, k));
+    if (32'(m.last_init_seq[2]) != k)
+      m.fail($sformatf("restart_run: fresh INIT %0d, expected %0d", m.last_init_seq[2], k));
+    if (!m.pk[r].framing || !m.pk[q].framing) m.fail("restart_run: open packets not closed");
+    m.send_pct[2] = 100;
+    release_host();
+    for (int i = 0; i < 10; i++) m.send_pkt(2, $urandom % 2, $urandom % S, 1, rand_len());
+    drain();
+    check_credits(2, "restart_run");
+  end
+  m.final_checks(link_up);
+endtask
+
+// link drops while the INIT, and then while its INIT_ACK, is on the link,
+// with flits held in the buffer each time
+task automatic test_drop_in_flight();
+  start();
+  m.fly_delay = 30;
+  m.init_ack_delay = 60;
+  // INIT in flight
+  fill_some(3);
+  m.link_cmd[3] = 1'b0;
+  wait_cycles(20);
+  m.link_cmd[3] = 1'b1;
+  while (!m.dut_sent[3]) @(posedge clk);
+  wait_cycles(5);
+  if (m.applied[3]) m.fail("drop_in_flight: INIT arrived earlier than planned");
+  m.link_cmd[3] = 1'b0;
+  wait_cycles(15);
+  if (m.applied[3]) m.fail("drop_in_flight: INIT survived the link drop");
+  m.link_cmd[3] = 1'b1;
+  wait_init(3);
+  release_host();
+  drain();
+  check_credits(3, "drop_in_flight INIT");
+  // INIT_ACK in flight
+  fill_some(3);
+  m.link_cmd[3] = 1'b0;
+  wait_cycles(20);
+  m.link_cmd[3] = 1'b1;
+  while (!m.applied[3]) @(posedge clk);
+  wait_cycles(10);
+  if (m.peer_init[3]) m.fail("drop_in_flight: confirmed before the INIT_ACK arrived");
+  m.link_cmd[3] = 1'b0;
+  wait_cycles(15);
+  m.link_cmd[3] = 1'b1;
+  wait_init(3);
+  release_host();
+  for (int i = 0; i < 10; i++) m.send_pkt(3, $urandom % 2, $urandom % S, 1, rand_len());
+  drain();
+  check_credits(3, "drop_in_flight INIT_ACK");
+  m.final_checks(link_up);
+endtask
+
 task automatic run_test(string name);
   case (name)
     "basic": test_basic();
@@ -579,6 +781,10 @@ task automatic run_test(string name);
     "reset": test_reset();
     "phantoms": test_phantoms();
     "chaos": test_chaos();
+    "init_stagger": test_init_stagger();
+    "restart_wait": test_restart_wait();
+    "restart_run": test_restart_run();
+    "drop_in_flight": test_drop_in_flight();
     default: m.fail($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -1,0 +1,13 @@
+package brg_top_env_pkg;
+  import brg_model_pkg::*;
+
+  typedef class brg_top_sb;
+  typedef class brg_top_fabric;
+
+  `include "brg_top_sb.svh"
+  `include "brg_top_host.svh"
+  `include "brg_top_fabric.svh"
+  `include "brg_top_env.svh"
+  `include "brg_top_tests.svh"
+
+endpackage

@@ -1,0 +1,687 @@
+// a packet held by the fabric between two links
+class brg_fab_pkt;
+  bit [511:0] flits[$];
+  int vc;
+  bit is_ack;
+  bit ordered;
+  int from_side;
+  int from_port;
+  int to_side;
+  int to_port;
+  longint t_ready;
+endclass
+
+// the fabric end of one Bergamo port
+class brg_fab_link;
+  brg_top_sb sb;
+  int side;
+  int port;
+
+  // line pacing, in units of 1/2944 flit per cycle
+  int duty;
+  int tx_acc;
+  int rx_acc;
+  bit up;
+  bit tx_ready;
+
+  // receive side: credits given to the Bergamo egress
+  bit in_wait_ack;
+  bit in_init_due;
+  bit [3:0] in_seq;
+  longint in_init_sent;
+  int in_used_rsv[M_VCS];
+  int in_used_sh;
+  longint ret_time[$];
+  int ret_vc[$];
+  bit ret_pool[$];
+  int pend_rsv[M_VCS];
+  int pend_sh;
+  longint pend_since;
+  longint last_rsv_ret[M_VCS];
+  bit quarter;
+  int quarter_acc;
+  brg_fab_pkt open[M_VCS];
+  int rtt;
+
+  // send side: credits from the Bergamo ingress
+  bit eg_ok;
+  int cr_rsv[M_VCS];
+  int cr_sh;
+  int init_rsv[M_VCS];
+  int init_sh;
+  int out_rsv[M_VCS];
+  int out_sh;
+  bit ack_due;
+  bit [3:0] ack_seq;
+  brg_fab_pkt q[M_VCS][$];
+  int idx[M_VCS];
+  int rr;
+  bit [7:0] hint;
+  bit [7:0] hint_sent;
+
+  // faults
+  int overrun;
+  bit cut_on_overrun;
+
+  // the INIT under way followed a link-up, so the egress has no credits until it answers
+  bit strict_init;
+  longint data_before_init_ack;
+
+  // drops inside the INIT handshake: after the fabric sends INIT, after Bergamo's INIT
+  // arrives (its INIT_ACK never leaves), or after the fabric sends an INIT_ACK
+  bit drop_on_init;
+  bit drop_on_dut_init;
+  bit drop_on_init_ack;
+  bit down_next;
+  int drops_in_init[3];
+  int rises;
+  int falls;
+
+  // statistics
+  longint idle_with_credit;
+  longint idle_without_credit;
+  longint to_dut_blocked;
+  longint to_dut_empty;
+  longint flits_from_dut;
+  longint flits_to_dut;
+  longint ctrl_from_dut;
+  longint dropped_uninit;
+  longint inits_from_dut;
+  longint restarts;
+
+  function new(brg_top_sb board, int side_index, int port_index);
+    sb = board;
+    side = side_index;
+    port = port_index;
+    duty = 2000;
+    rtt = 345;
+    in_seq = 4'($urandom);
+    clear();
+  endfunction
+
+  function void clear();
+    in_wait_ack = 0;
+    in_init_due = 0;
+    for (int v = 0; v < M_VCS; v++) begin
+      in_used_rsv[v] = 0;
+      pend_rsv[v] = 0;
+      cr_rsv[v] = 0;
+      out_rsv[v] = 0;
+      init_rsv[v] = 0;
+      open[v] = null;
+      last_rsv_ret[v] = 0;
+    end
+    in_used_sh = 0;
+    pend_sh = 0;
+    cr_sh = 0;
+    out_sh = 0;
+    init_sh = 0;
+    ret_time.delete();
+    ret_vc.delete();
+    ret_pool.delete();
+    eg_ok   = 0;
+    ack_due = 0;
+  endfunction
+
+  function string name();
+    return $sformatf("fabric %s port %0d", side == 0 ? "A" : "B", port);
+  endfunction
+
+  // the rest of a packet that was being sent is discarded
+  function void abandon_sends();
+    for (int v = 0; v < M_VCS; v++) begin
+      if (idx[v] > 0) begin
+        void'(q[v].pop_front());
+        idx[v] = 0;
+      end
+    end
+  endfunction
+
+  function void drop_open();
+    for (int v = 0; v < M_VCS; v++) open[v] = null;
+  endfunction
+
+  function void start_init(longint cycle);
+    in_seq = in_seq + 4'd1;
+    in_init_due = 1;
+    in_wait_ack = 1;
+    drop_open();
+  endfunction
+
+  function void link_down();
+    if (up) falls++;
+    up = 0;
+    down_next = 0;
+    sb.discard_possible[side] = 1;
+    abandon_sends();
+    clear();
+  endfunction
+
+  function void link_up(longint cycle);
+    if (!up) rises++;
+    up = 1;
+    start_init(cycle);
+    strict_init = 1;
+  endfunction
+
+  // the fabric end restarts: the Bergamo egress must see a fresh INIT
+  function void restart(longint cycle);
+    restarts++;
+    abandon_sends();
+    clear();
+    start_init(cycle);
+    strict_init = 0;
+  endfunction
+
+  function void take_ctrl(bit [511:0] flit, side_t sd, longint cycle);
+    ctrl_t c;
+    ctrl_from_dut++;
+    c = ctrl_unpack(flit);
+    if (flit[511:54] != '0) sb.fail($sformatf("%s: control flit reserved bits set", name()));
+    if (sd.vc != 0 || sd.head || sd.tail || sd.pool)
+      sb.fail($sformatf("%s: control flit sideband vc/head/tail/pool not zero", name()));
+    if (c.hint != 0) sb.fail($sformatf("%s: Bergamo sent a nonzero hint %0d", name(), c.hint));
+    sb.checks++;
+
+    if (c.init) begin
+      inits_from_dut++;
+      if (eg_ok) begin
+        // peer restart
+        restarts++;
+        abandon_sends();
+        start_init(cycle);
+        strict_init = 0;
+        ret_time.delete();
+        ret_vc.delete();
+        ret_pool.delete();
+        for (int v = 0; v < M_VCS; v++) begin
+          pend_rsv[v] = 0;
+          in_used_rsv[v] = 0;
+        end
+        pend_sh = 0;
+        in_used_sh = 0;
+      end
+      for (int v = 0; v < M_VCS; v++) begin
+        if (int'(c.ret_rsv[v]) > M_RSV_CREDITS)
+          sb.fail($sformatf(
+                  "%s: INIT reserved %0d on VC %0d above 16", name(), int'(c.ret_rsv[v]), v));
+        cr_rsv[v]   = int'(c.ret_rsv[v]);
+        init_rsv[v] = int'(c.ret_rsv[v]);
+        out_rsv[v]  = M_RSV_CREDITS - int'(c.ret_rsv[v]);
+      end
+      if (int'(c.ret_shared) > M_SHARED_CREDITS)
+        sb.fail($sformatf("%s: INIT shared %0d above 208", name(), int'(c.ret_shared)));
+      cr_sh   = int'(c.ret_shared);
+      init_sh = int'(c.ret_shared);
+      out_sh  = M_SHARED_CREDITS - int'(c.ret_shared);
+      eg_ok   = 1;
+      ack_due = 1;
+      ack_seq = c.init_seq;
+      if (drop_on_dut_init) begin
+        drop_on_dut_init = 0;
+        down_next = 1;
+        drops_in_init[1]++;
+      end
+    end else begin
+      for (int v = 0; v < M_VCS; v++) begin
+        if (int'(c.ret_rsv[v]) != 0) begin
+          out_rsv[v] -= int'(c.ret_rsv[v]);
+          cr_rsv[v] += int'(c.ret_rsv[v]);
+          if (out_rsv[v] < 0)
+            sb.fail($sformatf(
+                    "%s: %0d reserved credits of VC %0d returned beyond those spent",
+                    name(),
+                    -out_rsv[v],
+                    v
+                    ));
+        end
+      end
+      if (int'(c.ret_shared) != 0) begin
+        out_sh -= int'(c.ret_shared);
+        cr_sh += int'(c.ret_shared);
+        if (out_sh < 0)
+          sb.fail($sformatf("%s: %0d shared credits returned beyond those spent", name(), -out_sh));
+      end
+    end
+
+    if (c.init_ack && in_wait_ack && c.init_ack_seq == in_seq) begin
+      in_wait_ack = 0;
+      drop_open();
+    end
+  endfunction
+
+  function void take_data(brg_top_fabric fab, bit [511:0] flit, side_t sd, longint cycle);
+    int v;
+    flits_from_dut++;
+    v = int'(sd.vc);
+    if (v >= M_VCS) begin
+      sb.fail($sformatf("%s: data flit on VC %0d", name(), v));
+      return;
+    end
+    if (in_wait_ack || in_init_due) begin
+      if (strict_init) begin
+        data_before_init_ack++;
+        sb.fail($sformatf(
+                "%s: data flit on VC %0d before the INIT_ACK, from an egress that had no INIT since link-up",
+                name(),
+                v
+                ));
+      end
+      dropped_uninit++;
+      return;
+    end
+
+    // credit check against own accounting
+    if (sd.pool == 0) begin
+      if (in_used_rsv[v] >= M_RSV_CREDITS)
+        sb.fail($sformatf("%s: reserved credit overrun on VC %0d", name(), v));
+      in_used_rsv[v]++;
+    end else begin
+      if (in_used_sh >= M_SHARED_CREDITS) sb.fail($sformatf("%s: shared credit overrun", name()));
+      if (in_used_rsv[v] < M_RSV_CREDITS && cycle - last_rsv_ret[v] > 32)
+        sb.fail($sformatf(
+                "%s: shared credit spent with %0d reserved credits of VC %0d left",
+                name(),
+                M_RSV_CREDITS - in_used_rsv[v],
+                v
+                ));
+      in_used_sh++;
+    end
+    sb.checks++;
+    ret_time.push_back(cycle + longint'(rtt));
+    ret_vc.push_back(v);
+    ret_pool.push_back(sd.pool);
+
+    // packet framing per VC
+    if (sd.head) begin
+      if (open[v] != null)
+        sb.fail($sformatf("%s: head flit inside an open packet on VC %0d", name(), v));
+      open[v] = new();
+      open[v].vc = v;
+      open[v].is_ack = (v == VC_ACK);
+      open[v].from_side = side;
+      open[v].from_port = port;
+      if (flit[511:288] != '0)
+        sb.fail($sformatf("%s: header flit bits above 287 not zero", name()));
+      if (!crc_ok(flit))
+        sb.fail($sformatf("%s: header CRC wrong on a flit sent by Bergamo", name()));
+      if (v == VC_ACK) begin
+        if (!sd.tail) sb.fail($sformatf("%s: ack flit without tail", name()));
+        sb.on_tx_ack(side, port, flit, cycle);
+      end else begin
+        open[v].ordered = flit[104];
+        sb.on_tx_header(side, port, flit, v, cycle);
+      end
+    end else if (open[v] == null) begin
+      sb.fail($sformatf("%s: body flit without a head on VC %0d", name(), v));
+      return;
+    end
+    open[v].flits.push_back(flit);
+    if (open[v].flits.size() > M_MAX_PAYLOAD_FLITS + 1)
+      sb.fail($sformatf("%s: packet longer than 65 flits on VC %0d", name(), v));
+    if (sd.tail) begin
+      if (v != VC_ACK && open[v].flits.size() != payload_flits(open[v].flits[0][28:16]) + 1)
+        sb.fail($sformatf(
+                "%s: packet of %0d flits for len %0d",
+                name(),
+                open[v].flits.size(),
+                open[v].flits[0][28:16]
+                ));
+      fab.route(open[v], cycle);
+      open[v] = null;
+    end
+  endfunction
+
+  function void release_returns(longint cycle);
+    while (ret_time.size() > 0 && ret_time[0] <= cycle) begin
+      if (quarter) begin
+        if (quarter_acc < 2944) break;
+        quarter_acc -= 2944;
+      end
+      if (pend_rsv[0] == 0 && pend_rsv[1] == 0 && pend_rsv[2] == 0 && pend_sh == 0)
+        pend_since = cycle;
+      if (ret_pool[0]) pend_sh++;
+      else pend_rsv[ret_vc[0]]++;
+      void'(ret_time.pop_front());
+      void'(ret_vc.pop_front());
+      void'(ret_pool.pop_front());
+    end
+    if (quarter && quarter_acc < 2944) quarter_acc += 500;
+  endfunction
+
+  function int pending_returns();
+    return pend_rsv[0] + pend_rsv[1] + pend_rsv[2] + pend_sh;
+  endfunction
+
+  // control flit when due, else one data flit, else idle
+  function bit next_flit(brg_top_fabric fab, longint cycle, output bit [511:0] flit,
+                         output bit [5:0] side_bits);
+    ctrl_t c;
+    side_t sd;
+    int pick;
+    bit ctrl_due;
+    bit flit_overrun_cut;
+
+    flit_overrun_cut = 0;
+    if (in_wait_ack && cycle - in_init_sent >= 1024) in_init_due = 1;
+    ctrl_due = in_init_due || ack_due || pending_returns() >= 16 ||
+        (pending_returns() > 0 && cycle - pend_since >= 8) || hint != hint_sent;
+    if (ctrl_due) begin
+      c.init = 0;
+      c.init_seq = 0;
+      c.init_ack = ack_due;
+      c.init_ack_seq = ack_due ? ack_seq : 4'd0;
+      c.hint = hint;
+      c.ret_shared = 0;
+      for (int v = 0; v < M_VCS; v++) c.ret_rsv[v] = 0;
+      if (in_init_due) begin
+        c.init = 1;
+        c.init_seq = in_seq;
+        for (int v = 0; v < M_VCS; v++) begin
+          c.ret_rsv[v] = 9'(M_RSV_CREDITS);
+          in_used_rsv[v] = 0;
+          pend_rsv[v] = 0;
+        end
+        c.ret_shared = 9'(M_SHARED_CREDITS);
+        in_used_sh = 0;
+        pend_sh = 0;
+        ret_time.delete();
+        ret_vc.delete();
+        ret_pool.delete();
+        in_init_due  = 0;
+        in_init_sent = cycle;
+        if (drop_on_init) begin
+          drop_on_init = 0;
+          down_next = 1;
+          drops_in_init[0]++;
+        end
+      end else begin
+        for (int v = 0; v < M_VCS; v++) begin
+          c.ret_rsv[v] = 9'(pend_rsv[v]);
+          in_used_rsv[v] -= pend_rsv[v];
+          if (pend_rsv[v] > 0) last_rsv_ret[v] = cycle;
+          pend_rsv[v] = 0;
+        end
+        c.ret_shared = 9'(pend_sh);
+        in_used_sh -= pend_sh;
+        pend_sh = 0;
+      end
+      if (ack_due && drop_on_init_ack) begin
+        drop_on_init_ack = 0;
+        down_next = 1;
+        drops_in_init[2]++;
+      end
+      ack_due = 0;
+      hint_sent = hint;
+      flit = '0;
+      flit[255:0] = ctrl_pack(c);
+      sd = '{ctrl: 1, vc: 0, head: 0, tail: 0, pool: 0};
+      side_bits = side_pack(sd);
+      return 1;
+    end
+
+    if (!eg_ok) return 0;
+
+    // ack VC first, then request and response in turn
+    pick = -1;
+    if (can_send(VC_ACK)) pick = VC_ACK;
+    else if (can_send(rr) && can_send(1 - rr)) pick = rr;
+    else if (can_send(0)) pick = 0;
+    else if (can_send(1)) pick = 1;
+    if (pick < 0) return 0;
+    if (pick != VC_ACK) rr = 1 - pick;
+
+    flit = q[pick][0].flits[idx[pick]];
+    sd.ctrl = 0;
+    sd.vc = 2'(pick);
+    sd.head = (idx[pick] == 0);
+    sd.tail = (idx[pick] == q[pick][0].flits.size() - 1);
+    if (overrun > 0 && cr_rsv[pick] == 0) begin
+      sd.pool = 0;
+      overrun--;
+      sb.expect_rx_error(side, ERR_OVERRUN, port);
+      if (cut_on_overrun && idx[pick] > 0 && !q[pick][0].is_ack) begin
+        sb.on_cut(side, port, q[pick][0].from_side, q[pick][0].flits[0]);
+        flit_overrun_cut = 1;
+      end
+    end else if (cr_rsv[pick] > 0) begin
+      sd.pool = 0;
+      cr_rsv[pick]--;
+      out_rsv[pick]++;
+    end else begin
+      sd.pool = 1;
+      cr_sh--;
+      out_sh++;
+    end
+    if (sd.head && !q[pick][0].is_ack) begin
+      if (fab.corrupt_crc[side] > 0) begin
+        fab.corrupt_crc[side]--;
+        flit[256] = !flit[256];
+        sb.on_corrupt(flit, side, ERR_HDR_CRC, port);
+      end else if (fab.corrupt_nid[side] > 0) begin
+        fab.corrupt_nid[side]--;
+        sb.on_corrupt(flit, side, ERR_DST_NID, port);
+        flit[128] = !flit[128];
+        flit = with_crc(flit[255:0]);
+      end
+    end
+    if (sd.head && !q[pick][0].is_ack) sb.on_rx_header(side, port, flit, cycle + 1);
+    side_bits = side_pack(sd);
+    flits_to_dut++;
+    idx[pick]++;
+    if (flit_overrun_cut) begin
+      // the rest of a packet cut by an overrun is not sent
+      void'(q[pick].pop_front());
+      idx[pick] = 0;
+    end else if (idx[pick] == q[pick][0].flits.size()) begin
+      void'(q[pick].pop_front());
+      idx[pick] = 0;
+    end
+    return 1;
+  endfunction
+
+  function bit can_send(int v);
+    if (q[v].size() == 0) return 0;
+    if (overrun > 0) return 1;
+    return cr_rsv[v] > 0 || cr_sh > 0;
+  endfunction
+
+  function int queued_flits();
+    int n;
+    n = 0;
+    for (int v = 0; v < M_VCS; v++) foreach (q[v][i]) n += q[v][i].flits.size();
+    return n;
+  endfunction
+endclass
+
+// first-hop switches of both instances and the network between them
+class brg_top_fabric;
+  brg_top_sb sb;
+  virtual brg_top_if vif[2];
+  brg_fab_link link[2][M_PORTS];
+  brg_fab_pkt delay_q[$];
+  brg_fab_pkt c_acks[$];
+  int ord_delay;
+  int min_delay;
+  int max_delay;
+  int hint_pct;
+  bit [19:0] c_nid;
+  longint c_delivered;
+  int corrupt_crc[2];
+  int corrupt_nid[2];
+  int force_port[2];
+  int c_ack_delay;
+
+  function new(virtual brg_top_if vif_a, virtual brg_top_if vif_b, brg_top_sb board);
+    sb = board;
+    vif[0] = vif_a;
+    vif[1] = vif_b;
+    for (int s = 0; s < 2; s++) for (int p = 0; p < M_PORTS; p++) link[s][p] = new(sb, s, p);
+    ord_delay = 24;
+    min_delay = 8;
+    max_delay = 120;
+    hint_pct = 0;
+    c_nid = 20'h01B23;
+    force_port = '{-1, -1};
+    c_ack_delay = 60;
+  endfunction
+
+  function void set_link(int s, int p, bit up, longint cycle);
+    if (up && !link[s][p].up) link[s][p].link_up(cycle);
+    if (!up && link[s][p].up) link[s][p].link_down();
+  endfunction
+
+  function int side_of(bit [19:0] nid);
+    if (nid == sb.nid[0]) return 0;
+    if (nid == sb.nid[1]) return 1;
+    if (nid == c_nid) return 2;
+    return -1;
+  endfunction
+
+  function void route(brg_fab_pkt pkt, longint cycle);
+    bit [19:0] dst;
+    dst = pkt.is_ack ? pkt.flits[0][171:152] : pkt.flits[0][147:128];
+    pkt.to_side = side_of(dst);
+    if (pkt.to_side < 0) begin
+      sb.fail($sformatf("fabric: packet to unknown node %h", dst));
+      return;
+    end
+    if (pkt.to_side == 2) begin
+      sb.on_deliver_c(pkt.from_side, pkt.flits, cycle);
+      c_delivered++;
+      ack_from_c(pkt, cycle);
+      return;
+    end
+    if (pkt.ordered && !pkt.is_ack) begin
+      pkt.to_port = pkt.from_port;
+      pkt.t_ready = cycle + longint'(ord_delay);
+    end else begin
+      pkt.to_port = $urandom_range(M_PORTS - 1);
+      if (!pkt.is_ack && force_port[pkt.to_side] >= 0) pkt.to_port = force_port[pkt.to_side];
+      pkt.t_ready = cycle + longint'($urandom_range(max_delay, min_delay));
+    end
+    delay_q.push_back(pkt);
+  endfunction
+
+  // the third node acks every packet it receives, one ID per ack flit
+  function void ack_from_c(brg_fab_pkt pkt, longint cycle);
+    brg_fab_pkt a;
+    ack_t rec;
+    a = new();
+    rec.dst_nid = pkt.flits[0][127:108];
+    rec.src_nid = c_nid;
+    rec.count = 1;
+    rec.pkt_id[0] = pkt.flits[0][15:4];
+    rec.gen[0] = pkt.flits[0][3:0];
+    a.flits.push_back(with_crc(ack_pack(rec)));
+    a.vc = VC_ACK;
+    a.is_ack = 1;
+    a.to_side = pkt.from_side;
+    a.to_port = $urandom_range(M_PORTS - 1);
+    a.t_ready = cycle + longint'(c_ack_delay);
+    delay_q.push_back(a);
+  endfunction
+
+  function void sample (int s, longint cycle);
+    side_t sd;
+    bit [511:0] flit;
+    for (int p = 0; p < M_PORTS; p++) begin
+      brg_fab_link l;
+      l = link[s][p];
+      if (l.up && l.tx_ready && !vif[s].tx_valid[p] && !l.in_wait_ack) begin
+        // request VC credits the egress holds, as the fabric accounts them
+        if (l.in_used_rsv[0] < M_RSV_CREDITS || l.in_used_sh < M_SHARED_CREDITS)
+          l.idle_with_credit++;
+        else l.idle_without_credit++;
+      end
+      if (!link[s][p].up || !link[s][p].tx_ready || !vif[s].tx_valid[p]) continue;
+      flit = vif[s].tx_data[p*512+:512];
+      sd   = side_unpack(vif[s].tx_side[p*6+:6]);
+      if (sd.ctrl) link[s][p].take_ctrl(flit, sd, cycle);
+      else link[s][p].take_data(this, flit, sd, cycle);
+    end
+  endfunction
+
+  function void advance(longint cycle);
+    brg_fab_pkt keep[$];
+    foreach (delay_q[i]) begin
+      if (delay_q[i].t_ready <= cycle) begin
+        link[delay_q[i].to_side][delay_q[i].to_port].q[delay_q[i].vc].push_back(delay_q[i]);
+      end else begin
+        keep.push_back(delay_q[i]);
+      end
+    end
+    delay_q = keep;
+    for (int s = 0; s < 2; s++) for (int p = 0; p < M_PORTS; p++) link[s][p].release_returns(cycle);
+  endfunction
+
+  function void drive(int s, longint cycle);
+    bit [511:0] flit;
+    bit [5:0] side_bits;
+    bit sent;
+    for (int p = 0; p < M_PORTS; p++) begin
+      brg_fab_link l;
+      l = link[s][p];
+      sent = 0;
+      l.tx_ready = 0;
+      if (l.down_next) l.link_down();
+      if (l.up) begin
+        if (hint_pct > 0 && $urandom_range(999) < hint_pct) l.hint = 8'($urandom);
+        l.tx_acc += l.duty;
+        if (l.tx_acc >= 2944) begin
+          l.tx_acc -= 2944;
+          l.tx_ready = 1;
+        end
+        l.rx_acc += l.duty;
+        if (l.rx_acc >= 2944) begin
+          if (l.eg_ok && l.queued_flits() == 0) l.to_dut_empty++;
+          else if (l.eg_ok && !l.can_send(0) && !l.can_send(1) && !l.can_send(2))
+            l.to_dut_blocked++;
+          if (l.next_flit(this, cycle, flit, side_bits)) begin
+            l.rx_acc -= 2944;
+            sent = 1;
+          end else begin
+            l.rx_acc = 2944;
+          end
+        end
+      end
+      vif[s].link_up[p]  <= l.up;
+      vif[s].tx_ready[p] <= l.tx_ready;
+      vif[s].rx_valid[p] <= sent;
+      if (sent) begin
+        vif[s].rx_data[p*512+:512] <= flit;
+        vif[s].rx_side[p*6+:6] <= side_bits;
+      end
+    end
+  endfunction
+
+  function int busy();
+    int n;
+    n = delay_q.size();
+    for (int s = 0; s < 2; s++) for (int p = 0; p < M_PORTS; p++) n += link[s][p].queued_flits();
+    return n;
+  endfunction
+
+  // credits given and received balance once traffic has stopped
+  function void check_quiet();
+    for (int s = 0; s < 2; s++) begin
+      for (int p = 0; p < M_PORTS; p++) begin
+        brg_fab_link l;
+        l = link[s][p];
+        if (!l.up || !l.eg_ok) continue;
+        for (int v = 0; v < M_VCS; v++) begin
+          if (l.cr_rsv[v] + l.out_rsv[v] != M_RSV_CREDITS || l.out_rsv[v] != 0)
+            sb.fail($sformatf(
+                    "%s: VC %0d reserved credits not all returned at rest (%0d outstanding)",
+                    l.name(),
+                    v,
+                    l.out_rsv[v]
+                    ));
+        end
+        if (l.out_sh != 0)
+          sb.fail($sformatf("%s: %0d shared credits not returned at rest", l.name(), l.out_sh));
+        sb.checks++;
+      end
+    end
+  endfunction
+endclass

@@ -1,0 +1,7 @@
+dv/top/lint_waivers.vlt
+-f rtl/brg.f
++incdir+dv/top
+dv/model/brg_model_pkg.sv
+dv/top/brg_top_if.sv
+dv/top/brg_top_env_pkg.sv
+dv/top/brg_top_tb.sv
