@@ -13,9 +13,6 @@ Features not yet built
 Weaknesses
 ----------
 
-- An ack flit formed from seven pending pairs goes out with count 8, the eighth
-  pair repeating an earlier one. The repeated ack is stale when it arrives and is
-  counted in STALE_ACK, but it would free a reused ID of the same generation.
 - With 588.8 Gb/s offered and one port's credit return at a quarter, 82% is
   delivered against the 95% target (top-level adaptive test, two instances,
   600 ns round trip). Host injection shows its room bit low while ports are idle

@@ -170,6 +170,12 @@ same cycle. A slot is flushed:
   uses in that cycle waits one cycle),
 - by slot: when it is the victim.
 
+A slot is cleared when it opens, so the pairs of a record at and above its
+count are zero. The delivery bus keeps its last value while no stream is valid,
+so a slot match counts only in a cycle with a valid delivery. Without this, a
+timer flush of a seven-pair slot in an idle cycle whose stale bus named that
+source was sent as a record of eight, its last pair a repeat.
+
 Flushed records go into a two-entry queue. A record is loaded into the output
 stage only while ``i_ack_port_valid`` is high and takes the port of that cycle,
 which it keeps until that egress takes it. A delivery that needs a flush waits
@@ -310,4 +316,19 @@ e2e_quiet              acks dropped and no ID offered during the quiet
                        mid-traffic
 e2e_coalesce           flush by count, timer and slot, random deliveries
                        with egress backpressure, no record without a port
+e2e_coal_race          stale data on the idle delivery bus; deliveries as a
+                       record is flushed by its timer (the eighth pair at
+                       the expiry), by count and by slot (a seven-pair
+                       victim), then random bursts over twelve sources
+                       with short timers and backpressure; every record
+                       checked at its flush against the pairs pending
 =====================  ===================================================
+
+In ``e2e_coal_race`` the cycle of each flush is taken from the push strobe of
+the record queue. The record pushed then must hold, in delivery order, exactly
+the pairs of its source delivered up to and including that cycle and not yet
+flushed, with zero above the count and no pair twice. A record of fewer than
+eight pairs must be due to the timer (its first pair at least ACK_TIMER
+cycles old) or to slot need (a new source while eight are held). The records
+at the ports must equal the pushed ones in order, and every delivered pair is
+acked once. The test fails if any of the races above is not reached.

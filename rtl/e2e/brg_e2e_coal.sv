@@ -122,7 +122,10 @@ module brg_e2e_coal
     end
   end
 
-  assign target_full = hit_any && slot_count_r[target] == PAIR_CNT_W'(ACK_PAIRS - 1);
+  // The delivery bus holds stale data while no stream is valid, so a hit
+  // counts only with a valid delivery. Otherwise an idle hit on a slot of
+  // seven pairs adds a stale eighth pair to a record flushed by the timer.
+  assign target_full = dlv_any && hit_any && slot_count_r[target] == PAIR_CNT_W'(ACK_PAIRS - 1);
   assign dlv_push = dlv_any && (target_full || (!hit_any && !free_any));
   assign dlv_take = dlv_any && (!dlv_push || out_push_ready);
   assign install = dlv_take && !target_full;
@@ -144,7 +147,8 @@ module brg_e2e_coal
   assign out_push   = (dlv_push && dlv_take) || timer_push;
   assign flush_idx  = dlv_push ? target : timer_idx;
 
-  // flushed record; a full slot takes the new pair as its eighth
+  // flushed record; a full slot takes the new pair as its eighth. Pairs at
+  // and above the count are zero because a slot is cleared when it opens.
   always_comb begin
     out_push_data = '0;
     out_push_data.dst_nid = slot_nid_r[flush_idx];
@@ -187,10 +191,11 @@ module brg_e2e_coal
         slot_count_r[target] <= slot_count_r[target] + 1'b1;
         slot_pairs_r[target][slot_count_r[target][$clog2(ACK_PAIRS)-1:0]] <= new_pair;
       end else begin
-        slot_nid_r[target]      <= dlv.src_nid;
-        slot_count_r[target]    <= PAIR_CNT_W'(1);
+        slot_nid_r[target] <= dlv.src_nid;
+        slot_count_r[target] <= PAIR_CNT_W'(1);
+        slot_pairs_r[target] <= '0;
         slot_pairs_r[target][0] <= new_pair;
-        slot_age_r[target]      <= '0;
+        slot_age_r[target] <= '0;
       end
     end
   end
@@ -270,10 +275,19 @@ module brg_e2e_coal
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(out_count) <= OUT_QUEUE)
   else $error("brg_e2e_coal: record queue count out of range");
 
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_push |-> out_push_data.count != '0)
+  else $error("brg_e2e_coal: empty record flushed");
+
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot_check
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         slot_valid_r[s] |-> slot_count_r[s] != '0 && 32'(slot_count_r[s]) < ACK_PAIRS)
     else $error("brg_e2e_coal: slot %0d holds %0d pairs", s, slot_count_r[s]);
+  end
+
+  for (genvar p = 0; p < ACK_PAIRS; p++) begin : g_pair_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        out_push && 32'(out_push_data.count) <= p |-> out_push_data.pairs[p] == '0)
+    else $error("brg_e2e_coal: pair %0d above the count of a flushed record", p);
   end
 
 endmodule

@@ -130,6 +130,30 @@ module tb_e2e_check;
   int port_at_show;
   int port_before_show;
   int port_prev;
+  int dlv_idle_mode;  // bus while no delivery: 0 zero, 1 last value, 2 an earlier delivery
+
+  // coalescing model: pairs delivered and not yet flushed, per source
+  typedef struct {
+    dlv_ack_t d;
+    longint   cycle;
+  } pend_t;
+  localparam int COAL_SLOTS = 8;  // ACK_SLOTS of brg_e2e
+  bit coal_check;
+  pend_t pend[int][$];
+  ack_rec_t coal_out[$];  // flushed records, in queue order
+  dlv_ack_t recent[$];
+  int coal_dlvs;
+  int coal_acked;
+  int cov_full;
+  int cov_timer;
+  int cov_slot;
+  int cov_idle_hit7;  // timer flush while the idle bus names a seven-pair source
+  int cov_eighth_at_timer;  // eighth pair in the cycle the timer expires
+  int cov_victim7;  // slot flush of a seven-pair record
+  int bad_cause;
+  int bad_count;
+  int bad_pair;
+  int bad_zero;
 
   task automatic fail(string msg);
     errors++;
@@ -245,7 +269,10 @@ module tb_e2e_check;
     end
     for (int s = 0; s < NUM_STREAMS; s++) begin
       dlv_valid[s] = dlvq[s].size() > 0;
-      dlv[s] = dlvq[s].size() > 0 ? dlvq[s][0] : '0;
+      if (dlvq[s].size() > 0) dlv[s] = dlvq[s][0];
+      else if (dlv_idle_mode == 0) dlv[s] = '0;
+      else if (dlv_idle_mode == 2 && recent.size() > 0)
+        dlv[s] = recent[$urandom_range(recent.size()-1)];
     end
     id_take = take_enable && id_valid && ($urandom_range(99) < take_pct);
     id_rec = make_rec();
@@ -302,6 +329,7 @@ module tb_e2e_check;
           void'(ackq[p].pop_front());
         end
       end
+      if (coal_check) coal_sample();
       for (int s = 0; s < NUM_STREAMS; s++)
       if (dlv_ready[s] && dlv_valid[s]) void'(dlvq[s].pop_front());
       if (evt_valid && evt_ready) on_event(evt);
@@ -323,6 +351,7 @@ module tb_e2e_check;
       end
       for (int p = 0; p < PORTS; p++) begin
         if (ackrec_valid[p] && ackrec_ready[p]) begin
+          if (coal_check) coal_out_check(ackrec);
           recs.push_back(ackrec);
           rec_ports.push_back(p);
           if (p != port_at_show && p != port_before_show)
@@ -352,6 +381,8 @@ module tb_e2e_check;
     ack_port_valid = 1'b1;
     ack_port = '0;
     quiet_start = -1;
+    dlv_idle_mode = 0;
+    coal_check = 1'b0;
   endtask
 
   task automatic clear_model();
@@ -370,6 +401,21 @@ module tb_e2e_check;
     got_dec.delete();
     got_dec_to.delete();
     rec_seen_cycle.delete();
+    pend.delete();
+    coal_out.delete();
+    recent.delete();
+    coal_dlvs = 0;
+    coal_acked = 0;
+    cov_full = 0;
+    cov_timer = 0;
+    cov_slot = 0;
+    cov_idle_hit7 = 0;
+    cov_eighth_at_timer = 0;
+    cov_victim7 = 0;
+    bad_cause = 0;
+    bad_count = 0;
+    bad_pair = 0;
+    bad_zero = 0;
   endtask
 
   task automatic reset_dut(int quiet);
@@ -672,6 +718,251 @@ module tb_e2e_check;
     $display("coalesce: done");
   endtask
 
+  // coalescing race: the flush strobe of the record queue gives the cycle of
+  // each flush, and the record pushed then must hold exactly the pairs of its
+  // source delivered up to and including that cycle and not flushed before
+  function automatic string pair_str(ack_pair_t p);
+    return $sformatf("%0d/%0d", p.pkt_id, p.gen);
+  endfunction
+
+  function automatic int pend_size(int src);
+    return pend.exists(src) ? pend[src].size() : 0;
+  endfunction
+
+  task automatic coal_sample();
+    bit d_any;
+    dlv_ack_t d;
+    bit d_used;
+    int n_dlv;
+    pend_t exp[$];
+    ack_rec_t r;
+    int src;
+    int busy;
+    bit timer_due;
+    bit slot_need;
+    string got;
+    string want;
+    n_dlv  = 0;
+    d_any  = 1'b0;
+    d_used = 1'b0;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      if (dlv_ready[s] && dlv_valid[s]) begin
+        d = dlv[s];
+        d_any = 1'b1;
+        n_dlv++;
+      end
+    end
+    if (n_dlv > 1) fail("two deliveries taken in one cycle");
+    if (u_dut.u_coal.out_push) begin
+      r   = u_dut.u_coal.out_push_data;
+      src = int'(r.dst_nid);
+      exp.delete();
+      if (pend.exists(src)) exp = pend[src];
+      if (d_any && int'(d.src_nid) == src) begin
+        exp.push_back('{d: d, cycle: cycle});
+        d_used = 1'b1;
+      end
+      busy = 0;
+      foreach (pend[k]) if (pend[k].size() > 0) busy++;
+      timer_due = exp.size() > 0 && cycle - exp[0].cycle >= longint'(cfg.ack_timer);
+      slot_need = d_any && !d_used && pend_size(int'(d.src_nid)) == 0 && busy == COAL_SLOTS;
+      // cause of the flush
+      if (exp.size() == ACK_PAIRS && d_used) begin
+        cov_full++;
+        if (timer_due) cov_eighth_at_timer++;
+      end else if (exp.size() > 0 && exp.size() < ACK_PAIRS && !d_used && slot_need) begin
+        cov_slot++;
+        if (exp.size() == ACK_PAIRS - 1) cov_victim7++;
+      end else if (exp.size() > 0 && exp.size() < ACK_PAIRS && !d_used && timer_due) begin
+        cov_timer++;
+        if (!d_any && (dlv_valid == '0) && pend_size(int'(dlv[0].src_nid)) == ACK_PAIRS - 1)
+          cov_idle_hit7++;
+      end else begin
+        bad_cause++;
+        fail($sformatf(
+             "record for %0d flushed with %0d pairs pending (delivery joins %0b, timer %0b, slot %0b)",
+             src,
+             exp.size(),
+             d_used,
+             timer_due,
+             slot_need
+             ));
+      end
+      // the record against the pending pairs
+      got  = "";
+      want = "";
+      for (int i = 0; i < ACK_PAIRS; i++) got = {got, " ", pair_str(r.pairs[i])};
+      foreach (exp[i]) want = {want, " ", pair_str(exp[i].d[PKT_ID_W+GEN_W-1:0])};
+      if (int'(r.count) != exp.size()) begin
+        bad_count++;
+        fail($sformatf(
+             "record for %0d has count %0d, %0d pairs pending: got%s, expected%s",
+             src,
+             r.count,
+             exp.size(),
+             got,
+             want
+             ));
+      end else begin
+        for (int i = 0; i < ACK_PAIRS; i++) begin
+          if (i < exp.size()) begin
+            if (r.pairs[i].pkt_id != exp[i].d.pkt_id || r.pairs[i].gen != exp[i].d.gen) begin
+              bad_pair++;
+              fail($sformatf("record for %0d, pair %0d: got%s, expected%s", src, i, got, want));
+            end
+          end else if (r.pairs[i] != '0) begin
+            bad_zero++;
+            fail($sformatf(
+                 "record for %0d, pair %0d above count %0d is %s",
+                 src,
+                 i,
+                 r.count,
+                 pair_str(
+                     r.pairs[i]
+                 )
+                 ));
+          end
+        end
+      end
+      for (int i = 0; i < ACK_PAIRS; i++)
+      for (int j = 0; j < i && j < int'(r.count); j++)
+      if (i < int'(r.count) && r.pairs[i] == r.pairs[j]) begin
+        bad_pair++;
+        fail($sformatf("record for %0d holds pair %s twice", src, pair_str(r.pairs[i])));
+      end
+      if (pend.exists(src)) pend.delete(src);
+      coal_acked += exp.size();
+      coal_out.push_back(r);
+    end
+    if (d_any) begin
+      coal_dlvs++;
+      recent.push_back(d);
+      if (recent.size() > 32) void'(recent.pop_front());
+      if (!d_used) pend[int'(d.src_nid)].push_back('{d: d, cycle: cycle});
+    end
+  endtask
+
+  task automatic coal_out_check(ack_rec_t r);
+    if (coal_out.size() == 0) begin
+      fail($sformatf("record for %0d sent that was never flushed", r.dst_nid));
+      return;
+    end
+    if (r != coal_out[0])
+      fail($sformatf(
+           "record for %0d count %0d sent, flushed was for %0d count %0d",
+           r.dst_nid,
+           r.count,
+           coal_out[0].dst_nid,
+           coal_out[0].count
+           ));
+    for (int i = 0; i < ACK_PAIRS; i++)
+      if (i >= int'(r.count) && r.pairs[i] != '0)
+        fail($sformatf("record sent for %0d with pair %0d above its count", r.dst_nid, i));
+    void'(coal_out.pop_front());
+  endtask
+
+  // wait until no delivery, pending pair or record is left
+  task automatic coal_settle(int limit);
+    int waited;
+    int left;
+    waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+      left = dlvq[0].size() + dlvq[1].size() + coal_out.size();
+      foreach (pend[k]) left += pend[k].size();
+    end while (left > 0 && waited < limit);
+    if (left > 0)
+      fail($sformatf("%0d deliveries, pairs or records left after %0d cycles", left, limit));
+  endtask
+
+  task automatic coal_race();
+    int pid;
+    reset_dut(0);
+    coal_check = 1'b1;
+    dlv_idle_mode = 1;
+    pid = 0;
+
+    // timer flush of k pairs, the idle bus still showing the last one
+    cfg.ack_timer = 16'd20;
+    for (int k = 1; k <= ACK_PAIRS + 1; k++) begin
+      for (int st = 0; st < NUM_STREAMS; st++) begin
+        for (int i = 0; i < k; i++) begin
+          dlvq[st].push_back(mk_dlv(1000 + k, pid % IDS));
+          pid++;
+        end
+        coal_settle(200);
+      end
+    end
+
+    // another pair of the source arrives around the expiry of its timer,
+    // with a delivery of a second source next to it
+    for (int k = 1; k < ACK_PAIRS; k++) begin
+      for (int off = -3; off <= 3; off++) begin
+        for (int i = 0; i < k; i++) begin
+          dlvq[0].push_back(mk_dlv(1100, pid % IDS));
+          pid++;
+        end
+        wait_cycles(k - 1 + int'(cfg.ack_timer) + off);
+        dlvq[0].push_back(mk_dlv(1100, pid % IDS));
+        pid++;
+        if (off % 2 == 0) begin
+          dlvq[1].push_back(mk_dlv(1101, pid % IDS));
+          pid++;
+        end
+        coal_settle(200);
+      end
+    end
+
+    // slot need: eight sources hold seven pairs each, a ninth arrives before
+    // and while their timers run out; queue held back at times
+    for (int off = 0; off <= 12; off++) begin
+      cfg.ack_timer = 16'd80;
+      rec_ready_pct = (off % 2 == 0) ? 100 : 30;
+      for (int s = 0; s < COAL_SLOTS; s++) begin
+        for (int i = 0; i < ACK_PAIRS - 1; i++) begin
+          dlvq[s%2].push_back(mk_dlv(1200 + s, pid % IDS));
+          pid++;
+        end
+      end
+      wait_cycles(COAL_SLOTS * (ACK_PAIRS - 1) + 3 * off);
+      dlvq[0].push_back(mk_dlv(1300 + off, pid % IDS));
+      pid++;
+      dlvq[0].push_back(mk_dlv(1200 + $urandom_range(COAL_SLOTS - 1), pid % IDS));
+      pid++;
+      coal_settle(2000);
+    end
+
+    // random bursts over twelve sources with short timers and backpressure
+    for (int round = 0; round < 40; round++) begin
+      cfg.ack_timer = 16'($urandom_range(24, 3));
+      rec_ready_pct = $urandom_range(100, 15);
+      dlv_idle_mode = $urandom_range(2, 1);
+      for (int i = 0; i < 100; i++) begin
+        int src;
+        src = 1400 + (($urandom_range(3) == 0) ? $urandom_range(11) : $urandom_range(2));
+        dlvq[$urandom_range(1)].push_back(mk_dlv(src, pid % IDS));
+        pid++;
+        if ($urandom_range(3) == 0) wait_cycles($urandom_range(int'(cfg.ack_timer) + 2));
+      end
+    end
+    rec_ready_pct = 100;
+    coal_settle(5000);
+
+    $display("coal_race: %0d delivered, %0d acked, flushes: %0d full, %0d timer, %0d slot",
+             coal_dlvs, coal_acked, cov_full, cov_timer, cov_slot);
+    $display(
+        "coal_race: %0d idle hits on seven pairs, %0d eighth pairs at expiry, %0d seven-pair victims",
+        cov_idle_hit7, cov_eighth_at_timer, cov_victim7);
+    $display("coal_race: bad records: %0d cause, %0d count, %0d pair, %0d nonzero above count",
+             bad_cause, bad_count, bad_pair, bad_zero);
+    if (coal_acked != coal_dlvs)
+      fail($sformatf("%0d pairs acked, %0d delivered", coal_acked, coal_dlvs));
+    if (cov_full == 0 || cov_timer == 0 || cov_slot == 0 || cov_idle_hit7 == 0 ||
+        cov_eighth_at_timer == 0 || cov_victim7 == 0)
+      fail("a flush race was not reached");
+  endtask
+
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
@@ -705,6 +996,7 @@ module tb_e2e_check;
       "e2e_event_stall": event_stall();
       "e2e_quiet": quiet_after_reset();
       "e2e_coalesce": coalesce();
+      "e2e_coal_race": coal_race();
       default: fail($sformatf("unknown test %s", test));
     endcase
   endtask
