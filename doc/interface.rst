@@ -478,8 +478,10 @@ context span fewer than 2^31 sequence numbers, which is a limit of the block.
 A context hands off to software when an append would make a chain longer than
 16 entries or a store has no free entry. The triggering operation is not
 applied: a message is delivered HANDED_OFF and a post is reported
-POST_REJECTED, and a HANDOFF event marks the cut. While a context is handed
-off, its messages are delivered HANDED_OFF and its posts are rejected.
+POST_REJECTED, and a HANDOFF event (before the POST_REJECTED) marks the cut.
+While a context is handed off, its messages are delivered HANDED_OFF and its
+posts are rejected. When both a full store and a full chain apply, either
+reason may be given.
 
 Receive commands
 ~~~~~~~~~~~~~~~~
@@ -505,6 +507,19 @@ context holds no entry and every result produced for it has been delivered to
 the host. A post to a context that is disabled, out of range, or handed off is
 reported POST_REJECTED. Arrival stamps count from zero after reset, one for
 each header stored as unexpected.
+
+CANCEL names a post by its full key as posted (ctx, rank, tag, any_src and
+any_tag) and its cookie. It removes the oldest post of that key and cookie and
+raises CANCEL_DONE, or raises CANCEL_MISS when there is none. A cancel for a
+disabled, out-of-range or handed-off context raises CANCEL_MISS.
+
+At a hand-off the context's entries stay in the stores. HANDOFF_DONE is raised
+once every result produced for the context before the cut has been delivered to
+the host, and the context is then handed off to software. RESUME_CTX of a
+handed-off context removes its entries (the purge), returns it to hardware and
+raises RESUME_DONE once the purge has ended and every HANDED_OFF result has
+been delivered. Until RESUME_DONE the context stays handed off: its messages
+are delivered HANDED_OFF and its posts are reported POST_REJECTED.
 
 A receive command with an op code above 5 is consumed and raises ERROR
 BAD_COMMAND. RESUME_FLOW has no completion event; it takes effect within 16

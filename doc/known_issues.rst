@@ -4,10 +4,8 @@ Known issues
 Features not yet built
 ----------------------
 
-- Matching: posts with ANY_SOURCE or ANY_TAG, cancel, the purge that ends a
-  hand-off or a disable of a context holding entries, and context resume. A
-  command for one of them is consumed and raises ERROR BAD_COMMAND. A disable of
-  a context that holds entries raises ERROR BAD_COMMAND.
+- The formal proofs (SymbiYosys) and the coverage target are not built.
+- ``make synth`` and ``make pnr`` have not yet produced results for the design.
 
 Weaknesses
 ----------

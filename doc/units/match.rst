@@ -120,7 +120,7 @@ active               oldest of up to four first matches (``seq_older``) is
                      the result is UNEXPECTED with that stamp.
 message, context     NOT_MATCHED when the context is out of range, DISABLED,
 not active           or PURGING after a disable. HANDED_OFF when PURGING
-                     after a hand-off or SOFTWARE.
+                     after a hand-off or a resume, or SOFTWARE.
 post, context        The unexpected list of its index is walked: the exact
 active               chain, the (context, tag) chain for ANY_SOURCE, the
                      (context, rank) chain for ANY_TAG, or the context's age
@@ -219,10 +219,10 @@ unexpected bins, a post locks the posted bin of its index and the unexpected
 bin of the list it walks (none for the age list, which the context lock
 covers), and a cancel locks the posted bin of the post's index. Posted and
 unexpected bins are separate lock spaces, and bins are compared per index as
-table rows. With one decision per frame and two
-frames in flight, the only operation an incoming one can meet is the one in
-stage 1, so a queue head is blocked exactly when its lock set meets that
-operation's. The heads of the four port queues and the command queue are
+table rows. With one decision per frame and two frames in flight, the only
+operation an incoming one can meet is the one in stage 1, so a queue head is
+blocked exactly when its lock set meets that operation's or the bins that the
+purge holds. The heads of the four port queues and the command queue are
 arbitrated round-robin among those not blocked, so a blocked head is passed.
 At most one operation of a context is in flight, and the operations of a
 context take effect in the order in which they are issued.
@@ -348,10 +348,12 @@ brg_mpost port group       Meaning
 =========================  ======================================================
 bin read and data          per index: row, then head, tail and length
 bin write                  per index: enable, row, head, tail, length
-walk                       start, index mask, window, key, ``more``
+walk                       start, index mask, window, key, cookie compare flag
+                           and cookie, ``more``
 candidate                  per index: found, pointer, predecessor, next, head
                            and tail flags, sequence, cookie
 key and next write         one key word and one next word per cycle
+purge read                 pointer in slot 0, then context and next pointer
 place, alloc, free         per index the pointer an append would take, then
                            alloc and free strobes, total free count
 =========================  ======================================================
@@ -367,6 +369,8 @@ walk                       start, list, window, key, wildcard flags, ``more``
 candidate                  found, pointer, key, stamp, prev and next on every
                            list (with slot 3 writes forwarded)
 key, prev and next write   one key word and per list one prev and one next word
+purge read                 pointer in slot 0, then key and the prev and next
+                           words of every list
 alloc and free             free entry pointer, alloc and free strobes, count
 =========================  ======================================================
 
@@ -374,16 +378,17 @@ Design decisions
 ----------------
 
 * The frame is a fixed four-cycle schedule of two overlapping stages, with
-  slot 0 of the entry arrays left for the purge, instead of an
-  arbiter per array.
+  slot 0 of the entry arrays left for the purge, instead of an arbiter per
+  array.
 * A post locks at issue only the chains it walks and appends to. The
   header's other chains are locked late.
-* A cancel names its post by the full post key as well as the cookie, so
-  that it walks one chain in its frame like a message does, rather than in
-  slot 0. The command format gives the
-  key fields to posts only, so this needs the specification to name them for
-  cancels too. Without the key the post could only be found by a search of
-  the whole posted store.
+* A cancel names its post by the full post key (rank, tag and wildcard
+  flags) as well as the cookie, so that it walks one chain in its frame like
+  a message does, rather than in slot 0. Without the key the post could only
+  be found by a search of the whole posted store. The receive command format
+  of the interface specification marks these fields as used by posts only,
+  and a cancel that leaves them zero looks on the exact chain of rank 0 and
+  tag 0.
 * The index of a post is carried with the operation as two bits
   (``{any_tag, any_src}``), which number the posted index and the unexpected
   list alike.
@@ -398,6 +403,9 @@ Design decisions
 * The purge runs one context at a time and in the background, with no rate
   target. Posted entries are found by the row scan, because the posted
   chains are not linked per context.
+* The purge yields to the operations. It takes a bin only in a frame in which
+  neither stage holds it, so traffic that keeps one of its bins held in every
+  frame delays it for as long as that traffic lasts.
 * Flow resume does not enter the frame and is not ordered against other
   commands behind it.
 * A walk issues the read of the next entry before the compare of the current
@@ -437,12 +445,16 @@ reset         reset under traffic, requests offered in the first cycle
 stress        random exact traffic with event backpressure and delivery
               gaps, checked against the model
 fill          both stores filled, overflow placement, store-full hand-offs
-purge         contexts disabled and enabled again under traffic on aliasing
-              chains, then every context disabled; both stores must end
-              empty and pass the audit
+purge         contexts disabled and enabled again, and one context per round
+              handed off and resumed, under traffic on aliasing chains, then
+              every context disabled; the completion events are counted and
+              both stores must end empty and pass the audit
+purge_race    a disabled context holding headers and posts on one exact bin
+              is purged while another context appends, matches and unlinks
+              on the same bin in both stores, with the audit afterwards
 ============  ==============================================================
 
-Removing the purge's lock check against stage 1 makes purge fail its audit.
-
 Removing either the pointer forwarding or the late-lock restart makes
-late_lock fail its audit.
+late_lock fail its audit, and removing the purge's lock check against stage 1
+makes purge_race fail its audit. No test reaches a queue head that meets a
+lock held by the purge, so the check at issue is covered by reasoning only.

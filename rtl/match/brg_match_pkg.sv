@@ -25,9 +25,11 @@ package brg_match_pkg;
     CTX_SOFTWARE = 2'd3
   } ctx_state_e;
 
-  typedef enum logic {
-    PURGE_DISABLE = 1'b0,
-    PURGE_HANDOFF = 1'b1
+  // why a context is PURGING, which also names the state it ends in
+  typedef enum logic [1:0] {
+    PURGE_DISABLE = 2'd0,
+    PURGE_HANDOFF = 2'd1,
+    PURGE_RESUME  = 2'd2
   } purge_kind_e;
 
   typedef enum logic [2:0] {

@@ -603,6 +603,16 @@ module brg_mctl
           evt0 = error_event(ERR_CTX_STATE, s2_r.op);
         end
       end
+      OP_RESUME: begin
+        if (s2_r.in_range && (s2_r.state == CTX_SOFTWARE)) begin
+          state_wr = 1'b1;
+          state_wr_state_nxt = CTX_PURGING;
+          state_wr_kind_nxt = PURGE_RESUME;
+        end else begin
+          evt0_valid = 1'b1;
+          evt0 = error_event(ERR_CTX_STATE, s2_r.op);
+        end
+      end
       OP_ENABLE: begin
         if (s2_r.in_range && (s2_r.state == CTX_DISABLED)) begin
           do_enable = 1'b1;
@@ -1011,8 +1021,11 @@ module brg_mctl
       evt_push_data = evt1_r;
     end else if (done_valid) begin
       evt_push = 1'b1;
-      evt_push_data = ctx_event((done_kind == PURGE_DISABLE) ? EVT_DISABLE_DONE : EVT_HANDOFF_DONE,
-                                CTX_W'(done_ctx), '0, '0);
+      unique case (done_kind)
+        PURGE_DISABLE: evt_push_data = ctx_event(EVT_DISABLE_DONE, CTX_W'(done_ctx), '0, '0);
+        PURGE_HANDOFF: evt_push_data = ctx_event(EVT_HANDOFF_DONE, CTX_W'(done_ctx), '0, '0);
+        default: evt_push_data = ctx_event(EVT_RESUME_DONE, CTX_W'(done_ctx), '0, '0);
+      endcase
     end
   end
 

@@ -72,7 +72,9 @@ module brg_mctl_ctx
     end
   end
 
-  assign scan_hit = (state_r[scan_ctx_r] == CTX_PURGING) && (entries_r[scan_ctx_r] == '0) &&
+  // a hand-off keeps its entries until resume or disable, so it waits for deliveries only
+  assign scan_hit = (state_r[scan_ctx_r] == CTX_PURGING) &&
+      ((entries_r[scan_ctx_r] == '0) || (kind_r[scan_ctx_r] == PURGE_HANDOFF)) &&
       (pending_r[scan_ctx_r] == '0) && !scan_busy;
   assign o_done_valid = scan_hit && i_scan_allow;
   assign o_done_ctx = scan_ctx_r;
@@ -113,7 +115,11 @@ module brg_mctl_ctx
         entries_r[i_entry_ctx] <= entries_r[i_entry_ctx] - 1'b1;
       end
       if (o_done_valid) begin
-        state_r[scan_ctx_r] <= (kind_r[scan_ctx_r] == PURGE_DISABLE) ? CTX_DISABLED : CTX_SOFTWARE;
+        unique case (kind_r[scan_ctx_r])
+          PURGE_DISABLE: state_r[scan_ctx_r] <= CTX_DISABLED;
+          PURGE_HANDOFF: state_r[scan_ctx_r] <= CTX_SOFTWARE;
+          default:       state_r[scan_ctx_r] <= CTX_ACTIVE;
+        endcase
       end
       if (i_state_wr_en) begin
         state_r[i_state_wr_ctx] <= i_state_wr_state;

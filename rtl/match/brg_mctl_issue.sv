@@ -119,6 +119,7 @@ module brg_mctl_issue
       RCMD_CANCEL: cand_op[CMD_CAND].kind = OP_CANCEL;
       RCMD_CTX_ENABLE: cand_op[CMD_CAND].kind = OP_ENABLE;
       RCMD_CTX_DISABLE: cand_op[CMD_CAND].kind = OP_DISABLE;
+      RCMD_RESUME_CTX: cand_op[CMD_CAND].kind = OP_RESUME;
       default: cand_op[CMD_CAND].kind = OP_BAD;
     endcase
     cand_valid[CMD_CAND] = i_cmd_tvalid && (cmd.op != RCMD_RESUME_FLOW);

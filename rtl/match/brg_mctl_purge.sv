@@ -113,7 +113,7 @@ module brg_mctl_purge
 
   // context picker, one context looked at per cycle
   assign pick = (state_r == ST_IDLE) && i_run && (i_state[pick_ctx_r] == CTX_PURGING) &&
-      (i_kind[pick_ctx_r] == PURGE_DISABLE) && i_has_entries[pick_ctx_r];
+      (i_kind[pick_ctx_r] != PURGE_HANDOFF) && i_has_entries[pick_ctx_r];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -468,6 +468,7 @@ module tb_match_smoke;
       "reset": test_reset();
       "fill": test_fill();
       "purge": test_purge();
+      "purge_race": test_purge_race();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (errors == 0) begin

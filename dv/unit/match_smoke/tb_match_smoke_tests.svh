@@ -306,7 +306,7 @@ task automatic test_commands();
   check_result(w[1], MST_MATCHED, 'h13);
   command(RCMD_RESUME_CTX, 5, 0, 0, 0);
   settle();
-  check_error(ERR_BAD_COMMAND, 5);
+  check_error(ERR_CTX_STATE, 5);
   command(rcmd_op_e'(3'd7), 5, 0, 0, 0);
   settle();
   check_error(ERR_BAD_COMMAND, 5);
@@ -431,10 +431,51 @@ task automatic test_handoff();
   check_handoff(21, HOFF_CHAIN);
   check_free(POSTED_ENTRIES - CHAIN_LIMIT, UNEXP_ENTRIES - CHAIN_LIMIT);
 
-  // the purge is not built, so neither context reaches HANDOFF_DONE
+  // HANDOFF_DONE once the results are delivered, with the entries kept
   settle(1200);
+  check_done_pair(EVT_HANDOFF_DONE, 20, 21);
+  check_no_event();
+  check_free(POSTED_ENTRIES - CHAIN_LIMIT, UNEXP_ENTRIES - CHAIN_LIMIT);
+  enable(21, 0);
+  settle();
+  check_error(ERR_CTX_STATE, 21);
+
+  // resume purges both contexts and returns them to hardware
+  command(RCMD_RESUME_CTX, 20, 0, 0, 0);
+  command(RCMD_RESUME_CTX, 21, 0, 0, 0);
+  settle(8000);
+  check_done_pair(EVT_RESUME_DONE, 20, 21);
+  check_no_event();
+  check_free(POSTED_ENTRIES, UNEXP_ENTRIES);
+  audit();
+  post(20, 3, 9, 'h300);
+  settle();
+  id = msg(2, 20, 3, 9);
+  settle();
+  check_result(id, MST_MATCHED, 'h300);
+  command(RCMD_RESUME_CTX, 20, 0, 0, 0);
+  settle();
+  check_error(ERR_CTX_STATE, 20);
   check_no_event();
   audit();
+endtask
+
+// two completion events of one kind, for two contexts in either order
+task automatic check_done_pair(input evt_type_e kind, input int ctx_a, input int ctx_b);
+  evt_t e;
+  bit [1:0] seen;
+  seen = '0;
+  for (int i = 0; i < 2; i++) begin
+    if (events.size() == 0) begin
+      fail($sformatf("no event, expected %s", kind.name()));
+      return;
+    end
+    e = events.pop_front();
+    if (e.kind == kind && ctx_body(e).ctx == CTX_W'(ctx_a) && !seen[0]) seen[0] = 1'b1;
+    else if (e.kind == kind && ctx_body(e).ctx == CTX_W'(ctx_b) && !seen[1]) seen[1] = 1'b1;
+    else
+      fail($sformatf("event %s ctx %0d, expected %s", e.kind.name(), ctx_body(e).ctx, kind.name()));
+  end
 endtask
 
 // latency from the request at the engine to the result
@@ -872,6 +913,32 @@ task automatic model_check();
     end
     if (model_status[id] == MST_HANDED_OFF) n_handoff++;
   end
+  // HANDOFF_DONE waits on deliveries, so only one per handed-off context is checked
+  begin
+    evt_t kept[$];
+    int done_seen[int];
+    int done_want[int];
+    foreach (model_events[i]) begin
+      if (model_events[i].kind == EVT_HANDOFF) done_want[int'(ctx_body(model_events[i]).ctx)] = 1;
+    end
+    foreach (events[i]) begin
+      if (events[i].kind == EVT_HANDOFF_DONE) begin
+        int c;
+        c = int'(ctx_body(events[i]).ctx);
+        if (!done_want.exists(c) || done_seen.exists(c)) begin
+          fail($sformatf("HANDOFF_DONE for context %0d, not handed off once", c));
+        end
+        done_seen[c] = 1;
+      end else begin
+        kept.push_back(events[i]);
+      end
+    end
+    if (done_seen.num() != done_want.num()) begin
+      fail($sformatf("%0d HANDOFF_DONE events for %0d hand-offs", done_seen.num(), done_want.num()
+           ));
+    end
+    events = kept;
+  end
   if (events.size() != model_events.size()) begin
     fail($sformatf("%0d events, the model expects %0d", events.size(), model_events.size()));
   end
@@ -931,7 +998,7 @@ task automatic test_stress();
       repeat ($urandom % 6) @(posedge clk);
     end
   end
-  settle();
+  settle(2000);
   model_check();
   audit();
 endtask
@@ -1017,13 +1084,16 @@ task automatic test_fill();
   end
   settle();
   $display("fill: unexpected store holds %0d free entries", unexp_free);
+  // completion events wait for a scan over every context
+  settle(2000);
   model_check();
   audit();
 endtask
 
-// purges under traffic: contexts are disabled and enabled again while others
-// keep matching on aliasing chains, then every context is disabled and both
-// stores must be empty and well formed
+// purges under traffic: contexts are disabled and enabled again, and one
+// context per round is handed off and resumed, while others keep matching on
+// aliasing chains; then every context is disabled and both stores must be
+// empty and well formed
 task automatic test_purge();
   localparam int FIRST_CTX = 100;
   localparam int NUM_PURGE_CTX = 24;
@@ -1032,8 +1102,12 @@ task automatic test_purge();
   bit disabled[NUM_PURGE_CTX];
   int disables;
   int done_count;
+  int handoff_count;
+  int handoff_done_count;
+  int resume_count;
   int bad_count;
   int ctx;
+  int held;
   tags[0] = alias_tag(0, 'h5);
   tags[1] = alias_tag(1, 'h5);
   tags[2] = 'h42;
@@ -1048,10 +1122,17 @@ task automatic test_purge();
   settle();
   for (int round = 0; round < ROUNDS; round++) begin
     for (int c = 0; c < NUM_PURGE_CTX; c++) disabled[c] = 1'b0;
+    held = (round * 5) % NUM_PURGE_CTX;
     for (int i = 0; i < 300; i++) begin
       int c;
       c   = int'($urandom % NUM_PURGE_CTX);
       ctx = FIRST_CTX + c;
+      // one exact posted chain past its limit hands the context off
+      if (i == 150) begin
+        for (int k = 0; k <= CHAIN_LIMIT; k++) begin
+          post(FIRST_CTX + held, 9, alias_tag(k, 'h99), 'h7100_0000 + k);
+        end
+      end
       if ($urandom % 100 < 50) begin
         int port;
         port = int'($urandom % NP);
@@ -1061,7 +1142,7 @@ task automatic test_purge();
         command(RCMD_POST, ctx, 1 + int'($urandom % 3), tags[$urandom%4], 'h7000_0000 + i,
                 $urandom % 4 == 0, $urandom % 4 == 1);
       end
-      if ((i % 50 == 25) && !disabled[c]) begin
+      if ((i % 50 == 25) && !disabled[c] && (c != held)) begin
         command(RCMD_CTX_DISABLE, ctx, 0, 0, 0);
         disabled[c] = 1'b1;
         disables++;
@@ -1071,10 +1152,11 @@ task automatic test_purge();
       end
     end
     settle(25000);
+    command(RCMD_RESUME_CTX, FIRST_CTX + held, 0, 0, 0);
     for (int c = 0; c < NUM_PURGE_CTX; c++) begin
       if (disabled[c]) enable(FIRST_CTX + c, longint'($urandom));
     end
-    settle();
+    settle(25000);
   end
 
   // everything out
@@ -1084,16 +1166,102 @@ task automatic test_purge();
   end
   settle(100000);
   done_count = 0;
+  handoff_count = 0;
+  handoff_done_count = 0;
+  resume_count = 0;
+  bad_count = 0;
+  foreach (events[i]) begin
+    if (events[i].kind == EVT_DISABLE_DONE) done_count++;
+    if (events[i].kind == EVT_HANDOFF) handoff_count++;
+    if (events[i].kind == EVT_HANDOFF_DONE) handoff_done_count++;
+    if (events[i].kind == EVT_RESUME_DONE) resume_count++;
+    if (events[i].kind == EVT_ERROR) bad_count++;
+  end
+  events.delete();
+  if (handoff_count != ROUNDS || handoff_done_count != ROUNDS || resume_count != ROUNDS) begin
+    fail($sformatf(
+         "%0d hand-offs, %0d HANDOFF_DONE and %0d RESUME_DONE events, expected %0d each",
+         handoff_count,
+         handoff_done_count,
+         resume_count,
+         ROUNDS
+         ));
+  end
+  if (done_count != disables || bad_count != 0) begin
+    fail($sformatf(
+         "%0d DISABLE_DONE events for %0d disables, %0d errors", done_count, disables, bad_count));
+  end
+  check_free(POSTED_ENTRIES, UNEXP_ENTRIES);
+  audit();
+endtask
+
+// a purge races operations of another context on one shared exact bin, in
+// both stores: the purged context holds headers and posts on the bin while
+// the other context appends, matches and unlinks on it in every other frame
+task automatic test_purge_race();
+  localparam int CTX_A = 30;
+  localparam int CTX_B = 31;
+  localparam int NUM_HDR = 8;
+  localparam int NUM_POST = 4;
+  localparam int NUM_B_OPS = 600;
+  longint base;
+  longint base_b;
+  int id;
+  int done_count;
+  int bad_count;
+  base = 'h0002_4000;
+  base_b = base ^ longint'(bin_exact(CTX_W'(CTX_A), 24'd1, TAG_W'(base)) ^
+                           bin_exact(CTX_W'(CTX_B), 24'd1, TAG_W'(base)));
+  if (bin_exact(
+          CTX_W'(CTX_B), 24'd1, TAG_W'(alias_tag(3, base_b))
+      ) != bin_exact(
+          CTX_W'(CTX_A), 24'd1, TAG_W'(alias_tag(5, base))
+      )) begin
+    fail("purge_race: keys of the two contexts do not share a bin");
+  end
+  random_evt_stall = 1'b1;
+  random_dlv_gap   = 1'b1;
+  events.delete();
+  enable(CTX_A, 0);
+  enable(CTX_B, 0);
+  settle();
+  for (int k = 0; k < NUM_HDR; k++) begin
+    void'(msg(k % NP, CTX_A, 1, alias_tag(k, base)));
+  end
+  settle();
+  for (int k = 0; k < NUM_POST; k++) begin
+    post(CTX_A, 1, alias_tag(100 + k, base), 'h7200_0000 + k);
+  end
+  settle();
+  check_no_event();
+
+  // the other context works the shared bin while the first is purged
+  for (int j = 0; j < NUM_B_OPS; j++) begin
+    if (j == NUM_B_OPS / 4) command(RCMD_CTX_DISABLE, CTX_A, 0, 0, 0);
+    while (outstanding[0].num() >= 64) @(posedge clk);
+    void'(msg(0, CTX_B, 1, alias_tag(j % 4, base_b)));
+    post(CTX_B, 1, alias_tag((j + 2) % 4, base_b), 'h7300_0000 + j);
+    repeat ($urandom % 12) @(posedge clk);
+  end
+  settle(8000);
+  audit();
+
+  // everything out
+  command(RCMD_CTX_DISABLE, CTX_B, 0, 0, 0);
+  settle(8000);
+  done_count = 0;
   bad_count  = 0;
   foreach (events[i]) begin
     if (events[i].kind == EVT_DISABLE_DONE) done_count++;
-    if (events[i].kind == EVT_ERROR || events[i].kind == EVT_HANDOFF) bad_count++;
+    else if (events[i].kind != EVT_MATCH) bad_count++;
   end
   events.delete();
-  if (done_count != disables || bad_count != 0) begin
-    fail($sformatf("%0d DISABLE_DONE events for %0d disables, %0d errors or hand-offs", done_count,
-                   disables, bad_count));
+  if (done_count != 2 || bad_count != 0) begin
+    fail($sformatf("%0d DISABLE_DONE events, %0d others apart from MATCH", done_count, bad_count));
   end
+  id = msg(1, CTX_A, 1, alias_tag(0, base));
+  settle();
+  check_result(id, MST_NOT_MATCHED, '0);
   check_free(POSTED_ENTRIES, UNEXP_ENTRIES);
   audit();
 endtask

@@ -23,15 +23,27 @@ clock.
 
 ## Status
 
-Every unit is instantiated in `brg_top`. Matching handles exact posts and
-messages, context enable and flow resume; wildcard posts, cancel, purge and
-context resume are not built yet. The host injection unit, the receive path
-(ingress and ejection) and the matching engine pass their own unit tests. The
-top-level tests through two instances are being brought up and are not yet
-part of `make test`. The specification is
-[doc/interface.rst](doc/interface.rst), the microarchitecture of each unit is
-in [doc/units/](doc/units/), and the review table is
-[doc/design_review.rst](doc/design_review.rst).
+Every unit is instantiated in `brg_top` and passes its own unit tests, and the
+two-instance top-level testbench carries traffic end to end: host injection,
+egress, the fabric model, ingress, matching, ejection, and acks back to the
+sender. Matching handles exact and wildcard posts, messages, context enable,
+hand-off detection at the chain limit or a full store, and flow resume. Cancel,
+the purge that completes a hand-off or a disable, and context resume are not
+built yet. Timing at 575 MHz has not been measured. The full list is in
+[doc/known_issues.rst](doc/known_issues.rst).
+
+## Documents
+
+| Document | Contents |
+|---|---|
+| [doc/interface.rst](doc/interface.rst) | specification: ports, formats, link protocol, registers, reset, targets |
+| [doc/units/](doc/units/) | microarchitecture of each unit |
+| [doc/design_review.rst](doc/design_review.rst) | review cases, fixes and the tests that cover them |
+| [doc/verification.rst](doc/verification.rst), [doc/verification_match.rst](doc/verification_match.rst) | testbenches, reference models, test lists |
+| [doc/build.rst](doc/build.rst) | make targets and the test list format |
+| [doc/known_issues.rst](doc/known_issues.rst) | features not built, failing tests, missed targets |
+
+Software sees the block through the register header `sw/brg_regs.h`.
 
 ## Build and test
 
@@ -39,18 +51,23 @@ in [doc/units/](doc/units/), and the review table is
 make lint test elab
 ```
 
-This is the command that continuous integration runs (`.ci/run`). It needs
-Verilator 5.052, slang, Yosys with `read_slang` and GNU make. See
-[doc/build.rst](doc/build.rst) for the targets and the test list.
-
-Software sees the block through the register header `sw/brg_regs.h`.
+This is the command that continuous integration runs (`.ci/run`, which also
+runs `make mutants`). It needs Verilator 5.052, slang, Yosys with `read_slang`
+and GNU make. `make model` runs the Murphi models of the link protocol and the
+free pipeline (needs the Debian package rumur); it is not part of CI.
 
 ## Measured results
 
-| Figure | Target | Measured | Make target |
+| Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
-| register access through AXI4-Lite at the top, including the first cycle after reset | specification | passes | `make test` (csr csr_regs) |
+| injection latency, idle port with credits | 14 cycles unordered, 16 ordered | 10 unordered, 10 ordered | `make test` (top lat_inject) |
+| ejection latency without matching | 10 cycles | 6 | `make test` (top lat_eject) |
+| matching engine share of matched ejection, chains of at most 2 | 9 of the 16 cycles | 6 | `make test` (unit/match latency_short) |
+| matching engine share at chains of 16 | 29 of the 36 cycles | 20 | `make test` (unit/match latency_long) |
+| match rate over 64 contexts, chains of at most 2 | one decision per 4 cycles | one per 4.0 cycles | `make test` (unit/match match_rate) |
+| dispatch, two-flit packets at full host rate | one packet per cycle | 6,000 packets in 6,000 cycles | `make test` (top dispatch_rate) |
+| adaptive injection, one port's credit return at a quarter | 95% of 588.8 Gb/s | 82% (missed) | `make test` (top adaptive, known failing) |
 
-## Known issues
-
-See [doc/known_issues.rst](doc/known_issues.rst).
+The matched ejection latency from fabric flit to host header beat (16 and 36
+cycles) has not been measured at the top level; the rows above give the
+matching engine's share only.
