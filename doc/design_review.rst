@@ -54,11 +54,13 @@ table. The last column names the tests by their folder below ``dv`` and their na
        handed off; a later message is delivered HANDED_OFF and software
        matches it to the same post, which is consumed twice.
      - critical
-     - HANDOFF_DONE waits for the purge and for host delivery of every result
-       produced before the cut; RESUME_DONE waits for delivery of every
+     - HANDOFF_DONE waits for host delivery of every result produced before
+       the cut; RESUME_DONE waits for the purge and for delivery of every
        HANDED_OFF result. A per-context count of undelivered results tracks
        both.
-     - not built yet (hand-off purge and resume)
+     - unit/match_smoke handoff, purge; unit/match chain_handoff,
+       resume_ctx (known failing, see the known-issues list); top
+       handoff_chain
    * - 5
      - A disable with entries present, followed at once by an enable and a
        post; the background purge removes the new post.
@@ -66,7 +68,7 @@ table. The last column names the tests by their folder below ``dv`` and their na
      - Disable and hand-off enter PURGING, which ends with DISABLE_DONE or
        HANDOFF_DONE. Posts are rejected, cancels miss and enable or resume is
        an error while purging.
-     - not built yet (purge)
+     - unit/match disable_purge; unit/match_smoke purge, purge_race
    * - 6
      - A request for stream 0 stalls mid-packet on host tready while a
        response on the same port for stream 1 waits, because a port's buffer

@@ -233,7 +233,9 @@ sequence number 0: a control flit with init set and its free reserved space
 per VC and free shared space in the return fields. Sequence 0 asks the peer to
 start over. The ingress repeats its INIT every 1,024 cycles until an INIT_ACK
 with that sequence number arrives. While it waits, every control flit it sends
-carries the INIT, and it holds its credit returns. Every data flit that arrives
+carries the INIT, and it holds its credit returns. Within 8 cycles of the
+INIT_ACK it sends a control flit without init, with the returns held meanwhile
+(possibly none). Every data flit that arrives
 between sending the INIT and receiving the matching INIT_ACK is dropped and its
 credit is not returned, because it was sent under the old credit view. The
 next data flit expected after the INIT_ACK is a head flit.
@@ -241,18 +243,20 @@ next data flit expected after the INIT_ACK is a head flit.
 An egress answers every INIT with an INIT_ACK carrying its sequence number.
 It sets (does not add) its counters from an INIT, except from a repeat of the
 INIT it last applied (same sequence number other than 0), which changes
-nothing. It sends data only after it has seen, since the INIT it applied, a
+nothing. Applying an INIT abandons the packet the egress was sending (the rest
+of that packet is discarded and its ID later times out), and the egress starts
+again at a head flit. A data flit already presented on ``o_tx_valid`` is still
+transferred, and the peer drops it. It sends data only after it has seen, since the INIT it applied, a
 control flit from the peer without init set, which confirms that the INIT_ACK
 has arrived. Until then, and while it has had no INIT since reset or since its
 link went down, it has no credits and sends only control flits. Returns that
 reach an egress with no INIT applied are ignored.
 
 An INIT with sequence 0 that reaches an egress means the peer has reset or
-its link came up. If the egress had been sending, it abandons the packet in
-progress (the rest of that packet is discarded and its ID later times out)
-and starts again at a head flit once confirmed. Whatever the egress state, its
-own ingress closes any open packet and sends a fresh INIT with a sequence
-number from 1 to 15, unless it is already waiting for an INIT_ACK. An INIT
+its link came up. Whatever the egress state, its own ingress then closes any
+open packet and sends a fresh INIT with the next sequence number from 1 to 15
+in rotation (so never the number of its previous INIT), unless it is already
+waiting for an INIT_ACK. An INIT
 with any other sequence number never triggers a fresh INIT, so the two ends
 cannot restart each other forever. A control flit that carries both the peer's
 INIT with sequence 0 and the INIT_ACK that the ingress is waiting for triggers
@@ -688,8 +692,8 @@ Limits
 - The live posts of one context must span fewer than 2^31 post sequence
   numbers.
 - The link round trip must stay below the INIT repeat period of 1,024 cycles;
-  a repeated INIT that reaches an initialized egress is taken as a peer
-  restart.
+  a repeated INIT with sequence 0 that arrives after the egress was confirmed
+  is taken as a new start-over.
 - Each ingress port holds at most eight packets closed by a synthetic tail and
   not yet ejected. While all eight are waiting, further flits of a VC that
   needs a close are dropped with their credits returned, and a head lost this

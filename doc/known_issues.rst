@@ -15,12 +15,6 @@ Weaknesses
   600 ns round trip). Host injection shows its room bit low while ports are idle
   with credits, and host ejection idles while ingress buffers are full.
 
-- After a link drop, or a reset of one instance, the ports of the two-instance
-  top-level testbench do not come back up with credits (top init_drop,
-  link_down, reset_traffic). The fabric model's link endpoints follow the
-  earlier INIT rules; whether the testbench or the design is at fault is not
-  yet settled. The first bring-up after reset works in every other top test.
-
 Failing tests
 -------------
 
@@ -34,8 +28,5 @@ unit/match cancel          cancel is not built
 unit/match resume_ctx      purge and context resume are not built
 unit/match bad_command     command errors for features not built differ from
                            the specification
-top init_drop              link re-initialization, see above
-top link_down              link re-initialization, see above
-top reset_traffic          link re-initialization, see above
 top adaptive               82% delivered against the 95% target
 =========================  ====================================================

@@ -69,9 +69,14 @@ For each of the eight Bergamo ports the fabric holds the far end of the link.
 It follows the link protocol of the specification in both directions.
 
 Toward the Bergamo egress it acts as a receiver with 16 reserved flits per VC
-and 208 shared flits. It sends INIT with a new sequence number when the link
-comes up and repeats it every 1,024 cycles until the matching INIT_ACK arrives,
-dropping every data flit received in between. Each received flit has its
+and 208 shared flits. It sends INIT with sequence 0 when the link comes up and
+when the fabric end restarts. When an INIT with sequence 0 arrives from the
+instance while the fabric end is not waiting for an INIT_ACK, it sends a fresh
+INIT with a sequence number from 1 to 15 that differs from its previous one. It
+repeats its INIT every 1,024 cycles until the matching INIT_ACK arrives. While
+it waits, every control flit it sends carries the INIT, its returns are held and
+every data flit it receives is dropped. After the INIT_ACK it sends a control
+flit without init, which confirms the handshake. Each received flit has its
 credit returned to the pool named by its pool bit 345 cycles after arrival,
 which is a 600 ns round trip. Returns are sent in a control flit when 16 are
 pending or 8 cycles after the first one. The return of one port can be cut to
@@ -79,17 +84,20 @@ a quarter of the line rate, one credit per 5.9 cycles. The fabric forwards a
 packet once its tail has arrived, so the credit loop does not depend on the
 far side.
 
-Toward the Bergamo ingress it acts as a sender. It has no credits until an
-INIT arrives, then sets its counters from it and answers with an INIT_ACK
-before any data flit. It spends a reserved credit of the VC when one is left
-and a shared one otherwise. It sends ack flits first and alternates request
-and response flits, so a VC stalled in the instance never blocks the others.
-An INIT at an initialized sender is handled as a peer restart: the packet being
-sent is abandoned and a fresh INIT is sent.
+Toward the Bergamo ingress it acts as a sender. It answers every INIT with an
+INIT_ACK and sets its counters from it, except from a repeat of the INIT it
+last applied (the same sequence number other than 0), which changes nothing.
+Applying an INIT abandons the packet being sent. It sends data only after a
+control flit without init has arrived since the INIT it applied, and it ignores
+returns that arrive while it has no INIT applied. It spends a reserved credit
+of the VC when one is left and a shared one otherwise. It sends ack flits first
+and alternates request and response flits, so a VC stalled in the instance
+never blocks the others.
 
-A data flit that reaches the fabric between its INIT and the matching INIT_ACK
-is dropped. After a link-up (rather than a restart of either end) the egress
-has had no INIT, so such a flit is a failure.
+Half of the INIT_ACKs and confirming control flits of the fabric leave at the
+next send slot, and the others after a random delay of 1 to 48 cycles, so that
+an instance sends further control flits while it waits and has data queued
+before it is confirmed.
 
 Routing uses the destination NID. An ordered packet leaves on the port of the
 same index as the one it arrived on, after a fixed 24 cycles, so its flow keeps
@@ -115,6 +123,15 @@ Checks made by the fabric on every flit an instance sends:
 * returned credits never exceed those spent, and once traffic stops every
   reserved and shared credit has come back (credit conservation),
 * INIT values do not exceed 16 reserved and 208 shared flits,
+* the first INIT after link-up or reset has sequence 0, and once an INIT has
+  arrived, every control flit of the instance carries it with the same sequence
+  number until the fabric has sent the matching INIT_ACK,
+* no data flit arrives after the fabric has received the INIT_ACK for its INIT
+  and before it has sent the confirming control flit. From an egress that has
+  had no INIT since its link came up or its instance was reset, no data flit
+  arrives at all before that control flit. Flits that arrive between the INIT
+  and its INIT_ACK from an egress that was initialized before are dropped
+  without a check, because they were sent under the old credit view,
 * control flits have zero sideband fields, zero reserved bits and a zero hint,
 * packets of one VC do not interleave, every packet starts with a head flit,
   has ``ceil(len / 64)`` payload flits, and is at most 65 flits long,
@@ -247,6 +264,9 @@ reset_traffic      Traffic in both directions, then B is reset while the
                    complete. No packet is delivered twice, lost packets time
                    out, and after the quiet time and RESUME_FLOW of the flows
                    of A, 100 new packets each way are delivered and acked.
+                   A must answer the restart of its fabric ends with a fresh
+                   INIT, and the fabric answers the INIT of B after its reset
+                   with a fresh INIT of its own.
 ack_timeout        B holds stream 0 ejection low. Six ordered packets of A time
                    out with their ID and generation, later ones are dropped
                    FROZEN_DROP, the late acks raise no ACK event, and after
@@ -294,6 +314,11 @@ ack_burst          Sixty bursts of 6 to 10 short DATA packets from A to B on
                    by ACK_TIMER. Every packet must be delivered and acked,
                    with each ack pair sent once.
 =================  ===========================================================
+
+At the end of every test the log gives, per instance, the INITs the fabric
+received (with sequence 0, and repeats that changed nothing), the fresh INITs it
+sent, the returns it ignored with no INIT applied and the data flits it dropped
+inside a handshake.
 
 With ``+ack_trace`` the scoreboard prints every delivery that must be acked and
 every ack flit an instance sends, with cycle, port and pairs.
@@ -359,6 +384,11 @@ The following are not checked by the top-level tests yet:
   on a full store, and the match-rate and matched-header latency targets at
   the top level,
 * a repeated INIT (no INIT_ACK within 1,024 cycles),
+* the time between an INIT_ACK reaching an instance and its confirming control
+  flit, for which the specification gives no bound (a missing confirmation
+  shows only as a port that never reports credits),
+* a fresh INIT of an instance that reuses the sequence number of its previous
+  INIT, which the fabric cannot tell from a repeat,
 * the number of cookies per ACK event at full dispatch rate (each cookie is
   checked, not how they are coalesced),
 * the pair fields of an ack flit above its count, which the specification

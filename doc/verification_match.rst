@@ -11,8 +11,8 @@ rather than shared. The top-level scoreboard can call the same model.
 Reference model
 ---------------
 
-The model keeps, per context, a state (disabled, enabled or handed off), the
-next post sequence, its live posts in post order and its unexpected headers in
+The model keeps, per context, a state (disabled, enabled, handed off or
+resuming), the next post sequence, its live posts in post order and its unexpected headers in
 arrival order. It also keeps the length of every chain: four indexes of 2,048
 bins for posts and three for headers. A chain counts the entries of every
 context whose key folds to its bin. The bin of a key is the XOR of the 11-bit
@@ -53,46 +53,61 @@ it accepts, or is stored unless the posted store is full (reason 2) or its
 chain holds 16 entries (reason 1). When both a full store and a full chain
 apply, the store reason is given. A hand-off does not apply the operation. It
 raises HANDOFF, then POST_REJECTED for a post, and every later message of the
-context is HANDED_OFF and every later post POST_REJECTED.
+context is HANDED_OFF and every later post POST_REJECTED. The entries of the
+context stay in the stores and on their chains.
+
+A post to a context that is disabled, out of range, handed off or resuming is
+reported POST_REJECTED with its cookie. A cancel takes the oldest live post of
+the context whose cookie, ANY_SOURCE and ANY_TAG flags, rank (unless
+ANY_SOURCE) and tag (unless ANY_TAG) equal those of the command, and raises
+CANCEL_DONE. It raises CANCEL_MISS when there is none, and for a context that
+is not enabled.
+
+RESUME_CTX of a handed-off context purges its entries at once and puts it in
+the resuming state, in which it still behaves as handed off. RESUME_DONE is
+raised, and the context enabled with its sequence continuing, once every
+result of the context has been reported delivered. The design may end its
+purge after that point, so a test offers nothing to a resuming context
+between its last delivery report and the RESUME_DONE it sees.
 
 Arrival stamps
 ~~~~~~~~~~~~~~
 
-The specification gives the stamp its width but not its first value. The model
-numbers stored headers from zero, one per stored header across all contexts,
-and compares the design's stamps as a relation. The first design stamp seen
-for a header is recorded against the model's stamp, and every later sight of
-either must agree. At the end of a test, the design stamps must be distinct,
-must cover a range without gaps, one value per stored header, and must rise
-(wrap-safe) within each context in arrival order. Because contexts are taken
-in any relative order, the order of stamps between contexts is not checked.
+Stamps count from zero after reset, one per stored header across all
+contexts. Because headers of different contexts may be stored in another
+order than the model takes them, the design's stamps are compared as a
+relation. The first design stamp seen for a header is recorded against the
+model's stamp, and every later sight of either must agree. At the end of a
+test, the design stamps must be distinct, must cover a range without gaps that
+starts at zero, one value per stored header, and must rise (wrap-safe) within
+each context in arrival order. The order of stamps between contexts is not
+checked.
 
 Rules the model assumes
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The specification does not yet state the following. The model follows these
-rules, and the tests that depend on them are in the later list until the
-specification settles them.
+The specification does not state the following. The model follows these
+rules, and no test depends on the first three.
 
-* A POST or CANCEL to a disabled or out-of-range context raises ERROR
-  CTX_STATE from source 15. So does CTX_ENABLE of a context that is not
-  disabled, CTX_DISABLE of a disabled context and RESUME_CTX of a context
-  that is not handed off. Only the code and source of a command ERROR are
-  compared.
-* An op of 6 or 7 raises ERROR BAD_COMMAND. Reserved bits are ignored.
-* CTX_DISABLE purges the live posts and headers of the context and disables
-  it. DISABLE_DONE is raised once every result of the context issued before
-  the disable has been reported delivered.
+* CTX_DISABLE of a disabled or out-of-range context raises ERROR CTX_STATE.
+* RESUME_CTX of a resuming context raises ERROR CTX_STATE.
+* RESUME_CTX issued before HANDOFF_DONE purges the context like a later one,
+  and HANDOFF_DONE is still raised. The tests issue RESUME_CTX only after
+  HANDOFF_DONE.
+* The rank of an ANY_SOURCE post and the tag of an ANY_TAG post take no part
+  in a cancel. The tests cancel with the fields as posted, so the design may
+  compare them too.
 * HANDOFF_DONE is raised once every result of the context issued up to the
   cut, including the HANDED_OFF result that caused it, has been reported
   delivered. It is raised at once when none is outstanding.
-* RESUME_CTX purges the context, enables it again with its sequence continuing,
-  and raises RESUME_DONE.
-* CANCEL removes the oldest live post of the context with that cookie
-  (CANCEL_DONE), or raises CANCEL_MISS when there is none or the context is
-  handed off.
-* RESUME_FLOW raises no event. It is forwarded with the flow index
-  ``flow_hash(rank[19:0], tag[2:0])`` and the repin flag.
+* RESUME_DONE waits for every outstanding result of the context, which after
+  HANDOFF_DONE are all HANDED_OFF results.
+* CTX_DISABLE purges the live posts and headers of the context and disables
+  it. DISABLE_DONE is raised once every result of the context issued before
+  the disable has been reported delivered.
+* Reserved command bits are ignored.
+* RESUME_FLOW is forwarded with the flow index ``flow_hash(rank[19:0],
+  tag[2:0])`` and the repin flag.
 
 Unit testbench
 --------------
@@ -142,10 +157,12 @@ Each result is checked for its ticket, its status and its handle, and for
 coming after every earlier result of its context. A delivery report follows
 each result after a random delay on a random stream. Events are compared per
 context in order (MATCH with cookie and stamp, HANDOFF with reason,
-POST_REJECTED and CANCEL events with cookie). HANDOFF_DONE and DISABLE_DONE
-depend on the timing of deliveries, so they are matched by context only, and
-are required only by the tests that check those rules. Command errors are
-compared in order. At the end of each test, and at points inside some tests,
+POST_REJECTED and CANCEL events with cookie, RESUME_DONE in its place).
+HANDOFF_DONE and DISABLE_DONE depend on the timing of deliveries, so they are
+matched by context only, and are required only by the tests that check those
+rules. Command errors are compared in order, with their code, source, context
+and op. A test can hold the delivery reports back, so that a context stays
+handed off while commands and messages are offered to it. At the end of each test, and at points inside some tests,
 ``o_posted_free`` and ``o_unexp_free`` must equal the model's free counts
 within 64 cycles. No result, event or command handshake may appear before
 ``o_init_done``.
@@ -158,9 +175,11 @@ backpressure and the delivery delay.
 Tests
 -----
 
-Tests are listed in ``dv/unit/match/tests.txt``. Those of features not yet
-built are in ``dv/unit/match/tests_later.txt`` and move to the first list
-when they pass.
+Tests are listed in ``dv/unit/match/tests.txt``. Those that do not yet pass
+on the engine are in ``dv/unit/match/tests_later.txt`` and move to the first
+list when they pass. Both ``cancel`` and ``bad_command`` are there because
+the engine raises ERROR CTX_STATE for a cancel to a disabled or out-of-range
+context, where CANCEL_MISS is specified.
 
 ==================  ============================================================
 Test                Checks
@@ -198,10 +217,21 @@ wild_smoke          each wildcard form against messages and headers
 wild_older          every pair of post forms, older one first, for one key
 random_wild         random traffic with wildcard posts
 seq_wrap_wild       exact and wildcard posts interleaved across the wrap
-cancel              CANCEL_DONE and CANCEL_MISS, wildcard posts cancelled
+cancel              cancels by key and cookie: one cookie under two keys, the
+                    oldest of two equal posts, each wildcard form, a wrong
+                    flag, rank or tag, disabled and out-of-range contexts, a
+                    handed-off context holding the post, and the post purged
+                    by RESUME_CTX
 disable_purge       purge on disable, DISABLE_DONE, chains usable to 16 again
-resume_ctx          hand-off with results in flight, HANDOFF_DONE, RESUME_DONE
-bad_command         BAD_COMMAND and CTX_STATE errors
+resume_ctx          hand-off with results in flight, HANDOFF_DONE, posts and
+                    cancels of the handed-off context, RESUME_CTX with
+                    HANDED_OFF results held back (messages HANDED_OFF, posts
+                    rejected, no RESUME_DONE), RESUME_DONE after the
+                    deliveries, free counts after the purge, 16 headers on the
+                    purged chains
+bad_command         BAD_COMMAND for ops 6 and 7, CTX_STATE for CTX_ENABLE and
+                    RESUME_CTX in the wrong state, POST_REJECTED and
+                    CANCEL_MISS for disabled and out-of-range contexts
 ==================  ============================================================
 
 Measurements

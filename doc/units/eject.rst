@@ -41,9 +41,12 @@ head flit, the engine's prefetch buffer for that port has room, and:
 - it is not a request-VC MSG, or its result is present.
 
 Responses are taken first, round-robin over ports. Otherwise requests go
-round-robin, among the preferred ones when there are any. A request is
-preferred when it is complete or when its port is not the one the other
-engine is inside a packet on.
+round-robin within the first non-empty tier of three: complete requests on a
+port the other engine is not inside a packet on; then requests that are
+complete or on such a port; then any candidate. A packet still arriving is
+read at link pace, and two engines on one port share its read port, so the
+first tier keeps the host stream full under load. The tiers only reorder
+candidates, so the cut-through rule below is unchanged.
 
 The cut-through rule prevents a deadlock. Without it, a request cut through
 for one stream can hold the last shared credit that the other stream's

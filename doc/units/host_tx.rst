@@ -40,19 +40,19 @@ Table              Size         Access per cycle
 flit buffer        256 x 520    brg_ram_2p. One write (writer), one read
                                 (engine). A word is the flit and the slot of
                                 the next flit of its packet.
-descriptor         256 x 94     brg_ram_2p, indexed by header slot. One write
+descriptor         256 x 89     brg_ram_2p, indexed by header slot. One write
                                 at the header write, one read by the fetch.
 packet link        256 x 8      flops, indexed by header slot. One write at
                                 enqueue, one read by the fetch.
 free slots         256          brg_free_list. One take (writer), one free
                                 (engine).
-class heads        8 x 2 x 94   flops, the two oldest untaken descriptors of
+class heads        8 x 2 x 89   flops, the two oldest untaken descriptors of
                                 each class
 =================  ===========  ==============================================
 
 The descriptor holds header slot, flit count, response VC bit, ordered bit,
-order tag, flow, dst_nid, cookie, and the space the packet took from each
-pool.
+order tag, flow, dst_nid, cookie, and the space the packet took from the
+response pool and from shared space.
 
 Front end
 ---------
@@ -94,8 +94,8 @@ Space
 -----
 
 Space is reserved for a whole packet when its first beat is admitted and
-returned when its engine has read the last flit. One slot is the writer's
-spare, so 255 slots are shared out as below.
+returned a flit at a time as its engine reads the flits. One slot is the
+writer's spare, so 255 slots are shared out as below.
 
 ==================  ======  ===============================================
 Pool                Flits   Used by
@@ -106,9 +106,18 @@ shared              62      any class, taken last
 ==================  ======  ===============================================
 
 A packet takes from its class reserve first, then a response packet from the
-response pool, and then from shared space. The amounts taken are kept in the
-descriptor and returned to the same pools, so a change of CLASS_VC never
+response pool, and then from shared space. The amounts taken from the response
+pool and from shared space are kept in the descriptor. The engine returns each
+flit it reads to shared space while the packet still holds some, then to the
+response pool, and last to the class reserve, so a change of CLASS_VC never
 unbalances the counters.
+
+The space must come back per flit. A request class has its own 16 flits and
+the 62 shared ones, and its room bit asks for 65. Were space returned per
+packet, a request packet of more than 29 flits (13 in the same class) would
+hold the room bit of the next packet low until its last read, and the host
+would wait at every such packet. Returned per flit, the room bit rises while
+the engine is still a few flits behind the writer.
 
 ``o_inj_room[s][c]`` is high when the free class reserve, the free response
 pool (for a response class) and the free shared space together reach 65 plus
@@ -196,8 +205,9 @@ Otherwise it is the port from brg_adapt, or, when that port is not usable in
 S3, the next usable port after it in port order. An ordered packet of a frozen
 flow is dropped with FROZEN_DROP. One whose pinned port is down is dropped
 with PIN_DOWN_DROP and the flow is frozen. A drop needs a free engine, which
-walks the packet to free its slots, and a free drop event register. An ordered
-packet that is sent presents an update with the port to pin in the next cycle.
+walks the packet to free its slots and return its space, and a free drop
+event register. An ordered packet that is sent presents an update with the
+port to pin in the next cycle.
 
 A choice that is neither sent nor dropped fails. Every younger choice of the
 same class in S0, S1 and S2 is killed, the class queue of each stream involved
@@ -213,8 +223,8 @@ An engine copies one packet at a time. A packet that starts on an idle engine
 has its header read in the decision cycle. One that starts while the engine
 reads the last flit of the previous packet has its header read in the next
 cycle, so an engine copies back to back at one flit per cycle. Every read slot
-is freed in the cycle of its read, and the packet's space is returned with its
-last read.
+is freed in the cycle of its read, and one flit of the packet's space is
+returned with it.
 
 Cut-through: when a packet starts while the writer is still writing it, the
 engine reads flit k only once the writer has written more than k flits. The
@@ -260,7 +270,9 @@ Design decisions
   the same order with one compare per head.
 * Space is reserved per packet at admission rather than per flit, so a host
   that keeps to the room bits sees tready low inside a packet only in the
-  header cycle, and a host that ignores them waits at a first beat.
+  header cycle, and a host that ignores them waits at a first beat. It is
+  returned per flit read, shared space first, so that the room bit of the next
+  packet rises before the engine has finished the previous one.
 * The response pool is 65 flits in addition to the class reserves, leaving 62
   shared flits.
 * When the port from brg_adapt cannot take the packet in the decision cycle
@@ -321,6 +333,10 @@ latency                single packets on an idle block, budget 8 and 10
 throughput             both streams at full rate in two-flit packets
 throughput_one_class   the same with one class
 throughput_ordered     the same with half the packets ordered
+stream_rate            both streams at full rate in packets of 1 to 64
+                       payload flits on request classes, ports paced near
+                       line rate, room-aware host, at least 0.97 flits per
+                       cycle per stream, headers included
 alternate              one ordered flow alternating streams with stream 0
                        held by a long packet, and same-cycle first beats
 host_room              request class blocked by zero egress room while a

@@ -51,6 +51,7 @@ class match_model;
   localparam int CTX_OFF = 0;
   localparam int CTX_ON = 1;
   localparam int CTX_HANDED_OFF = 2;
+  localparam int CTX_RESUMING = 3;
 
   typedef struct {
     bit [2:0]  status;
@@ -66,6 +67,7 @@ class match_model;
     bit [3:0]  reason;
     bit [7:0]  code;
     bit [3:0]  source;
+    bit [2:0]  op;
   } event_t;
 
   typedef struct {
@@ -232,7 +234,7 @@ class match_model;
   // events
 
   function void raise(bit [3:0] kind, int ctx, bit [31:0] cookie = '0, bit [31:0] stamp = '0,
-                      bit [3:0] reason = '0, bit [7:0] code = '0);
+                      bit [3:0] reason = '0, bit [7:0] code = '0, bit [2:0] op = '0);
     event_t e;
     e.kind = kind;
     e.ctx = 16'(ctx);
@@ -241,11 +243,18 @@ class match_model;
     e.reason = reason;
     e.code = code;
     e.source = kind == EV_ERROR ? SRC_COMMAND : 4'd0;
+    e.op = op;
     events.push_back(e);
   endfunction
 
-  function void raise_error(bit [7:0] code);
-    raise(EV_ERROR, 0, '0, '0, '0, code);
+  // command errors carry the context and op of the command
+  function void raise_error(bit [7:0] code, int ctx, bit [2:0] op);
+    raise(EV_ERROR, ctx, '0, '0, '0, code, op);
+  endfunction
+
+  // a context is handed off from the cut until RESUME_DONE
+  function bit handed_off(int ctx);
+    return ctx < NUM_CTX && (ctx_state[ctx] == CTX_HANDED_OFF || ctx_state[ctx] == CTX_RESUMING);
   endfunction
 
   // hand-off
@@ -277,7 +286,7 @@ class match_model;
       return r;
     end
     outstanding[ctx]++;
-    if (ctx_state[ctx] == CTX_HANDED_OFF) begin
+    if (handed_off(ctx)) begin
       r.status = ST_HANDED_OFF;
       return r;
     end
@@ -356,11 +365,7 @@ class match_model;
     int index;
     bit [10:0] bin;
 
-    if (ctx >= NUM_CTX || ctx_state[ctx] == CTX_OFF) begin
-      raise_error(ERR_CTX_STATE);
-      return;
-    end
-    if (ctx_state[ctx] == CTX_HANDED_OFF) begin
+    if (ctx >= NUM_CTX || ctx_state[ctx] != CTX_ON) begin
       raise(EV_POST_REJECTED, ctx, cookie);
       return;
     end
@@ -404,17 +409,18 @@ class match_model;
     end
   endfunction
 
-  // the oldest live post of the context with this cookie
-  function void cancel(int ctx, bit [31:0] cookie);
+  // the oldest live post of the context with this key and cookie; the rank
+  // of an ANY_SOURCE post and the tag of an ANY_TAG post take no part
+  function void cancel(int ctx, bit [23:0] rank, bit any_src, bit [31:0] tag, bit any_tag,
+                       bit [31:0] cookie);
     int best;
-    if (ctx >= NUM_CTX || ctx_state[ctx] == CTX_OFF) begin
-      raise_error(ERR_CTX_STATE);
-      return;
-    end
     best = -1;
-    if (ctx_state[ctx] == CTX_ON) begin
+    if (ctx < NUM_CTX && ctx_state[ctx] == CTX_ON) begin
       foreach (posts[ctx][i]) begin
-        if (posts[ctx][i].cookie == cookie && (best < 0 || seq_older(
+        if (posts[ctx][i].cookie == cookie && posts[ctx][i].any_src == any_src &&
+            posts[ctx][i].any_tag == any_tag && (any_src || posts[ctx][i].rank == rank) &&
+            (any_tag || posts[ctx][i].tag == tag) &&
+            (best < 0 || seq_older(
                 posts[ctx][i].seq, posts[ctx][best].seq
             )))
           best = i;
@@ -435,7 +441,7 @@ class match_model;
 
   function void enable(int ctx, bit [31:0] seq);
     if (ctx >= NUM_CTX || ctx_state[ctx] != CTX_OFF) begin
-      raise_error(ERR_CTX_STATE);
+      raise_error(ERR_CTX_STATE, ctx, OP_CTX_ENABLE);
       return;
     end
     ctx_state[ctx] = CTX_ON;
@@ -444,7 +450,7 @@ class match_model;
 
   function void disable_ctx(int ctx);
     if (ctx >= NUM_CTX || ctx_state[ctx] == CTX_OFF) begin
-      raise_error(ERR_CTX_STATE);
+      raise_error(ERR_CTX_STATE, ctx, OP_CTX_DISABLE);
       return;
     end
     purge(ctx);
@@ -457,14 +463,25 @@ class match_model;
     end
   endfunction
 
+  // The purge is applied at once. The context stays handed off until every
+  // result of it has been delivered, and the design may end its purge later,
+  // so a test offers nothing to the context between the last delivery and
+  // the RESUME_DONE it sees.
   function void resume_ctx(int ctx);
     if (ctx >= NUM_CTX || ctx_state[ctx] != CTX_HANDED_OFF) begin
-      raise_error(ERR_CTX_STATE);
+      raise_error(ERR_CTX_STATE, ctx, OP_RESUME_CTX);
       return;
     end
     purge(ctx);
-    ctx_state[ctx] = CTX_ON;
-    raise(EV_RESUME_DONE, ctx);
+    ctx_state[ctx] = CTX_RESUMING;
+    resume_check(ctx);
+  endfunction
+
+  function void resume_check(int ctx);
+    if (ctx_state[ctx] == CTX_RESUMING && outstanding[ctx] == 0) begin
+      ctx_state[ctx] = CTX_ON;
+      raise(EV_RESUME_DONE, ctx);
+    end
   endfunction
 
   function void resume_flow(bit [19:0] nid, bit [2:0] cls, bit repin);
@@ -482,12 +499,12 @@ class match_model;
     ctx = int'(data[106:91]);
     case (op)
       OP_POST: post(ctx, data[90:67], data[108], data[66:35], data[107], data[34:3]);
-      OP_CANCEL: cancel(ctx, data[34:3]);
+      OP_CANCEL: cancel(ctx, data[90:67], data[108], data[66:35], data[107], data[34:3]);
       OP_CTX_ENABLE: enable(ctx, data[34:3]);
       OP_CTX_DISABLE: disable_ctx(ctx);
       OP_RESUME_CTX: resume_ctx(ctx);
       OP_RESUME_FLOW: resume_flow(data[86:67], data[37:35], data[109]);
-      default: raise_error(ERR_BAD_COMMAND);
+      default: raise_error(ERR_BAD_COMMAND, ctx, op);
     endcase
   endfunction
 
@@ -525,10 +542,12 @@ class match_model;
         raise(EV_DISABLE_DONE, ctx);
       end
     end
+    resume_check(ctx);
   endfunction
 
-  // Stamps are compared as a relation, because the specification leaves their
-  // start open: one model stamp maps to exactly one design stamp.
+  // Stamps are compared as a relation, because headers of different contexts
+  // may be stored in another order than the model takes them: one model stamp
+  // maps to exactly one design stamp.
   function string check_stamp(bit [31:0] model_stamp, bit [31:0] seen);
     if (stamp_seen.exists(model_stamp)) begin
       if (stamp_seen[model_stamp] != seen)
@@ -549,8 +568,8 @@ class match_model;
     return "";
   endfunction
 
-  // every stored header got one stamp, the stamps run without a gap, and
-  // the headers of one context carry rising stamps
+  // every stored header got one stamp, the stamps run from zero without a
+  // gap, and the headers of one context carry rising stamps
   function string check_stamps();
     bit [31:0] base;
     bit [31:0] last[int];
@@ -581,6 +600,8 @@ class match_model;
     end
     if (n > 0 && high - low + 1 != n)
       return $sformatf("%0d stamps spread over %0d values", n, high - low + 1);
+    if (n > 0 && base + 32'(low) != '0)
+      return $sformatf("stamps start at 0x%08x after reset, not at zero", base + 32'(low));
     return "";
   endfunction
 

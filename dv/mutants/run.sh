@@ -61,26 +61,37 @@ record() {
   printf '%-4s %-10s %s:%s %s\n' "$1" "$4" "$2" "$3" "$5"
 }
 
-# baselines first, one per testbench and test set, then the rows in parallel
+# baselines first, one per testbench and test set, in parallel, then the rows
 jobs=${MUTANT_JOBS:-4}
 selected() {
   local id=$1 file=$2
   [ -z "$select" ] || [ "$select" = "$id" ] || [[ $file == "$select"* ]]
 }
+basedir=$(mktemp -d)
+declare -A basefile=()
+nbase=0
 while IFS=$'\t' read -r id file line old new tb tests seed; do
   [[ $id =~ ^[0-9]+$ ]] || continue
   selected "$id" "$file" || continue
   [ "$tb" = - ] && continue
   key="$tb $tests $seed"
-  [ -n "${baseline[$key]:-}" ] && continue
-  baseline[$key]=$(check_baseline "$tb" "$tests" "$seed")
-  echo "baseline $key: ${baseline[$key]}"
+  [ -n "${basefile[$key]:-}" ] && continue
+  basefile[$key]=$basedir/$nbase
+  nbase=$((nbase + 1))
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+  check_baseline "$tb" "$tests" "$seed" >"${basefile[$key]}" &
 done <"$table"
+wait
+for key in ${nbase:+"${!basefile[@]}"}; do
+  baseline[$key]=$(cat "${basefile[$key]}")
+  echo "baseline $key: ${baseline[$key]}"
+done
+rm -rf "$basedir"
 
 one_row() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 tb=$6 tests=$7 seed=$8 dir target verdict detail
   if [ "$tb" = - ]; then record "$id" "$file" "$line" no_test "no test mapped"; return; fi
-  base=${baseline["$tb $tests $seed"]}
+  base=${baseline["$tb $tests $seed"]:-missing}
   if [ "$base" != ok ]; then record "$id" "$file" "$line" baseline "unchanged RTL: $base"; return; fi
 
   dir=$(mktemp -d)

@@ -82,6 +82,7 @@ class brg_top_env;
           evt[i].reset();
           axil[i].reset();
           sb.on_reset(i);
+          fab.on_reset(i);
         end
         reset_left[i]--;
         vif[i].rst_n <= 0;

@@ -27,6 +27,9 @@ class brg_fab_link;
   // receive side: credits given to the Bergamo egress
   bit in_wait_ack;
   bit in_init_due;
+  bit in_confirm_due;
+  bit in_confirmed;
+  bit in_init_out;
   bit [3:0] in_seq;
   longint in_init_sent;
   int in_used_rsv[M_VCS];
@@ -44,7 +47,9 @@ class brg_fab_link;
   int rtt;
 
   // send side: credits from the Bergamo ingress
-  bit eg_ok;
+  bit eg_applied;
+  bit eg_confirmed;
+  bit [3:0] eg_seq;
   int cr_rsv[M_VCS];
   int cr_sh;
   int init_rsv[M_VCS];
@@ -53,6 +58,18 @@ class brg_fab_link;
   int out_sh;
   bit ack_due;
   bit [3:0] ack_seq;
+
+  // the INIT_ACK and the confirming control flit leave after a random delay
+  int answer_delay;
+  longint ack_ready;
+  longint confirm_ready;
+
+  // INIT of the Bergamo ingress that has not been answered yet
+  bit dut_wait;
+  bit [3:0] dut_wait_seq;
+  bit dut_acked_valid;
+  bit [3:0] dut_acked_seq;
+  bit dut_first_init;
   brg_fab_pkt q[M_VCS][$];
   int idx[M_VCS];
   int rr;
@@ -63,9 +80,14 @@ class brg_fab_link;
   int overrun;
   bit cut_on_overrun;
 
-  // the INIT under way followed a link-up, so the egress has no credits until it answers
+  // the Bergamo egress has had no INIT since its link came up or it was reset
   bit strict_init;
   longint data_before_init_ack;
+  longint data_before_confirm;
+  longint bare_ctrl_while_waiting;
+  longint returns_ignored;
+  longint repeats_ignored;
+  longint fresh_inits;
 
   // drops inside the INIT handshake: after the fabric sends INIT, after Bergamo's INIT
   // arrives (its INIT_ACK never leaves), or after the fabric sends an INIT_ACK
@@ -88,6 +110,8 @@ class brg_fab_link;
   longint dropped_uninit;
   longint inits_from_dut;
   longint restarts;
+  longint dut_restarts;
+  longint fresh_from_dut;
 
   function new(brg_top_sb board, int side_index, int port_index);
     sb = board;
@@ -95,13 +119,17 @@ class brg_fab_link;
     port = port_index;
     duty = 2000;
     rtt = 345;
-    in_seq = 4'($urandom);
+    answer_delay = 48;
+    in_seq = 0;
+    dut_first_init = 1;
     clear();
   endfunction
 
   function void clear();
     in_wait_ack = 0;
     in_init_due = 0;
+    in_confirm_due = 0;
+    in_confirmed = 0;
     for (int v = 0; v < M_VCS; v++) begin
       in_used_rsv[v] = 0;
       pend_rsv[v] = 0;
@@ -119,8 +147,12 @@ class brg_fab_link;
     ret_time.delete();
     ret_vc.delete();
     ret_pool.delete();
-    eg_ok   = 0;
+    eg_applied = 0;
+    eg_confirmed = 0;
+    eg_seq = 0;
     ack_due = 0;
+    dut_wait = 0;
+    dut_acked_valid = 0;
   endfunction
 
   function string name();
@@ -137,14 +169,30 @@ class brg_fab_link;
     end
   endfunction
 
+  function int draw_delay();
+    if (answer_delay == 0 || $urandom_range(1) == 0) return 0;
+    return $urandom_range(answer_delay, 1);
+  endfunction
+
   function void drop_open();
     for (int v = 0; v < M_VCS; v++) open[v] = null;
   endfunction
 
-  function void start_init(longint cycle);
-    in_seq = in_seq + 4'd1;
+  // sequence 0 asks the Bergamo end to start over, a fresh INIT uses 1 to 15
+  function void start_init(bit fresh);
+    bit [3:0] previous;
+    previous = in_seq;
+    if (fresh) begin
+      do in_seq = 4'($urandom_range(15, 1)); while (in_seq == previous);
+      fresh_inits++;
+    end else begin
+      in_seq = 0;
+    end
     in_init_due = 1;
     in_wait_ack = 1;
+    in_confirm_due = 0;
+    in_confirmed = 0;
+    in_init_out = 0;
     drop_open();
   endfunction
 
@@ -155,26 +203,37 @@ class brg_fab_link;
     sb.discard_possible[side] = 1;
     abandon_sends();
     clear();
+    dut_first_init = 1;
   endfunction
 
   function void link_up(longint cycle);
     if (!up) rises++;
     up = 1;
-    start_init(cycle);
+    start_init(0);
     strict_init = 1;
   endfunction
 
-  // the fabric end restarts: the Bergamo egress must see a fresh INIT
+  // the fabric end restarts: the Bergamo egress keeps its old credits until our INIT arrives
   function void restart(longint cycle);
     restarts++;
     abandon_sends();
     clear();
-    start_init(cycle);
+    start_init(0);
     strict_init = 0;
+  endfunction
+
+  // the instance is reset: its egress has no credits and its ingress starts over
+  function void peer_reset();
+    strict_init = 1;
+    in_confirmed = 0;
+    dut_wait = 0;
+    dut_acked_valid = 0;
+    dut_first_init = 1;
   endfunction
 
   function void take_ctrl(bit [511:0] flit, side_t sd, longint cycle);
     ctrl_t c;
+    bit waiting;
     ctrl_from_dut++;
     c = ctrl_unpack(flit);
     if (flit[511:54] != '0) sb.fail($sformatf("%s: control flit reserved bits set", name()));
@@ -183,46 +242,84 @@ class brg_fab_link;
     if (c.hint != 0) sb.fail($sformatf("%s: Bergamo sent a nonzero hint %0d", name(), c.hint));
     sb.checks++;
 
+    waiting = in_wait_ack;
+
+    // the Bergamo ingress puts its INIT on every control flit until the INIT_ACK reaches it
+    if (!c.init && dut_wait) begin
+      bare_ctrl_while_waiting++;
+      sb.fail($sformatf(
+              "%s: control flit without INIT while Bergamo waits for the INIT_ACK of sequence %0d",
+              name(),
+              dut_wait_seq
+              ));
+    end
+
     if (c.init) begin
       inits_from_dut++;
-      if (eg_ok) begin
-        // peer restart
-        restarts++;
-        abandon_sends();
-        start_init(cycle);
-        strict_init = 0;
-        ret_time.delete();
-        ret_vc.delete();
-        ret_pool.delete();
-        for (int v = 0; v < M_VCS; v++) begin
-          pend_rsv[v] = 0;
-          in_used_rsv[v] = 0;
-        end
-        pend_sh = 0;
-        in_used_sh = 0;
+      if (dut_first_init && c.init_seq != 0)
+        sb.fail($sformatf(
+                "%s: first INIT after link-up or reset has sequence %0d, not 0", name(), c.init_seq
+                ));
+      dut_first_init = 0;
+      if (dut_wait && c.init_seq != dut_wait_seq)
+        sb.fail($sformatf(
+                "%s: INIT sequence changed from %0d to %0d while waiting for its INIT_ACK",
+                name(),
+                dut_wait_seq,
+                c.init_seq
+                ));
+      if (!(dut_acked_valid && dut_acked_seq == c.init_seq)) begin
+        dut_wait = 1;
+        dut_wait_seq = c.init_seq;
       end
-      for (int v = 0; v < M_VCS; v++) begin
-        if (int'(c.ret_rsv[v]) > M_RSV_CREDITS)
-          sb.fail($sformatf(
-                  "%s: INIT reserved %0d on VC %0d above 16", name(), int'(c.ret_rsv[v]), v));
-        cr_rsv[v]   = int'(c.ret_rsv[v]);
-        init_rsv[v] = int'(c.ret_rsv[v]);
-        out_rsv[v]  = M_RSV_CREDITS - int'(c.ret_rsv[v]);
-      end
+      for (int v = 0; v < M_VCS; v++)
+      if (int'(c.ret_rsv[v]) > M_RSV_CREDITS)
+        sb.fail($sformatf("%s: INIT reserved %0d on VC %0d above 16", name(), int'(c.ret_rsv[v]), v
+                ));
       if (int'(c.ret_shared) > M_SHARED_CREDITS)
         sb.fail($sformatf("%s: INIT shared %0d above 208", name(), int'(c.ret_shared)));
-      cr_sh   = int'(c.ret_shared);
-      init_sh = int'(c.ret_shared);
-      out_sh  = M_SHARED_CREDITS - int'(c.ret_shared);
-      eg_ok   = 1;
+
+      // every INIT is answered, a repeat of the last one applied changes nothing
+      if (!ack_due) ack_ready = cycle + longint'(draw_delay());
       ack_due = 1;
       ack_seq = c.init_seq;
+      if (eg_applied && c.init_seq != 0 && c.init_seq == eg_seq) begin
+        repeats_ignored++;
+      end else begin
+        if (c.init_seq != 0) fresh_from_dut++;
+        abandon_sends();
+        for (int v = 0; v < M_VCS; v++) begin
+          cr_rsv[v]   = int'(c.ret_rsv[v]);
+          init_rsv[v] = int'(c.ret_rsv[v]);
+          out_rsv[v]  = M_RSV_CREDITS - int'(c.ret_rsv[v]);
+        end
+        cr_sh = int'(c.ret_shared);
+        init_sh = int'(c.ret_shared);
+        out_sh = M_SHARED_CREDITS - int'(c.ret_shared);
+        eg_applied = 1;
+        eg_confirmed = 0;
+        eg_seq = c.init_seq;
+      end
+
+      // sequence 0: the instance restarted, so the fabric ingress starts over too
+      if (c.init_seq == 0) begin
+        dut_restarts++;
+        drop_open();
+        if (!waiting) begin
+          start_init(1);
+        end
+      end
+
       if (drop_on_dut_init) begin
         drop_on_dut_init = 0;
         down_next = 1;
         drops_in_init[1]++;
       end
+    end else if (!eg_applied) begin
+      for (int v = 0; v < M_VCS; v++) if (c.ret_rsv[v] != 0) returns_ignored++;
+      if (c.ret_shared != 0) returns_ignored++;
     end else begin
+      eg_confirmed = 1;
       for (int v = 0; v < M_VCS; v++) begin
         if (int'(c.ret_rsv[v]) != 0) begin
           out_rsv[v] -= int'(c.ret_rsv[v]);
@@ -244,8 +341,12 @@ class brg_fab_link;
       end
     end
 
-    if (c.init_ack && in_wait_ack && c.init_ack_seq == in_seq) begin
+    // the INIT_ACK is confirmed by the next control flit without INIT
+    if (c.init_ack && in_wait_ack && in_init_out && c.init_ack_seq == in_seq) begin
       in_wait_ack = 0;
+      in_init_due = 0;
+      in_confirm_due = 1;
+      confirm_ready = cycle + longint'(draw_delay());
       drop_open();
     end
   endfunction
@@ -258,13 +359,21 @@ class brg_fab_link;
       sb.fail($sformatf("%s: data flit on VC %0d", name(), v));
       return;
     end
-    if (in_wait_ack || in_init_due) begin
+    // before the confirming control flit only flits sent under the old credit view may arrive
+    if (!in_confirmed) begin
       if (strict_init) begin
         data_before_init_ack++;
+        sb.fail(
+            $sformatf(
+            "%s: data flit on VC %0d from an egress with no INIT since link-up or reset", name(), v
+            ));
+      end else if (!in_wait_ack) begin
+        data_before_confirm++;
         sb.fail($sformatf(
-                "%s: data flit on VC %0d before the INIT_ACK, from an egress that had no INIT since link-up",
+                "%s: data flit on VC %0d after the INIT_ACK of sequence %0d and before the confirming control flit",
                 name(),
-                v
+                v,
+                in_seq
                 ));
       end
       dropped_uninit++;
@@ -360,21 +469,25 @@ class brg_fab_link;
     side_t sd;
     int pick;
     bit ctrl_due;
+    bit ack_now;
     bit flit_overrun_cut;
 
     flit_overrun_cut = 0;
-    if (in_wait_ack && cycle - in_init_sent >= 1024) in_init_due = 1;
-    ctrl_due = in_init_due || ack_due || pending_returns() >= 16 ||
+    if (in_wait_ack && in_init_out && cycle - in_init_sent >= 1024) in_init_due = 1;
+    ack_now = ack_due && cycle >= ack_ready;
+    ctrl_due = in_init_due || ack_now || (in_confirm_due && cycle >= confirm_ready) ||
+        pending_returns() >= 16 ||
         (pending_returns() > 0 && cycle - pend_since >= 8) || hint != hint_sent;
     if (ctrl_due) begin
       c.init = 0;
       c.init_seq = 0;
-      c.init_ack = ack_due;
-      c.init_ack_seq = ack_due ? ack_seq : 4'd0;
+      c.init_ack = ack_now;
+      c.init_ack_seq = ack_now ? ack_seq : 4'd0;
       c.hint = hint;
       c.ret_shared = 0;
       for (int v = 0; v < M_VCS; v++) c.ret_rsv[v] = 0;
-      if (in_init_due) begin
+      if (in_wait_ack) begin
+        // while waiting every control flit carries the INIT, and returns are held
         c.init = 1;
         c.init_seq = in_seq;
         for (int v = 0; v < M_VCS; v++) begin
@@ -388,12 +501,15 @@ class brg_fab_link;
         ret_time.delete();
         ret_vc.delete();
         ret_pool.delete();
-        in_init_due  = 0;
-        in_init_sent = cycle;
-        if (drop_on_init) begin
-          drop_on_init = 0;
-          down_next = 1;
-          drops_in_init[0]++;
+        if (in_init_due) begin
+          in_init_due  = 0;
+          in_init_out  = 1;
+          in_init_sent = cycle;
+          if (drop_on_init) begin
+            drop_on_init = 0;
+            down_next = 1;
+            drops_in_init[0]++;
+          end
         end
       end else begin
         for (int v = 0; v < M_VCS; v++) begin
@@ -405,13 +521,23 @@ class brg_fab_link;
         c.ret_shared = 9'(pend_sh);
         in_used_sh -= pend_sh;
         pend_sh = 0;
+        if (in_confirm_due) begin
+          in_confirm_due = 0;
+          in_confirmed = 1;
+          strict_init = 0;
+        end
       end
-      if (ack_due && drop_on_init_ack) begin
+      if (ack_now) begin
+        if (dut_wait && ack_seq == dut_wait_seq) dut_wait = 0;
+        dut_acked_valid = 1;
+        dut_acked_seq = ack_seq;
+        ack_due = 0;
+      end
+      if (ack_now && drop_on_init_ack) begin
         drop_on_init_ack = 0;
         down_next = 1;
         drops_in_init[2]++;
       end
-      ack_due = 0;
       hint_sent = hint;
       flit = '0;
       flit[255:0] = ctrl_pack(c);
@@ -420,7 +546,7 @@ class brg_fab_link;
       return 1;
     end
 
-    if (!eg_ok) return 0;
+    if (!eg_applied || !eg_confirmed) return 0;
 
     // ack VC first, then request and response in turn
     pick = -1;
@@ -524,6 +650,10 @@ class brg_top_fabric;
     c_nid = 20'h01B23;
     force_port = '{-1, -1};
     c_ack_delay = 60;
+  endfunction
+
+  function void on_reset(int s);
+    for (int p = 0; p < M_PORTS; p++) link[s][p].peer_reset();
   endfunction
 
   function void set_link(int s, int p, bit up, longint cycle);
@@ -634,8 +764,8 @@ class brg_top_fabric;
         end
         l.rx_acc += l.duty;
         if (l.rx_acc >= 2944) begin
-          if (l.eg_ok && l.queued_flits() == 0) l.to_dut_empty++;
-          else if (l.eg_ok && !l.can_send(0) && !l.can_send(1) && !l.can_send(2))
+          if (l.eg_confirmed && l.queued_flits() == 0) l.to_dut_empty++;
+          else if (l.eg_confirmed && !l.can_send(0) && !l.can_send(1) && !l.can_send(2))
             l.to_dut_blocked++;
           if (l.next_flit(this, cycle, flit, side_bits)) begin
             l.rx_acc -= 2944;
@@ -662,13 +792,41 @@ class brg_top_fabric;
     return n;
   endfunction
 
+  function void report();
+    for (int s = 0; s < 2; s++) begin
+      longint inits;
+      longint zero;
+      longint repeats;
+      longint fresh;
+      longint ignored;
+      longint dropped;
+      inits = 0;
+      zero = 0;
+      repeats = 0;
+      fresh = 0;
+      ignored = 0;
+      dropped = 0;
+      for (int p = 0; p < M_PORTS; p++) begin
+        inits += link[s][p].inits_from_dut;
+        zero += link[s][p].dut_restarts;
+        repeats += link[s][p].repeats_ignored;
+        fresh += link[s][p].fresh_inits;
+        ignored += link[s][p].returns_ignored;
+        dropped += link[s][p].dropped_uninit;
+      end
+      $display(
+          "fabric %s: %0d INITs from Bergamo (%0d sequence 0, %0d repeats ignored), %0d fresh INITs sent, %0d returns ignored, %0d data flits dropped in the handshake",
+          s == 0 ? "A" : "B", inits, zero, repeats, fresh, ignored, dropped);
+    end
+  endfunction
+
   // credits given and received balance once traffic has stopped
   function void check_quiet();
     for (int s = 0; s < 2; s++) begin
       for (int p = 0; p < M_PORTS; p++) begin
         brg_fab_link l;
         l = link[s][p];
-        if (!l.up || !l.eg_ok) continue;
+        if (!l.up || !l.eg_applied) continue;
         for (int v = 0; v < M_VCS; v++) begin
           if (l.cr_rsv[v] + l.out_rsv[v] != M_RSV_CREDITS || l.out_rsv[v] != 0)
             sb.fail($sformatf(

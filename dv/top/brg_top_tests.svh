@@ -24,6 +24,7 @@ class brg_top_tests;
       env.wait_cycles(2000);
       env.fab.check_quiet();
     end
+    env.fab.report();
     sb.summary();
     if (sb.fails == 0 && sb.checks > 0 && satisfied == required) begin
       $display("test %s: every check passed", name);
@@ -477,6 +478,7 @@ class brg_top_tests;
 
   task reset_traffic();
     brg_axil_req first;
+    longint fresh_before;
     int pre;
     int delivered_to[2];
     env.timeout_ticks = 8;
@@ -496,7 +498,8 @@ class brg_top_tests;
 
     // B resets under traffic, and the fabric ends facing A restart with it
     first = env.make_req(0, R_ID);
-    pre   = sb.all.size();
+    pre = sb.all.size();
+    fresh_before = env.fab.link[0][0].fresh_from_dut;
     for (int p = 0; p < M_PORTS; p++) env.fab.link[0][p].restart(env.cycle);
     env.reset_inst(1, 20, first);
     env.wait_req(1, first, 6000);
@@ -525,6 +528,9 @@ class brg_top_tests;
     need(delivered_to[0] == 100 && delivered_to[1] == 100, $sformatf(
          "after reset %0d/100 delivered to A, %0d/100 to B", delivered_to[0], delivered_to[1]));
     need(env.fab.link[0][0].restarts > 0, "A never saw a restart");
+    need(env.fab.link[1][0].fresh_inits > 0, "the fabric never answered the INIT of the reset B");
+    need(env.fab.link[0][0].fresh_from_dut > fresh_before,
+         "A sent no fresh INIT after the fabric end restarted");
     finish();
   endtask
 

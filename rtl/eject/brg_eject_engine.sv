@@ -69,6 +69,7 @@ module brg_eject_engine
   logic [NUM_PORTS-1:0][NUM_DATA_VCS-1:0] cand;
   logic [NUM_PORTS-1:0] rsp_req;
   logic [NUM_PORTS-1:0] req_req;
+  logic [NUM_PORTS-1:0] req_best;
   logic [NUM_PORTS-1:0] req_pref;
   // the arbiter indices are used, their one-hot grants are not
   /* verilator lint_off UNUSEDSIGNAL */
@@ -173,11 +174,16 @@ module brg_eject_engine
             ((DVC_W'(v) != DVC_REQ) || !i_q_meta[p][v].msg || i_res_present[p]);
       end
       rsp_req[p] = cand[p][DVC_RSP];
+      req_best[p] = cand[p][DVC_REQ] && i_q_done[p][DVC_REQ] &&
+          !(i_other_busy && (32'(i_other_port) == p));
       req_pref[p] = cand[p][DVC_REQ] &&
           (i_q_done[p][DVC_REQ] || !(i_other_busy && (32'(i_other_port) == p)));
     end
+    // a complete packet on a port the other engine is not reading runs at full
+    // rate; a packet still arriving runs at link pace and a shared port at half
     for (int p = 0; p < NUM_PORTS; p++) begin
-      req_req[p] = (req_pref != '0) ? req_pref[p] : cand[p][DVC_REQ];
+      req_req[p] = (req_best != '0) ? req_best[p] :
+          (req_pref != '0) ? req_pref[p] : cand[p][DVC_REQ];
     end
   end
 

@@ -41,11 +41,15 @@ module brg_host_tx_engine
   logic hdr_pend_r;
   logic cut_r;
   start_t pkt_r;
+  logic [TAKE_POOL_W-1:0] left_pool_r;
+  logic [TAKE_POOL_W-1:0] left_shared_r;
   logic [FLITS_W-1:0] rem_nxt;
   logic [FLITS_W-1:0] idx_nxt;
   logic hdr_pend_nxt;
   logic cut_nxt;
   start_t pkt_nxt;
+  logic [TAKE_POOL_W-1:0] left_pool_nxt;
+  logic [TAKE_POOL_W-1:0] left_shared_nxt;
 
   // read issue
   logic idle_start;
@@ -55,6 +59,10 @@ module brg_host_tx_engine
   start_t rd_pkt;
   logic rd_head;
   logic rd_tail;
+  logic [TAKE_POOL_W-1:0] rd_left_pool;
+  logic [TAKE_POOL_W-1:0] rd_left_shared;
+  logic rel_pool;
+  logic rel_shared;
 
   // read stage
   logic rd_valid_r;
@@ -98,24 +106,35 @@ module brg_host_tx_engine
 
   // every flit read is freed at once, the ram has already latched it
   assign o_free_valid = o_rd_en;
-  assign o_free_slot  = o_rd_slot;
+  assign o_free_slot = o_rd_slot;
 
-  assign o_rel_valid  = o_rd_en && rd_tail;
+  // space goes back a flit per read, shared space first and the class reserve last
+  assign rd_left_pool = idle_start ? i_start.desc.take_pool : left_pool_r;
+  assign rd_left_shared = idle_start ? i_start.desc.take_shared : left_shared_r;
+  assign rel_shared = (rd_left_shared != '0);
+  assign rel_pool = !rel_shared && (rd_left_pool != '0);
+
+  assign o_rel_valid = o_rd_en;
   always_comb begin
-    o_rel             = '0;
-    o_rel.cls         = rd_pkt.cls;
-    o_rel.take_class  = rd_pkt.desc.take_class;
-    o_rel.take_pool   = rd_pkt.desc.take_pool;
-    o_rel.take_shared = rd_pkt.desc.take_shared;
+    o_rel        = '0;
+    o_rel.cls    = rd_pkt.cls;
+    o_rel.pool   = rel_pool;
+    o_rel.shared = rel_shared;
   end
 
   // packet state
   always_comb begin
-    rem_nxt      = rem_r;
-    idx_nxt      = idx_r;
-    hdr_pend_nxt = hdr_pend_r;
-    cut_nxt      = cut_r && i_cur_busy;
-    pkt_nxt      = pkt_r;
+    rem_nxt         = rem_r;
+    idx_nxt         = idx_r;
+    hdr_pend_nxt    = hdr_pend_r;
+    cut_nxt         = cut_r && i_cur_busy;
+    pkt_nxt         = pkt_r;
+    left_pool_nxt   = left_pool_r;
+    left_shared_nxt = left_shared_r;
+    if (o_rd_en) begin
+      left_pool_nxt   = rd_left_pool - TAKE_POOL_W'(rel_pool);
+      left_shared_nxt = rd_left_shared - TAKE_POOL_W'(rel_shared);
+    end
     if (go) begin
       rem_nxt      = rem_r - ONE_FLIT;
       idx_nxt      = idx_r + ONE_FLIT;
@@ -127,10 +146,12 @@ module brg_host_tx_engine
       hdr_pend_nxt = 1'b0;
       pkt_nxt      = i_start;
     end else if (busy_start) begin
-      rem_nxt      = i_start.desc.flits;
-      idx_nxt      = '0;
-      hdr_pend_nxt = 1'b1;
-      pkt_nxt      = i_start;
+      rem_nxt         = i_start.desc.flits;
+      idx_nxt         = '0;
+      hdr_pend_nxt    = 1'b1;
+      pkt_nxt         = i_start;
+      left_pool_nxt   = i_start.desc.take_pool;
+      left_shared_nxt = i_start.desc.take_shared;
     end
     if (i_start_valid) begin
       cut_nxt = i_cur_busy && (i_cur_hdr == i_start.desc.hdr);
@@ -139,23 +160,27 @@ module brg_host_tx_engine
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rem_r      <= '0;
-      idx_r      <= '0;
-      hdr_pend_r <= 1'b0;
-      cut_r      <= 1'b0;
-      pkt_r      <= '0;
-      rd_valid_r <= 1'b0;
-      rd_head_r  <= 1'b0;
-      rd_tail_r  <= 1'b0;
+      rem_r         <= '0;
+      idx_r         <= '0;
+      hdr_pend_r    <= 1'b0;
+      cut_r         <= 1'b0;
+      pkt_r         <= '0;
+      left_pool_r   <= '0;
+      left_shared_r <= '0;
+      rd_valid_r    <= 1'b0;
+      rd_head_r     <= 1'b0;
+      rd_tail_r     <= 1'b0;
     end else begin
-      rem_r      <= rem_nxt;
-      idx_r      <= idx_nxt;
-      hdr_pend_r <= hdr_pend_nxt;
-      cut_r      <= cut_nxt;
-      pkt_r      <= pkt_nxt;
-      rd_valid_r <= o_rd_en && !rd_pkt.drop;
-      rd_head_r  <= rd_head;
-      rd_tail_r  <= rd_tail;
+      rem_r         <= rem_nxt;
+      idx_r         <= idx_nxt;
+      hdr_pend_r    <= hdr_pend_nxt;
+      cut_r         <= cut_nxt;
+      pkt_r         <= pkt_nxt;
+      left_pool_r   <= left_pool_nxt;
+      left_shared_r <= left_shared_nxt;
+      rd_valid_r    <= o_rd_en && !rd_pkt.drop;
+      rd_head_r     <= rd_head;
+      rd_tail_r     <= rd_tail;
     end
   end
 
@@ -224,6 +249,10 @@ module brg_host_tx_engine
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rem_r != '0 |-> 32'(idx_r) + 32'(rem_r) == 32'(pkt_r.desc.flits))
   else $error("brg_host_tx_engine: flit index lost");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rd_en && rd_tail |-> 32'(rd_left_pool) + 32'(rd_left_shared) <= 1)
+  else $error("brg_host_tx_engine: space of a packet left over at its last flit");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       out_valid_r |-> !rd_valid_r || rd_head_r || rd_port_r == out_port_r)

@@ -38,7 +38,7 @@ module brg_host_tx_front
     output logic                       o_enq_valid,
     output logic     [    CLASS_W-1:0] o_enq_cls,
     output desc_t                      o_enq_desc,
-    // space returned by the engine
+    // space returned by the engine, a flit per read
     input  logic                       i_rel_valid,
     input  release_t                   i_rel,
     // events
@@ -361,7 +361,6 @@ module brg_host_tx_front
     o_enq_desc.flow        = flow_hash(head.cmd.dst_nid, head.cmd.cls);
     o_enq_desc.dst_nid     = head.cmd.dst_nid;
     o_enq_desc.cookie      = head.cmd.cookie;
-    o_enq_desc.take_class  = take_class;
     o_enq_desc.take_pool   = take_pool;
     o_enq_desc.take_shared = take_shared;
   end
@@ -381,10 +380,12 @@ module brg_host_tx_front
       shared_used_nxt              = shared_used_nxt + CNT_W'(take_shared);
       pend_nxt                     = pend_nxt - CNT_W'(head.flits);
     end
-    if (i_rel_valid) begin
-      class_used_nxt[i_rel.cls] = class_used_nxt[i_rel.cls] - i_rel.take_class;
-      pool_used_nxt             = pool_used_nxt - i_rel.take_pool;
-      shared_used_nxt           = shared_used_nxt - CNT_W'(i_rel.take_shared);
+    if (i_rel_valid && i_rel.shared) begin
+      shared_used_nxt = shared_used_nxt - CNT_W'(1);
+    end else if (i_rel_valid && i_rel.pool) begin
+      pool_used_nxt = pool_used_nxt - TAKE_POOL_W'(1);
+    end else if (i_rel_valid) begin
+      class_used_nxt[i_rel.cls] = class_used_nxt[i_rel.cls] - TAKE_CLASS_W'(1);
     end
     if (hs && first_r && hs_good) begin
       pend_nxt = pend_nxt + CNT_W'(hs_flits);
@@ -501,8 +502,8 @@ module brg_host_tx_front
   else $error("brg_host_tx_front: event raised over a pending one");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rel_valid |-> class_used_r[i_rel.cls] >= i_rel.take_class &&
-      pool_used_r >= i_rel.take_pool && shared_used_r >= CNT_W'(i_rel.take_shared))
+      i_rel_valid |-> (i_rel.shared ? shared_used_r != '0 :
+                       i_rel.pool ? pool_used_r != '0 : class_used_r[i_rel.cls] != '0))
   else $error("brg_host_tx_front: release of space never taken");
 
 endmodule

@@ -22,7 +22,6 @@ package brg_host_tx_pkg;
     logic [FLOW_W-1:0] flow;
     logic [NID_W-1:0]        dst_nid;
     logic [COOKIE_W-1:0]     cookie;
-    logic [TAKE_CLASS_W-1:0] take_class;
     logic [TAKE_POOL_W-1:0]  take_pool;
     logic [TAKE_POOL_W-1:0]  take_shared;
   } desc_t;
@@ -56,12 +55,12 @@ package brg_host_tx_pkg;
     logic [GEN_W-1:0]    gen;
   } start_t;
 
-  // space taken by one packet, returned when its engine is done
+  // one flit of space returned as its engine reads it, to shared space, the
+  // response pool or the class reserve
   typedef struct packed {
-    logic [CLASS_W-1:0]      cls;
-    logic [TAKE_CLASS_W-1:0] take_class;
-    logic [TAKE_POOL_W-1:0]  take_pool;
-    logic [TAKE_POOL_W-1:0]  take_shared;
+    logic [CLASS_W-1:0] cls;
+    logic               pool;
+    logic               shared;
   } release_t;
 
 endpackage

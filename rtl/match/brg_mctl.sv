@@ -597,10 +597,8 @@ module brg_mctl
         if (s2_r.probe && pick_any) begin
           do_post_unlink = 1'b1;
           evt0 = ctx_event(EVT_CANCEL_DONE, s2_r.op.ctx, s2_r.op.cookie, '0);
-        end else if (s2_r.in_range && (s2_r.state != CTX_DISABLED)) begin
-          evt0 = ctx_event(EVT_CANCEL_MISS, s2_r.op.ctx, s2_r.op.cookie, '0);
         end else begin
-          evt0 = error_event(ERR_CTX_STATE, s2_r.op);
+          evt0 = ctx_event(EVT_CANCEL_MISS, s2_r.op.ctx, s2_r.op.cookie, '0);
         end
       end
       OP_RESUME: begin

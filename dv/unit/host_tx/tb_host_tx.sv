@@ -128,36 +128,37 @@ module tb_host_tx;
   );
 
   // test knobs
-  string  test_name;
-  int     seed;
-  int     errors = 0;
+  string test_name;
+  int seed;
+  int errors = 0;
   longint cyc = 0;
-  int     n_pkts = 400;
-  int     p_gap = 30;  // percent chance of an idle cycle between beats
-  int     p_id = 95;  // percent of cycles with an id offered
-  int     p_evt_ready = 80;
-  int     p_drain = 60;  // percent chance per port per cycle that a flit leaves egress
-  int     room_cap = 160;
-  int     p_ordered = 40;
-  int     p_bad = 3;
-  int     p_mismatch = 8;
-  int     p_ack = 20;
-  int     p_timeout = 0;  // per mille
-  int     p_resume = 0;  // per mille
-  int     p_port_flip = 0;  // per mille
-  int     n_dst = 6;
-  int     len_mode = 0;  // 0 mixed, 1 two-flit, 2 maximum
-  bit     compliant = 1;
-  bit     check_stall = 0;
-  bit     fixed_class = 0;
-  int     the_class = 0;
-  int     lat_max_unordered = 0;
-  int     lat_max_ordered = 0;
-  int     takes_window = 0;
+  int n_pkts = 400;
+  int p_gap = 30;  // percent chance of an idle cycle between beats
+  int p_id = 95;  // percent of cycles with an id offered
+  int p_evt_ready = 80;
+  int p_drain = 60;  // percent chance per port per cycle that a flit leaves egress
+  int room_cap = 160;
+  int p_ordered = 40;
+  int p_bad = 3;
+  int p_mismatch = 8;
+  int p_ack = 20;
+  int p_timeout = 0;  // per mille
+  int p_resume = 0;  // per mille
+  int p_port_flip = 0;  // per mille
+  int n_dst = 6;
+  int len_mode = 0;  // 0 mixed, 1 two-flit, 2 maximum
+  bit compliant = 1;
+  bit check_stall = 0;
+  bit fixed_class = 0;
+  int the_class = 0;
+  int lat_max_unordered = 0;
+  int lat_max_ordered = 0;
+  int takes_window = 0;
   longint window_start = -1;
   longint window_end = -1;
-  int     takes_in_window = 0;
-  bit     req_blocked = 0;  // host-room test holds request room at zero
+  int takes_in_window = 0;
+  int flits_in_window[NS];  // host beats plus one header flit per packet
+  bit req_blocked = 0;  // host-room test holds request room at zero
 
   function automatic void fail(string msg);
     $display("FAIL %s (cycle %0d)", msg, cyc);
@@ -308,6 +309,9 @@ module tb_host_tx;
         packet p;
         inj_tready_seen[s] = 1'b1;
         p = pkts[cur_pkt[s]];
+        if (cyc >= window_start && cyc < window_end) begin
+          flits_in_window[s] += (cur_beat[s] == 0) ? 2 : 1;
+        end
         if (cur_beat[s] == 0) begin
           p.first_cycle = cyc;
           p.order = int'(cyc) * 2 + s;
@@ -914,6 +918,40 @@ module tb_host_tx;
     end
   endtask
 
+  // both streams at full rate in packets of 1 to 64 payload flits on request classes, with the
+  // ports paced near line rate; the room bits must keep each stream at one flit per cycle
+  task automatic test_stream_rate();
+    int window;
+    p_gap = 0;
+    p_id = 100;
+    p_evt_ready = 100;
+    p_drain = 70;
+    p_mismatch = 0;
+    p_bad = 0;
+    p_ack = 100;
+    cfg.class_rsp = 8'b1111_0000;
+    room_cap = 127;
+    for (int p = 0; p < NP; p++) begin
+      for (int v = 0; v < NUM_DATA_VCS; v++) room[p][v] = room_cap;
+    end
+    for (int i = 0; i < 500; i++) begin
+      for (int s = 0; s < NS; s++) begin
+        void'(make_packet(s, rnd(4), 0, 64 * (1 + rnd(64)), 'h500 + rnd(4)));
+      end
+    end
+    window = 10000;
+    window_start = 1000;
+    window_end = window_start + longint'(window);
+    run_until_done(60000);
+    for (int s = 0; s < NS; s++) begin
+      $display("stream_rate: stream %0d took %0d flits in %0d cycles", s, flits_in_window[s],
+               window);
+      if (flits_in_window[s] * 100 < window * 97) begin
+        fail($sformatf("stream %0d took %0d flits in %0d cycles", s, flits_in_window[s], window));
+      end
+    end
+  endtask
+
   task automatic test_alternate();
     // one ordered flow alternating streams, stream 0 held by a long packet before each
     p_gap = 0;
@@ -1088,6 +1126,7 @@ module tb_host_tx;
       "throughput": test_throughput(0, 0);
       "throughput_one_class": test_throughput(0, 1);
       "throughput_ordered": test_throughput(1, 0);
+      "stream_rate": test_stream_rate();
       "alternate": test_alternate();
       "host_room": test_host_room();
       "drops": test_drops();

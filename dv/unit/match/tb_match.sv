@@ -107,6 +107,7 @@ module tb_match;
   int ctx_order[int][$];
 
   // stimulus knobs
+  bit hold_deliveries;
   int gap_pct;
   int evt_ready_pct;
   int deliver_delay;
@@ -293,13 +294,17 @@ module tb_match;
         return;
       end
       e = expect_error.pop_front();
-      if (evt[7:0] != e.code || evt[11:8] != e.source)
+      if (evt[7:0] != e.code || evt[11:8] != e.source || evt[43:28] != e.ctx || evt[46:44] != e.op)
         fail($sformatf(
-             "ERROR event code %0d source %0d, expected code %0d source %0d",
+             "ERROR event code %0d source %0d context %0d op %0d, expected %0d, %0d, %0d and %0d",
              evt[7:0],
              evt[11:8],
+             evt[43:28],
+             evt[46:44],
              e.code,
-             e.source
+             e.source,
+             e.ctx,
+             e.op
              ));
       return;
     end
@@ -385,7 +390,7 @@ module tb_match;
   // deliveries reported back
   function automatic void drive_deliveries();
     for (int s = 0; s < STREAMS; s++) begin
-      if (deliveries[s].size() > 0 && deliveries[s][0].due <= cycle) begin
+      if (!hold_deliveries && deliveries[s].size() > 0 && deliveries[s][0].due <= cycle) begin
         mdlv_valid[s] <= 1'b1;
         mdlv[s*MDLV_W+:MDLV_W] <= {deliveries[s][0].ctx, deliveries[s][0].status};
         model.delivered(int'(deliveries[s][0].ctx));
@@ -651,6 +656,7 @@ module tb_match;
     offers_on = 1'b0;
     early_commands = 1'b0;
     check_done = 1'b0;
+    hold_deliveries = 1'b0;
     cfg = '0;
     cfg.evt_enable = 16'hffff;
     cfg.enable = 1'b1;

@@ -122,25 +122,87 @@
     need(n_status[match_model::ST_MATCHED] == 72, "every message matched across the wrap");
   endtask
 
+  // wait for every result and every expected event of the contexts, with the
+  // delivery reports left as they are
+  task automatic wait_results(int settle = 40);
+    int quiet;
+    int due;
+    quiet = 0;
+    while (quiet < settle) begin
+      @(negedge clk);
+      due = expect_error.size();
+      foreach (expect_ctx[c]) due += expect_ctx[c].size();
+      if (stimulus_left() || in_flight > 0 || due > 0) quiet = 0;
+      else quiet++;
+    end
+  endtask
+
+  task automatic cancel(bit [15:0] ctx, bit [23:0] rank, bit [31:0] tag, bit [31:0] cookie,
+                        bit any_src = 1'b0, bit any_tag = 1'b0);
+    command(match_model::encode(match_model::OP_CANCEL, ctx, rank, tag, cookie, any_src, any_tag));
+  endtask
+
+  // cancels by full key and cookie, posts of one cookie under several keys
   task automatic test_cancel();
     bit [31:0] cookies[8];
+    bit [31:0] kept;
+    check_done = 1'b1;
+    for (int i = 0; i < 8; i++) cookies[i] = new_cookie();
     enable(60, 32'h0);
+    enable(62, 32'h0);
     wait_commands();
-    for (int i = 0; i < 8; i++) begin
-      cookies[i] = new_cookie();
-      post(60, 24'h1, 32'h2, cookies[i], i == 3, i == 5);
-    end
-    command(match_model::encode(match_model::OP_CANCEL, 60, '0, '0, cookies[0]));
-    command(match_model::encode(match_model::OP_CANCEL, 60, '0, '0, cookies[3]));
-    command(match_model::encode(match_model::OP_CANCEL, 60, '0, '0, cookies[5]));
-    command(match_model::encode(match_model::OP_CANCEL, 60, '0, '0, cookies[5]));
-    command(match_model::encode(match_model::OP_CANCEL, 60, '0, '0, 32'hdead_beef));
+
+    // posts, two of them under cookie 0 and two under cookie 1
+    post(60, 24'h1, 32'h2, cookies[0]);
+    post(60, 24'h1, 32'h2, cookies[1]);
+    post(60, 24'h1, 32'h3, cookies[2]);
+    post(60, 24'h1, 32'h2, cookies[3], 1'b1, 1'b0);
+    post(60, 24'h1, 32'h2, cookies[4]);
+    post(60, 24'h1, 32'h2, cookies[5], 1'b0, 1'b1);
+    post(60, 24'h1, 32'h2, cookies[6]);
+    post(60, 24'h1, 32'h2, cookies[0]);
+    post(60, 24'h1, 32'h3, cookies[1]);
+    post(60, 24'h1, 32'h2, cookies[7], 1'b1, 1'b1);
+
+    // hits remove the oldest post of the key and cookie
+    cancel(60, 24'h1, 32'h2, cookies[0]);
+    cancel(60, 24'h1, 32'h2, cookies[3]);
+    cancel(60, 24'h1, 32'h2, cookies[3], 1'b1, 1'b0);
+    cancel(60, 24'h1, 32'h2, cookies[5], 1'b0, 1'b1);
+    cancel(60, 24'h1, 32'h2, cookies[5], 1'b0, 1'b1);
+    cancel(60, 24'h1, 32'h3, cookies[1]);
+    cancel(60, 24'h1, 32'h2, cookies[2]);
+    cancel(60, 24'h2, 32'h2, cookies[4]);
+    cancel(60, 24'h1, 32'h2, cookies[7], 1'b1, 1'b0);
+    cancel(60, 24'h1, 32'h2, cookies[7], 1'b1, 1'b1);
+    cancel(60, 24'h1, 32'h2, 32'hdead_beef);
+    cancel(61, 24'h1, 32'h2, cookies[0]);
+    cancel(300, 24'h1, 32'h2, cookies[0]);
     wait_commands();
-    for (int i = 0; i < 6; i++) send(0, 60, 24'h1, 32'h2);
+
+    // the posts left are taken in post order
+    for (int i = 0; i < 5; i++) send(0, 60, 24'h1, 32'h2);
+    send(0, 60, 24'h1, 32'h3);
     wait_idle();
     check_free();
-    need(n_kind[match_model::EV_CANCEL_DONE] == 3, "cancelled posts");
-    need(n_kind[match_model::EV_CANCEL_MISS] == 2, "missed cancels");
+
+    // a handed-off context keeps its post, which no cancel reaches
+    kept = new_cookie();
+    post(62, 24'h5, 32'h6, kept);
+    wait_commands();
+    for (int i = 0; i < 17; i++) send(1, 62, 24'h7, 32'h8);
+    wait_idle();
+    if (model.state_of(62) != match_model::CTX_HANDED_OFF) fail("context 62 not handed off");
+    cancel(62, 24'h5, 32'h6, kept);
+    command(match_model::encode(match_model::OP_RESUME_CTX, 62));
+    wait_idle();
+    cancel(62, 24'h5, 32'h6, kept);
+    wait_idle();
+
+    need(n_kind[match_model::EV_CANCEL_DONE] == 5, "cancelled posts");
+    need(n_kind[match_model::EV_CANCEL_MISS] == 10, "missed cancels");
+    need(n_status[match_model::ST_MATCHED] == 5, "posts left after the cancels");
+    need(n_kind[match_model::EV_RESUME_DONE] == 1, "resume of the handed-off context");
   endtask
 
   // disable purges the context and frees its chains
@@ -171,7 +233,8 @@
     need(n_kind[match_model::EV_HANDOFF] == 0, "chains freed by the purge");
   endtask
 
-  // hand-off with results in flight, then resume
+  // hand-off with results in flight, then resume with HANDED_OFF results held
+  // back from the host
   task automatic test_resume_ctx();
     bit [23:0] rank;
     bit [31:0] tag;
@@ -182,23 +245,46 @@
     enable(80, 32'h0);
     enable(81, 32'h0);
     wait_commands();
+
+    // cut by the 17th header, with results still in flight
     for (int i = 0; i < 16; i++) send(0, 80, rank, tag);
     for (int i = 0; i < 4; i++) send(0, 80, rank, tag);
     wait_idle();
+    need(n_kind[match_model::EV_HANDOFF_DONE] == 1, "HANDOFF_DONE after the deliveries");
     post(80, rank, tag, new_cookie());
+    cancel(80, rank, tag, new_cookie());
     command(match_model::encode(match_model::OP_RESUME_CTX, 81));
     wait_idle();
+
+    // resume while HANDED_OFF results are undelivered
+    hold_deliveries = 1'b1;
+    send(0, 80, rank, tag);
+    send(0, 80, rank, tag);
+    wait_results();
     command(match_model::encode(match_model::OP_RESUME_CTX, 80));
     wait_commands();
+    post(80, rank, tag, new_cookie());
+    send(1, 80, rank, tag);
+    cancel(80, rank, tag, new_cookie());
+    send(1, 80, rank, tag);
+    wait_results(300);
+    need(n_kind[match_model::EV_RESUME_DONE] == 0, "a resume held by undelivered results");
+    hold_deliveries = 1'b0;
+    wait_idle();
+    need(n_kind[match_model::EV_RESUME_DONE] == 1, "RESUME_DONE");
     check_free();
+
+    // the purged chains take 16 headers again, and matching works
     post(80, rank, tag, new_cookie());
     wait_commands();
-    send(1, 80, rank, tag);
-    send(1, 80, rank, tag);
+    send(2, 80, rank, tag);
+    for (int i = 0; i < 16; i++) send(2, 80, rank, tag);
     wait_idle();
-    need(n_kind[match_model::EV_HANDOFF_DONE] == 1, "HANDOFF_DONE after the deliveries");
-    need(n_kind[match_model::EV_RESUME_DONE] == 1, "RESUME_DONE");
     need(n_status[match_model::ST_MATCHED] == 1, "matching after resume");
+    need(n_status[match_model::ST_HANDED_OFF] == 8, "messages of a handed-off context");
+    need(n_kind[match_model::EV_POST_REJECTED] == 2, "posts rejected while handed off");
+    need(n_kind[match_model::EV_CANCEL_MISS] == 2, "cancels missed while handed off");
+    need(n_kind[match_model::EV_HANDOFF] == 1, "chains freed by the purge");
   endtask
 
   task automatic test_resume_flow();
@@ -213,16 +299,27 @@
     enable(90, 32'h0);
     wait_commands();
     command(match_model::encode(3'd6, 90));
-    command(match_model::encode(3'd7, 90));
+    command(match_model::encode(3'd7, 300));
     post(91, 24'h1, 32'h1, new_cookie());
     post(300, 24'h1, 32'h1, new_cookie());
+    post(16'hffff, 24'h1, 32'h1, new_cookie(), 1'b1, 1'b1);
     enable(90, 32'h0);
     enable(300, 32'h0);
-    command(match_model::encode(match_model::OP_CTX_DISABLE, 91));
     command(match_model::encode(match_model::OP_RESUME_CTX, 90));
-    command(match_model::encode(match_model::OP_CANCEL, 92, '0, '0, 32'h1));
+    command(match_model::encode(match_model::OP_RESUME_CTX, 91));
+    command(match_model::encode(match_model::OP_RESUME_CTX, 300));
+    command(match_model::encode(match_model::OP_CANCEL, 92, 24'h1, 32'h1, 32'h1));
     wait_idle();
-    need(n_kind[match_model::EV_ERROR] == 9, "command errors");
+
+    // the context stays usable
+    post(90, 24'h1, 32'h1, new_cookie());
+    wait_commands();
+    send(0, 90, 24'h1, 32'h1);
+    wait_idle();
+    need(n_kind[match_model::EV_ERROR] == 7, "command errors");
+    need(n_kind[match_model::EV_POST_REJECTED] == 3, "posts to disabled contexts rejected");
+    need(n_kind[match_model::EV_CANCEL_MISS] == 1, "cancel of a disabled context");
+    need(n_status[match_model::ST_MATCHED] == 1, "matching after the errors");
   endtask
 
   task automatic run_test_later(string name);
