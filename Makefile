@@ -172,6 +172,7 @@ test: $(TEST_RESULTS)
 
 include model/model.mk
 include dv/mutants/mutants.mk
+include syn/syn.mk
 
 format:
 	verible-verilog-format --inplace $$(find rtl dv -type f \( -name '*.sv' -o -name '*.svh' \))

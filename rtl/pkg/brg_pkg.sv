@@ -378,7 +378,7 @@ package brg_pkg;
 
   // header CRC: CRC-32, polynomial 04C11DB7, initial value all ones,
   // bit 255 first, no reflection, no final inversion
-  function automatic logic [CRC_W-1:0] hdr_crc(input logic [HDR_FIELDS_W-1:0] fields);
+  function automatic logic [CRC_W-1:0] hdr_crc_serial(input logic [HDR_FIELDS_W-1:0] fields);
     logic [CRC_W-1:0] crc;
     logic feedback;
     crc = '1;
@@ -386,7 +386,32 @@ package brg_pkg;
       feedback = crc[CRC_W-1] ^ fields[i];
       crc = {crc[CRC_W-2:0], 1'b0} ^ ({CRC_W{feedback}} & 32'h04C1_1DB7);
     end
-    hdr_crc = crc;
+    hdr_crc_serial = crc;
+  endfunction
+
+  // The CRC is linear in the fields, so each bit is a constant XOR of the
+  // fields under a mask. Masks are built at elaboration from the serial form;
+  // the loop above alone synthesizes to a chain far deeper than one stage.
+  function automatic logic [CRC_W-1:0][HDR_FIELDS_W-1:0] hdr_crc_masks();
+    logic [CRC_W-1:0] zero;
+    logic [CRC_W-1:0] one;
+    zero = hdr_crc_serial('0);
+    hdr_crc_masks = '0;
+    for (int i = 0; i < HDR_FIELDS_W; i++) begin
+      one = hdr_crc_serial(HDR_FIELDS_W'(1) << i) ^ zero;
+      for (int j = 0; j < CRC_W; j++) begin
+        hdr_crc_masks[j][i] = one[j];
+      end
+    end
+  endfunction
+
+  localparam logic [CRC_W-1:0] HDR_CRC_ZERO = hdr_crc_serial('0);
+  localparam logic [CRC_W-1:0][HDR_FIELDS_W-1:0] HDR_CRC_MASK = hdr_crc_masks();
+
+  function automatic logic [CRC_W-1:0] hdr_crc(input logic [HDR_FIELDS_W-1:0] fields);
+    for (int j = 0; j < CRC_W; j++) begin
+      hdr_crc[j] = HDR_CRC_ZERO[j] ^ (^(fields & HDR_CRC_MASK[j]));
+    end
   endfunction
 
   // wrap-safe sequence order: a older than b

@@ -1,0 +1,343 @@
+Synthesis and layout
+====================
+
+Bergamo-RTR is synthesized and laid out with the OpenROAD flow on the ASAP7
+PDK at one clock of 575 MHz (1,739 ps). The flow reads the same RTL as
+simulation, except that the two RAM wrappers are replaced by versions that
+place the PDK's memory macros. Synthesis and layout run outside CI and need the
+flow installed, with ``FLOW_HOME`` pointing to its ``flow`` folder.
+
+The full design is synthesized and timed as a whole. Layout is run on one unit
+at a time, or on a top level at reduced size, because the full design is far
+above the 40,000 cells that the flow can route in reasonable time. Every run
+uses the one configuration and constraint file described below.
+
+Files
+-----
+
+==============================  ==============================================
+File                            Contents
+==============================  ==============================================
+``syn/config.mk``               flow configuration, selects the top by
+                                ``UNIT``
+``syn/constraint.sdc``          clock and port delays
+``syn/syn.mk``                  the ``synth``, ``pnr``, ``pnr_report`` and
+                                ``ram_equiv`` targets, included by the top
+                                ``Makefile``
+``syn/synth_timing.tcl``        timing after synthesis with high-fanout nets
+                                buffered
+``syn/pnr_report.tcl``          routed-net count and slack per corner after
+                                layout
+``syn/ram/``                    synthesis RAM wrappers, macro selection
+                                package and macro shells
+``syn/macros/``                 simulation models of the macros
+``syn/test/``                   equivalence testbench of the RAM wrappers and
+                                small synthesis tops for library blocks
+==============================  ==============================================
+
+RAM mapping
+-----------
+
+Every table over 4,096 bits sits behind ``brg_ram_1p`` (one port) or
+``brg_ram_2p`` (one read and one write port). For synthesis the file list takes
+``syn/ram/brg_ram_1p.sv`` and ``syn/ram/brg_ram_2p.sv`` instead of the
+behavioral wrappers in ``rtl/lib``. They have the same module names, parameters
+and ports. An array of 4,096 bits or fewer stays in flops, written exactly as
+in the behavioral wrapper. A larger array is tiled onto macros.
+
+================  ====================================================
+Wrapper           Macros it can choose
+================  ====================================================
+``brg_ram_1p``    fakeram7_2048x39, fakeram7_256x256, fakeram7_256x32,
+                  fakeram7_256x34, fakeram7_128x64, fakeram7_64x256,
+                  fakeram7_64x21, fakeram7_64x25, fakeram7_64x28
+``brg_ram_2p``    fakeregfile_128x64, fakeregfile_64x64,
+                  fakeregfile_32x46
+================  ====================================================
+
+A wrapper of ``DEPTH`` by ``WIDTH`` uses one macro type, in
+``ceil(DEPTH / macro depth)`` rows and ``ceil(WIDTH / macro width)`` columns.
+The macro type is picked at elaboration by a function in
+``brg_ram_syn_pkg``. It takes the type whose macros cover the array with the
+smallest total outline, counted with the 2 um placement halo on every side, so
+that a few large macros win over many small ones of the same capacity. The
+macro outlines in the package are copied from the PDK's LEF files. The upper
+address bits select the row. Write data is split across the columns, and the
+unused bits of the last column are written as zero and never read.
+
+The columns of one row share its enables, and only the addressed row is
+enabled. The row of the last read is kept in a register, and the read data is
+selected from that row's macros after the clock edge. Read data therefore
+arrives one cycle after the read, as in the behavioral wrapper, with the macro
+delay (about 220 ps) and the row mux ahead of the first flop. Every
+``fakeregfile`` write mask is tied high, so each write is a whole word.
+
+The wrappers rely on the following macro behavior, which the models in
+``syn/macros`` implement and the PDK's fake macros do not specify:
+
+* Read data is held until the next read. A write, or a cycle without an
+  enable, leaves it unchanged.
+* On the 1R1W macros, a read of the address written on the same edge returns
+  the old data.
+* A set write mask bit enables the write of its data bit.
+
+These behaviors match the behavioral wrappers, so a design that works on those
+works on the macros. An unknown enable or address on a macro corrupts its read
+data, and an unknown write corrupts the whole array, so a gate-level simulation
+from an unknown state does not hide a write from an unknown address.
+
+Equivalence test
+~~~~~~~~~~~~~~~~
+
+``make ram_equiv`` builds ``syn/test/brg_ram_equiv_tb.sv`` with Verilator. It
+drives the synthesis wrapper on the macro models and the behavioral wrapper
+(renamed in the build folder) with the same random reads and writes, and
+compares their read data in every cycle once a written address has been read.
+About a quarter of the accesses go to a few hot addresses, including the first
+and last. On the 1R1W wrapper one read address in sixteen is the write address
+of the same cycle. A pair fails on any mismatch, on fewer than 2,000 compared reads in
+20,000 cycles, or, for ``brg_ram_2p``, if no read met a write to its address.
+
+======  =========  ====================================================
+Port    Size       Tiling
+======  =========  ====================================================
+1p      4,096x13   fakeram7_2048x39, 2 rows
+1p      192x520    fakeram7_256x34, 16 columns, padded
+1p      3,000x40   fakeram7_128x64, 24 rows, depth not a power of two
+1p      64x100     fakeram7_64x25, 4 columns
+1p      1,024x13   fakeram7_256x32, 4 rows
+1p      64x64      flops
+1p      256x512    fakeram7_256x256, 2 columns
+2p      256x512    fakeregfile_128x64, 2 rows by 8 columns
+2p      192x520    fakeregfile_128x64, 2 rows by 9 columns, padded
+2p      64x100     fakeregfile_64x64, 2 columns
+2p      1,000x50   fakeregfile_128x64, 8 rows
+2p      64x64      flops
+2p      100x50     fakeregfile_128x64, 1 macro
+2p      32x200     fakeregfile_32x46, 5 columns
+======  =========  ====================================================
+
+Constraints
+-----------
+
+``i_clk`` is the only clock. Every other input and every output is timed with
+separate minimum and maximum delays. The neighbors of the block are registered
+on the same clock, so the maximum delays give them a fifth of the period, and
+the minimum delays stand for their clock-to-output time and their hold time.
+
+The neighbors also sit on the same clock tree, so their flops are clocked as
+late as the block's own. The port delays are therefore given against a virtual
+clock, ``io_clock``, whose source latency is the expected insertion delay of
+the tree. Before clock tree synthesis ``core_clock`` has the same ideal
+latency, so the port paths are timed as if both were zero. Without this, every
+input that feeds a macro directly would need about 300 ps of hold buffers once
+the clock is propagated. The insertion delay of 250 ps is an estimate from the
+three or four buffer levels that the flow builds for one unit at the slow
+corner. It is the only figure in the constraints that depends on the layout.
+Because the real tree is faster at the fast corner, output hold at that corner
+is checked with some pessimism. No input is given a
+driving cell, and there is no timing exception.
+
+==============================  ========
+Constraint                      Value
+==============================  ========
+clock period                    1,739 ps
+clock tree insertion delay      250 ps
+input delay, maximum            348 ps
+input delay, minimum            20 ps
+output delay, maximum           348 ps
+output delay, minimum           -20 ps
+==============================  ========
+
+The configuration follows the flow's ASAP7 settings for macros. Synthesis uses
+the slang frontend with ``-noabc`` in ``SYNTH_ARGS`` and no adder map. The flow
+optimizes at the slow corner (WC), and layout is checked for setup and hold at
+both the slow and the fast (BC) corner. The macro libraries have one corner,
+which is used at both. The macro halo is 2 um, and the core
+utilization is 40% with a placement density of 0.60. Hold is repaired to a
+margin of 30 ps, because the parasitic estimate used during repair differs from
+the extraction after routing.
+
+Running
+-------
+
+All targets are run from the repository root and write below
+``build/syn/<unit>``. ``UNIT`` names the top module (default ``brg_top``). A
+unit is read with ``rtl/brg.f``, every package in ``rtl``, and the file list of
+its own folder, so it can be run before it joins ``rtl/brg.f``. A top in
+``syn/test`` is found the same way. ``PARAMS`` passes top-level parameters as
+name and value pairs, for a run at reduced size, and names its own build
+folder. ``NUM_CORES`` defaults to the number of processors and should be set to
+2 on a shared machine.
+
+.. code-block:: none
+
+   make synth UNIT=brg_csr NUM_CORES=2
+   make pnr UNIT=brg_adapt NUM_CORES=2
+   make pnr UNIT=brg_match PARAMS="POSTED_ENTRIES 512 UNEXP_ENTRIES 512" NUM_CORES=2
+   make ram_equiv
+
+``make synth`` runs the flow's synthesis step and its post-synthesis report. It
+prints the area and cell count from the Yosys statistics and the macros used.
+The setup slack is taken twice, with ideal clocks and no wires. The first figure
+is the flow's own report. Synthesis leaves high-fanout nets unbuffered, and a
+net such as a row address that fans out to dozens of macros then takes
+nanoseconds, so ``syn/synth_timing.tcl`` repairs slew, capacitance and fanout
+as the floorplan step will, and times the design again. The second figure, with
+its start and end points, decides the result. The target fails if the flow
+fails or times out (one hour), if any figure is missing, or if the slack after
+repair is negative.
+
+``make pnr`` runs synthesis and then the whole flow to the final report. It
+refuses a top of more than 40,000 cells. After layout,
+``syn/pnr_report.tcl`` loads the routed design with its extracted parasitics
+and propagated clocks, counts the signal nets with two or more pins that carry
+wires, and reports the worst setup and hold slack at each corner. The target
+fails on an unrouted net, a router DRC violation (the last count in the detailed
+route log), a missing figure, or a negative slack at either corner.
+``make pnr_report`` takes the same report again from a finished layout.
+
+Results
+-------
+
+Each figure below was measured by the target named in its row, on the RTL
+present when it was run. Slack is the worst setup slack at the slow corner
+against the 1,739 ps period.
+
+The rows for brg_egress, brg_ingress and brg_syn_hdr_crc were measured with a
+bit-serial header CRC function. The function is now written as one constant
+XOR mask per CRC bit (the same CRC, checked equal on random inputs), and those
+units have not been synthesized again. brg_host_tx and brg_eject have changed
+since their rows were measured and have not been synthesized again either.
+The full design (``make synth`` with the default top) did not finish.
+
+.. list-table:: ``make synth UNIT=<top>``
+   :header-rows: 1
+
+   * - Top
+     - Cells
+     - Area (um2)
+     - Macros
+     - Slack (ps)
+     - Worst path after repair
+   * - brg_adapt
+     - 3,863
+     - 516
+     - none
+     - 720
+     - ``i_req_vc[0]`` to ``sel_ptr_r[1]``
+   * - brg_csr
+     - 22,352
+     - 3,083
+     - none
+     - 633
+     - ``i_evt_valid[0]`` to ``u_evt_fifo.data_r[1121]``
+   * - brg_e2e
+     - 57,060
+     - 33,356
+     - 96 fakeregfile_128x64
+     - 110
+     - ``u_track.f1_id_r[5]`` to ``o_ack_ready[0]``
+   * - brg_egress
+     - 45,189
+     - 10,408
+     - 16 fakeregfile_128x64
+     - -2,574
+     - ``u_buf`` read data through ``hdr_crc`` to ``u_out.data_r[1301]``
+   * - brg_eject
+     - 75,222
+     - 13,201
+     - 8 fakeregfile_128x64
+     - 239
+     - ``i_q_meta[108]`` to ``g_engine[1].u_engine.u_order.wr_ptr_r[3]``
+   * - brg_host_tx
+     - 102,868
+     - 26,082
+     - 44 fakeregfile_128x64
+     - -358
+     - ``i_id_valid`` through the dispatch choice to ``g_stream[1].u_queue.next_hdr_r[6]``
+   * - brg_ingress
+     - 58,150
+     - 13,634
+     - 20 fakeregfile_128x64
+     - -2,407
+     - ``s1_data_r[254]`` through ``hdr_crc`` to ``s2_crc_ok_r``
+   * - brg_match
+     - 121,302
+     - 268,550
+     - 56 fakeram7_2048x39, 1 fakeram7_256x32, 240 fakeregfile_128x64
+     - 243
+     - ``i_mreq[66]`` to ``o_cmd_tready``
+   * - brg_ord_tbl
+     - 62,149
+     - 43,096
+     - 128 fakeregfile_128x64
+     - 330
+     - ``init_busy_r`` to the write address of ``u_disp_lk``
+   * - brg_syn_fifo_ram
+     - 8,944
+     - 5,481
+     - 16 fakeregfile_128x64
+     - 752
+     - ``i_pop_ready`` to the row select of ``u_fifo.u_ram``
+   * - brg_syn_hdr_crc
+     - 3,032
+     - 547
+     - none
+     - -2,184
+     - ``fields_r[246]`` to the register of ``o_crc[27]``
+
+``brg_syn_fifo_ram`` is a 256 by 512 ``brg_fifo_ram`` and ``brg_syn_hdr_crc`` is
+``hdr_crc`` of ``brg_pkg`` between two registers. Both tops are in
+``syn/test``. The header CRC alone takes about 3.9 ns, because its bit-serial
+loop is mapped as a chain of about 35 XOR levels, and it is the whole of the
+egress and ingress failures. Before repair, the worst paths of ``brg_ord_tbl``
+(-681 ps) and ``brg_e2e`` (-1,783 ps) were unbuffered nets with fanouts of 64
+and 70. The worst path of ``brg_match`` runs from an input to an output through
+the unit, so it takes both port budgets.
+
+.. list-table:: ``make pnr UNIT=<top>``
+   :header-rows: 1
+
+   * - Top
+     - Routed nets
+     - Router DRC
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+   * - brg_adapt
+     - 4,263 of 4,263
+     - 0
+     - 478
+     - 98
+     - 851
+     - 22
+
+What was run and what was not
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make ram_equiv`` passed with seeds 1 and 7. ``make synth`` was run on every
+unit in the tables and on the two tops in ``syn/test``, one unit at a time and
+each on the RTL present when it was run. The units ``brg_e2e``, ``brg_egress``,
+``brg_ingress``, ``brg_match`` and ``brg_ord_tbl`` were synthesized before the
+target took the second timing figure, and for them ``syn/synth_timing.tcl`` was
+run afterwards on the same netlist. ``make synth`` with ``PARAMS`` was run once,
+on a 1,024 by 64 ``brg_syn_fifo_ram``. ``make pnr`` passed on ``brg_adapt``,
+which is the only layout that has finished. An earlier layout of ``brg_adapt``
+without the hold margin missed hold by 13 ps at the fast corner, on the output
+``o_sel_port[0]``.
+
+The following were not run to the end:
+
+* synthesis of the full design (``make synth`` on ``brg_top``), which was
+  stopped after two hours in technology mapping on a shared machine, so the
+  full design has no area, cell count or slack yet,
+* layout of ``brg_syn_fifo_ram``, which was stopped in detailed routing with
+  4,382 violations left after the first pass and had no hold margin,
+* layout of any unit of more than 30,000 cells, or of the full design, which
+  is far above 40,000 cells, and layout at reduced size,
+* layout of ``brg_csr`` (22,352 cells), which is small enough but was left out
+  for time,
+* the gate-level simulation of a synthesized netlist in Icarus from an unknown
+  state, for which the macro models are ready.

@@ -1,0 +1,68 @@
+export PLATFORM = asap7
+
+BRG_SYN_DIR := $(abspath $(dir $(DESIGN_CONFIG)))
+BRG_ROOT := $(abspath $(BRG_SYN_DIR)/..)
+
+# design or unit
+# UNIT names the top module. A unit takes the design file list, every package, and the
+# files of its own folder, so a unit can be run before it joins rtl/brg.f.
+UNIT ?= brg_top
+export DESIGN_NAME = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
+
+# file lists, with their -f includes expanded and other options dropped
+BRG_EXPAND = $(foreach word,$(1),$(if $(filter %.f,$(word)),$(call BRG_LIST_FILES,$(word)),$(word)))
+BRG_LIST_FILES = $(call BRG_EXPAND,$(filter-out -% +%,$(shell sed -e 's|//.*||' $(BRG_ROOT)/$(1) 2>/dev/null)))
+BRG_DESIGN_FILES := $(call BRG_LIST_FILES,rtl/brg.f)
+BRG_PACKAGES := $(patsubst $(BRG_ROOT)/%,%,$(wildcard $(BRG_ROOT)/rtl/*/*_pkg.sv))
+BRG_UNIT_FILE := $(firstword $(wildcard $(BRG_ROOT)/rtl/*/$(UNIT).sv $(BRG_SYN_DIR)/test/$(UNIT).sv))
+BRG_UNIT_DIR := $(patsubst %/,%,$(dir $(BRG_UNIT_FILE)))
+BRG_UNIT_LIST := $(wildcard $(BRG_UNIT_DIR)/*.f)
+BRG_UNIT_FILES := $(if $(BRG_UNIT_LIST),$(foreach list,$(BRG_UNIT_LIST),$(call BRG_LIST_FILES,$(patsubst $(BRG_ROOT)/%,%,$(list)))),$(patsubst $(BRG_ROOT)/%,%,$(BRG_UNIT_FILE)))
+
+ifeq ($(BRG_UNIT_FILE),)
+  $(error unit $(UNIT) not found in rtl/*/ or syn/test/)
+endif
+
+# the synthesis RAM wrappers take the place of the behavioral ones
+BRG_SYN_FILES := \
+  $(BRG_SYN_DIR)/ram/brg_ram_syn_pkg.sv \
+  $(BRG_SYN_DIR)/ram/brg_ram_macro_1p.sv \
+  $(BRG_SYN_DIR)/ram/brg_ram_macro_2p.sv \
+  $(BRG_SYN_DIR)/ram/brg_ram_1p.sv \
+  $(BRG_SYN_DIR)/ram/brg_ram_2p.sv
+BRG_BEHAVIORAL_RAMS := rtl/lib/brg_ram_1p.sv rtl/lib/brg_ram_2p.sv
+
+export VERILOG_FILES = $(BRG_SYN_FILES) \
+  $(addprefix $(BRG_ROOT)/,$(sort $(filter-out $(BRG_BEHAVIORAL_RAMS),$(BRG_PACKAGES) $(BRG_DESIGN_FILES) $(BRG_UNIT_FILES))))
+export SDC_FILE = $(BRG_SYN_DIR)/constraint.sdc
+
+# synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# macros the RAM wrappers can choose
+BRG_MACROS := \
+  fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_256x34 fakeram7_128x64 \
+  fakeram7_64x256 fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 \
+  fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(BRG_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(BRG_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# corners
+# The macro libraries have one corner, which is used at both.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# floorplan and placement
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO = 2 2
+
+# Hold is repaired with a margin, because the estimate used during repair differs from
+# the extraction after routing by a few picoseconds.
+export HOLD_SLACK_MARGIN ?= 30

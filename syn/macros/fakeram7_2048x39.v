@@ -1,0 +1,23 @@
+module fakeram7_2048x39 (
+    input         clk,
+    input         ce_in,
+    input         we_in,
+    input  [10:0] addr_in,
+    input  [38:0] wd_in,
+    output [38:0] rd_out
+);
+
+  brg_macro_model_1p #(
+      .DEPTH     (2048),
+      .WIDTH     (39),
+      .ADDR_WIDTH(11)
+  ) u_model (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
+
+endmodule

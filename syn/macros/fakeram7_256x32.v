@@ -1,0 +1,23 @@
+module fakeram7_256x32 (
+    input         clk,
+    input         ce_in,
+    input         we_in,
+    input  [ 7:0] addr_in,
+    input  [31:0] wd_in,
+    output [31:0] rd_out
+);
+
+  brg_macro_model_1p #(
+      .DEPTH     (256),
+      .WIDTH     (32),
+      .ADDR_WIDTH(8)
+  ) u_model (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
+
+endmodule

@@ -1,0 +1,23 @@
+module fakeram7_64x21 (
+    input         clk,
+    input         ce_in,
+    input         we_in,
+    input  [ 5:0] addr_in,
+    input  [20:0] wd_in,
+    output [20:0] rd_out
+);
+
+  brg_macro_model_1p #(
+      .DEPTH     (64),
+      .WIDTH     (21),
+      .ADDR_WIDTH(6)
+  ) u_model (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
+
+endmodule

@@ -1,0 +1,29 @@
+module fakeregfile_64x64 (
+    input         rclk,
+    input         ren_in,
+    input  [ 5:0] raddr_in,
+    output [63:0] rdata_out,
+    input         wclk,
+    input         wen_in,
+    input  [ 5:0] waddr_in,
+    input  [63:0] wdata_in,
+    input  [63:0] wmask_in
+);
+
+  brg_macro_model_2p #(
+      .DEPTH     (64),
+      .WIDTH     (64),
+      .ADDR_WIDTH(6)
+  ) u_model (
+      .rclk     (rclk),
+      .ren_in   (ren_in),
+      .raddr_in (raddr_in),
+      .rdata_out(rdata_out),
+      .wclk     (wclk),
+      .wen_in   (wen_in),
+      .waddr_in (waddr_in),
+      .wdata_in (wdata_in),
+      .wmask_in (wmask_in)
+  );
+
+endmodule

@@ -1,0 +1,149 @@
+# synthesis and layout on the OpenROAD flow, outside CI
+
+UNIT ?= brg_top
+PARAMS ?=
+NUM_CORES ?= $(shell nproc)
+SYNTH_TIMEOUT ?= 3600
+PNR_TIMEOUT ?= 21600
+PNR_CELL_LIMIT ?= 40000
+
+SYN_BUILD_DIR := $(or $(BUILD_DIR),build)/syn
+SYN_EMPTY :=
+SYN_SPACE := $(SYN_EMPTY) $(SYN_EMPTY)
+SYN_RUN := $(UNIT)$(if $(strip $(PARAMS)),_$(subst $(SYN_SPACE),_,$(strip $(PARAMS))))
+SYN_WORK := $(abspath $(SYN_BUILD_DIR)/$(SYN_RUN))
+SYN_STAGE_DIR = $(SYN_WORK)/$(1)/asap7/$(UNIT)/base
+
+# The flow runs from its own folder, so every path handed to it is absolute.
+SYN_FLOW := $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_WORK) UNIT=$(UNIT) \
+  NUM_CORES=$(NUM_CORES) $(if $(strip $(PARAMS)),VERILOG_TOP_PARAMS="$(PARAMS)")
+
+export TMPDIR := /tmp
+
+.PHONY: synth pnr pnr_report ram_equiv
+
+# worst of the paths in a report, one per path group
+SYN_WORST_PATH := on && /^Startpoint:/ { start = $$2 } on && /^Endpoint:/ { end = $$2 } \
+  on && /slack \(/ && (worst == "" || $$1 + 0 < worst + 0) { worst = $$1; path = start " to " end } \
+  END { if (path != "") print path }
+
+# synthesis
+# The area and cell count come from the flow's Yosys statistics. The setup slack is
+# taken twice with ideal clocks and no wires: from the flow's post-synthesis report,
+# and after high-fanout nets are buffered, which decides the result.
+define SYN_SYNTH
+	@if [ -z "$(FLOW_HOME)" ] || [ ! -f "$(FLOW_HOME)/Makefile" ]; then echo "synth: FLOW_HOME is not set"; exit 1; fi
+	@rm -rf $(SYN_WORK); mkdir -p $(SYN_WORK)
+	@echo "synth: $(SYN_RUN), log $(SYN_WORK)/synth.log"
+	@status=0; \
+	timeout $(SYNTH_TIMEOUT) $(SYN_FLOW) synth synth-report > $(SYN_WORK)/synth.log 2>&1 || \
+	  { echo "synth: flow failed or timed out, see $(SYN_WORK)/synth.log"; status=1; }; \
+	if [ $$status -eq 0 ]; then \
+	  $(SYN_FLOW) run RUN_SCRIPT=$(abspath syn/synth_timing.tcl) RUN_LOG_NAME_STEM=synth_timing \
+	    > $(SYN_WORK)/synth_timing.log 2>&1 || { echo "synth: timing after repair failed"; status=1; }; \
+	fi; \
+	repaired=$(SYN_WORK)/synth_timing.log; \
+	stat=$(call SYN_STAGE_DIR,reports)/synth_stat.txt; \
+	timing=$(call SYN_STAGE_DIR,reports)/1_Post_synthesis.rpt; \
+	area=$$(awk '/Chip area for module/ { print $$NF }' $$stat 2>/dev/null | tail -1); \
+	cells=$$(awk '$$NF == "cells" { print $$1 }' $$stat 2>/dev/null | tail -1); \
+	slack=$$(awk '/^worst slack max/ { print $$4 }' $$timing 2>/dev/null | tail -1); \
+	path=$$(awk '/report_checks -path_delay max/ { on = 1 } /report_checks -unconstrained/ { on = 0 } $(SYN_WORST_PATH)' $$timing 2>/dev/null); \
+	fixed=$$(awk '/^synth repaired/ { on = 1 } on && /^worst slack max/ { print $$4; exit }' $$repaired 2>/dev/null); \
+	fixed_path=$$(awk '/^synth repaired/ { on = 1 } $(SYN_WORST_PATH)' $$repaired 2>/dev/null); \
+	macros=$$(awk '$$NF ~ /^fake/ { printf "%s%s x%s", sep, $$NF, $$1; sep = ", " }' $$stat 2>/dev/null); \
+	[ -n "$$area" ] || { echo "synth: no area in $$stat"; status=1; }; \
+	[ -n "$$cells" ] || { echo "synth: no cell count in $$stat"; status=1; }; \
+	[ -n "$$slack" ] || { echo "synth: no worst setup slack in $$timing"; status=1; }; \
+	[ -n "$$path" ] || { echo "synth: no worst path in $$timing"; status=1; }; \
+	[ -n "$$fixed" ] || { echo "synth: no slack after repair in $$repaired"; status=1; }; \
+	[ -n "$$fixed_path" ] || { echo "synth: no worst path after repair in $$repaired"; status=1; }; \
+	if [ $$status -eq 0 ]; then \
+	  { echo "unit          $(SYN_RUN)"; \
+	    echo "area          $$area um2"; \
+	    echo "cells         $$cells"; \
+	    echo "macros        $${macros:-none}"; \
+	    echo "slack raw     $$slack ps at 1739 ps"; \
+	    echo "path raw      $$path"; \
+	    echo "slack         $$fixed ps at 1739 ps after fanout repair"; \
+	    echo "path          $$fixed_path"; } | tee $(SYN_WORK)/synth_summary.txt; \
+	  if [ $(SYN_SLACK_CHECK) = 1 ] && awk -v s="$$fixed" 'BEGIN { exit !(s < 0) }'; then \
+	    echo "synth: negative setup slack"; status=1; fi; \
+	fi; \
+	if [ $$status -ne 0 ]; then echo "synth FAILED"; else echo "synth passed"; fi; \
+	exit $$status
+endef
+
+synth:
+	$(SYN_SYNTH)
+
+# Layout goes ahead when the estimate before placement misses, because placement
+# buffers and resizes the paths it is based on.
+SYN_SLACK_CHECK := 1
+pnr: SYN_SLACK_CHECK := 0
+
+# layout
+# Setup and hold are read at both corners from the routed design with extracted
+# parasitics. The router's DRC count is the last one it reports. The report can be
+# taken again from a finished layout with make pnr_report.
+define SYN_PNR_REPORT
+	@status=0; \
+	report=$(SYN_WORK)/pnr_report.log; \
+	$(SYN_FLOW) run RUN_SCRIPT=$(abspath syn/pnr_report.tcl) RUN_LOG_NAME_STEM=pnr_report \
+	  > $$report 2>&1 || { echo "pnr: report failed, see $$report"; status=1; }; \
+	drc=$$(grep -h 'Number of violations' $(call SYN_STAGE_DIR,logs)/5_2_route.log 2>/dev/null | tail -1 | awk '{ print $$NF }' | tr -d .); \
+	nets=$$(awk '/^pnr nets:/ { print $$3, $$5 }' $$report 2>/dev/null); \
+	[ -n "$$drc" ] || { echo "pnr: no DRC count in the route log"; status=1; }; \
+	[ -n "$$nets" ] || { echo "pnr: no net count in $$report"; status=1; }; \
+	set -- $$nets; \
+	{ echo "unit          $(SYN_RUN)"; \
+	  echo "routed nets   $${1:-?} of $${2:-?}"; \
+	  echo "router DRC    $${drc:-?}"; \
+	  awk '/^pnr slack/ { printf "%-13s %s ps\n", $$3 " " $$4, $$5 }' $$report 2>/dev/null; } | tee $(SYN_WORK)/pnr_summary.txt; \
+	[ "$${1:-x}" = "$${2:-y}" ] || { echo "pnr: unrouted nets"; status=1; }; \
+	[ "$${drc:-x}" = 0 ] || { echo "pnr: router DRC violations"; status=1; }; \
+	[ "$$(awk '/^pnr slack/ && $$5 ~ /^-?[0-9.]+$$/' $$report 2>/dev/null | wc -l)" -eq 4 ] || \
+	  { echo "pnr: slack missing at a corner"; status=1; }; \
+	awk '/^pnr slack/ && $$5 < 0 { bad = 1 } END { exit !bad }' $$report 2>/dev/null && { echo "pnr: negative slack"; status=1; }; \
+	if [ $$status -ne 0 ]; then echo "pnr FAILED"; else echo "pnr passed"; fi; \
+	exit $$status
+endef
+
+pnr:
+	@if [ -z "$(FLOW_HOME)" ] || [ ! -f "$(FLOW_HOME)/Makefile" ]; then echo "pnr: FLOW_HOME is not set"; exit 1; fi
+	$(SYN_SYNTH)
+	@cells=$$(awk '$$1 == "cells" { print $$2 }' $(SYN_WORK)/synth_summary.txt); \
+	if [ "$$cells" -gt $(PNR_CELL_LIMIT) ]; then \
+	  echo "pnr: $(SYN_RUN) has $$cells cells, above $(PNR_CELL_LIMIT), so run a unit or reduced size"; exit 1; fi; \
+	echo "pnr: $(SYN_RUN), log $(SYN_WORK)/pnr.log"; \
+	timeout $(PNR_TIMEOUT) $(SYN_FLOW) finish > $(SYN_WORK)/pnr.log 2>&1 || \
+	  echo "pnr: flow failed or timed out, see $(SYN_WORK)/pnr.log"
+	$(SYN_PNR_REPORT)
+
+pnr_report:
+	$(SYN_PNR_REPORT)
+
+# equivalence of the tiled RAM wrappers with the behavioral ones
+# The behavioral wrappers are renamed in the build folder so that both can be built
+# into one testbench.
+SYN_EQUIV_DIR := $(SYN_BUILD_DIR)/equiv
+SYN_EQUIV_SEED ?= 1
+
+ram_equiv:
+	@mkdir -p $(SYN_EQUIV_DIR)
+	@sed 's/^module brg_ram_1p\b/module brg_ref_ram_1p/' rtl/lib/brg_ram_1p.sv > $(SYN_EQUIV_DIR)/brg_ref_ram_1p.sv
+	@sed 's/^module brg_ram_2p\b/module brg_ref_ram_2p/' rtl/lib/brg_ram_2p.sv > $(SYN_EQUIV_DIR)/brg_ref_ram_2p.sv
+	@verilator --binary --timing --assert --x-initial unique -O2 -CFLAGS -O2 -j 2 \
+	  -Mdir $(SYN_EQUIV_DIR)/obj -o sim.bin --top-module brg_ram_equiv_tb \
+	  syn/ram/brg_ram_syn_pkg.sv syn/ram/brg_ram_macro_1p.sv syn/ram/brg_ram_macro_2p.sv \
+	  syn/ram/brg_ram_1p.sv syn/ram/brg_ram_2p.sv syn/macros/*.v \
+	  $(SYN_EQUIV_DIR)/brg_ref_ram_1p.sv $(SYN_EQUIV_DIR)/brg_ref_ram_2p.sv \
+	  syn/test/brg_ram_1p_equiv.sv syn/test/brg_ram_2p_equiv.sv syn/test/brg_ram_equiv_tb.sv \
+	  > $(SYN_EQUIV_DIR)/build.log 2>&1 || { echo "ram_equiv: build failed, see $(SYN_EQUIV_DIR)/build.log"; exit 1; }
+	@timeout 600 $(SYN_EQUIV_DIR)/obj/sim.bin +verilator+rand+reset+2 +verilator+seed+$(SYN_EQUIV_SEED) \
+	  > $(SYN_EQUIV_DIR)/sim.log 2>&1; rc=$$?; \
+	grep -v '^- ' $(SYN_EQUIV_DIR)/sim.log; \
+	if [ $$rc -eq 0 ] && grep -qx 'TEST PASSED' $(SYN_EQUIV_DIR)/sim.log && \
+	   ! grep -qE '^(%Error|%Fatal|FAIL)' $(SYN_EQUIV_DIR)/sim.log; then echo "ram_equiv passed"; \
+	else echo "ram_equiv FAILED"; exit 1; fi
