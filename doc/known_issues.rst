@@ -24,9 +24,5 @@ Failing tests
 =========================  ====================================================
 Test                       Reason
 =========================  ====================================================
-unit/match cancel          cancel is not built
-unit/match resume_ctx      purge and context resume are not built
-unit/match bad_command     command errors for features not built differ from
-                           the specification
 top adaptive               82% delivered against the 95% target
 =========================  ====================================================

@@ -175,11 +175,8 @@ backpressure and the delivery delay.
 Tests
 -----
 
-Tests are listed in ``dv/unit/match/tests.txt``. Those that do not yet pass
-on the engine are in ``dv/unit/match/tests_later.txt`` and move to the first
-list when they pass. Both ``cancel`` and ``bad_command`` are there because
-the engine raises ERROR CTX_STATE for a cancel to a disabled or out-of-range
-context, where CANCEL_MISS is specified.
+Tests are listed in ``dv/unit/match/tests.txt``, and every one of them passes
+on the engine.
 
 ==================  ============================================================
 Test                Checks
