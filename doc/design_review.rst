@@ -30,8 +30,8 @@ table. The last column names the tests by their folder below ``dv`` and their na
        abandoned, the egress restarts at a head flit, and its own ingress
        closes its open packet and sends a fresh INIT. Data between INIT and
        INIT_ACK is dropped.
-     - Murphi link model (make model); unit/egress init_repeat, fresh_init,
-       restart, link_down; unit/ingress init_repeat, peer_restart; top
+     - Murphi link model (make model); unit/egress egress (its init_repeat,
+       fresh_init, restart and link_down parts); unit/ingress init_repeat, peer_restart; top
        init_drop, reset_traffic
    * - 2
      - A link drops in the middle of a MSG packet that was already matched.
@@ -156,7 +156,7 @@ table. The last column names the tests by their folder below ``dv`` and their na
      - minor
      - Ack records are held in their own eight-entry queue per egress port
        and formed into flits at the output.
-     - unit/egress ack_first and random (within the egress test)
+     - unit/egress egress (its ack_first and random parts)
    * - 17
      - An ANY_SOURCE post that stays posted while 2^31 newer posts are made
        loses to a newer exact post.
@@ -212,7 +212,8 @@ table. The last column names the tests by their folder below ``dv`` and their na
      - Sequence 0 is kept for the INIT after reset or link-up and asks the peer
        to start over; only it triggers a fresh INIT (1 to 15), and only when
        the ingress is not already waiting.
-     - Murphi link model (make model); unit/egress fresh_init
+     - Murphi link model (make model); unit/egress egress (its fresh_init
+       part)
    * - 23
      - A repeated INIT applied after the egress has started sending gives it
        more credits than the receiver has room for.
@@ -221,14 +222,14 @@ table. The last column names the tests by their folder below ``dv`` and their na
        its INIT_ACK arrived; a repeat of the last applied INIT changes nothing;
        a waiting ingress sends the INIT on every control flit and holds its
        returns.
-     - Murphi link model (make model); unit/egress init_repeat,
-       conservation
+     - Murphi link model (make model); unit/egress egress (its init_repeat
+       and conservation parts)
    * - 24
      - Returns that belong to an INIT from before a reset reach the egress
        after it and inflate its counters.
      - major
      - Returns at an egress with no INIT applied are ignored.
-     - Murphi link model (make model); unit/egress no_init
+     - Murphi link model (make model); unit/egress egress (its no_init part)
    * - 25
      - A node resets while the peer's egress has never received an INIT; the
        peer's ingress stays silent and one direction never gets credits.

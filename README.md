@@ -28,8 +28,9 @@ two-instance top-level testbench carries traffic end to end: host injection,
 egress, the fabric model, ingress, matching, ejection, and acks back to the
 sender. Matching handles exact and wildcard posts, messages, context enable,
 hand-off detection at the chain limit or a full store, and flow resume. Cancel,
-the purge that completes a hand-off or a disable, and context resume are not
-built yet. Timing at 575 MHz has not been measured. The full list is in
+disable with its purge, hand-off completion and context resume are built. Units synthesized one at a time on ASAP7 (`make synth UNIT=...`,
+outside CI) meet 575 MHz except the egress, the ingress and host injection;
+the full design has not been synthesized. The full list is in
 [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Documents
@@ -41,6 +42,7 @@ built yet. Timing at 575 MHz has not been measured. The full list is in
 | [doc/design_review.rst](doc/design_review.rst) | review cases, fixes and the tests that cover them |
 | [doc/verification.rst](doc/verification.rst), [doc/verification_match.rst](doc/verification_match.rst) | testbenches, reference models, test lists |
 | [doc/build.rst](doc/build.rst) | make targets and the test list format |
+| [doc/synthesis.rst](doc/synthesis.rst) | synthesis and layout flow, RAM mapping, per-unit timing |
 | [doc/known_issues.rst](doc/known_issues.rst) | features not built, failing tests, missed targets |
 
 Software sees the block through the register header `sw/brg_regs.h`.
@@ -54,7 +56,10 @@ make lint test elab
 This is the command that continuous integration runs (`.ci/run`, which also
 runs `make mutants`). It needs Verilator 5.052, slang, Yosys with `read_slang`
 and GNU make. `make model` runs the Murphi models of the link protocol and the
-free pipeline (needs the Debian package rumur); it is not part of CI.
+free pipeline (needs the Debian package rumur); `make synth` and `make pnr`
+run the OpenROAD flow on ASAP7 unit by unit (`UNIT=<module>`), since the whole
+design is far above the 40,000 cells a layout run takes. None of these three
+is part of CI.
 
 ## Measured results
 
@@ -66,7 +71,7 @@ free pipeline (needs the Debian package rumur); it is not part of CI.
 | matching engine share at chains of 16 | 29 of the 36 cycles | 20 | `make test` (unit/match latency_long) |
 | match rate over 64 contexts, chains of at most 2 | one decision per 4 cycles | one per 4.0 cycles | `make test` (unit/match match_rate) |
 | dispatch, two-flit packets at full host rate | one packet per cycle | 6,000 packets in 6,000 cycles | `make test` (top dispatch_rate) |
-| adaptive injection, one port's credit return at a quarter | 95% of 588.8 Gb/s | 82% (missed) | `make test` (top adaptive, known failing) |
+| adaptive injection, one port's credit return at a quarter | 95% of 588.8 Gb/s | 93.5% (missed) | `make test` (top adaptive, known failing) |
 
 The matched ejection latency from fabric flit to host header beat (16 and 36
 cycles) has not been measured at the top level; the rows above give the
