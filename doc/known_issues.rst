@@ -57,8 +57,22 @@ Weaknesses
   carries both an INIT and an INIT_ACK, and without the ingress putting its
   INIT on the egress's INIT_ACK flit; the ingress and the top-level tests
   cover both.
-- Mutant results are listed in ``build/mutants/results.tsv`` by ``make
-  mutants``; survivors are listed below.
+- Mutants (``make mutants``, deliberate one-line test bugs in
+  ``dv/mutants/mutants.tsv``): two survivors are waived as equivalent by
+  language semantics (rows 16 and 18, reasons in ``dv/mutants/waivers.tsv``)
+  and others are listed as known survivors
+  (``dv/mutants/known_survivors.tsv``): row 11 (the first post sequence is not
+  visible at the ports within the sequence limit), row 20 (changes only which
+  of two pending synthetic tails is closed first, an order the specification
+  leaves free), row 28 (the FRAMING counter for a head lost behind a pending
+  close is not checked by any test), row 26 (the purge's header lock
+  defaults; it survives the purge tests too, so a test is needed), and rows 29
+  and 32, which survived their first test sets and have been given the purge
+  tests or host_room as catching tests, not yet run against them. Row 7 survived its first test set
+  and is killed by the purge tests.
+  None of the survivors was proved equivalent with eqy. Rows 5, 6 and 9 left
+  the table (lines changed, or the fault did not build) and rows 31 to 33 were
+  drawn to replace them.
 
 Failing tests
 -------------

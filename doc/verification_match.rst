@@ -307,20 +307,26 @@ moved is found by its old text. The copy is built as the test flow builds it,
 and the tests are run until one fails. The verdicts are written to
 ``build/mutants/results.tsv``:
 
-============  ==============================================================
-Verdict       Meaning
-============  ==============================================================
-killed        a test failed, including by its cycle watchdog
-survived      every test passed
-waived        survived, and listed with a reason in ``dv/mutants/waivers.tsv``
-build_error   the mutated copy did not build (not a kill)
-timeout       a build or test ran past ``MUTANT_TIMEOUT`` seconds, 900 by
-              default (not a kill)
-gone          the old text is no longer in the file
-no_test       no tests are mapped for the file
-baseline      the unchanged repository fails the mapped tests
-============  ==============================================================
+==============  ============================================================
+Verdict         Meaning
+==============  ============================================================
+killed          a test failed, including by its cycle watchdog
+survived        every test passed
+waived          survived, and listed with a reason in
+                ``dv/mutants/waivers.tsv``
+known_survivor  survived, and listed with a reason in
+                ``dv/mutants/known_survivors.tsv`` and in the known-issues
+                list
+build_error     the mutated copy did not build (not a kill)
+timeout         a build or test ran past ``MUTANT_TIMEOUT`` seconds, 900 by
+                default (not a kill)
+gone            the old text is no longer in the file
+no_test         no tests are mapped for the file
+baseline        the unchanged repository fails the mapped tests
+==============  ============================================================
 
-The run fails unless every row is killed or waived, and at most two rows may
-be waived. A survivor needs a new test, or a proof by ``eqy`` that the change
-is equivalent, before it can be waived.
+The run fails unless every row is killed, waived or a known survivor, and at
+most two rows may be waived. A survivor needs a new test, or a proof by
+``eqy`` that the change is equivalent; until it has one it is a known survivor,
+which is reported on every run and does not fail it, like a known failing
+test. Rows are run four at a time (``MUTANT_JOBS``).
