@@ -37,7 +37,7 @@ Missed targets
 Weaknesses
 ----------
 
-- Designers flagged these long paths, not yet confirmed by synthesis of the
+- These long paths were found by reading the RTL, not yet confirmed by synthesis of the
   changed units: the dispatch decision of brg_host_tx (port choice, flow table,
   egress room and ID inputs to the take and allocation outputs in one cycle),
   the ingress-to-eject read grant, the matching issue decision and the walk

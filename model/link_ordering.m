@@ -13,7 +13,7 @@ const
   QLEN : 3;
   SEQS : 16;
   EVENTS : 2;
-  -- literal rule of the plan: every INIT at an initialized egress is a restart
+  -- the earlier rule: every INIT at an initialized egress is a restart
   LITERAL : false;
 
 type

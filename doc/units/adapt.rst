@@ -61,8 +61,8 @@ two cycles after it falls, within the 8-cycle limit. A port without
 initialized credits is masked but not reported down, so a pinned flow waits
 for its INIT rather than being dropped.
 
-Decisions where the plan is silent
-----------------------------------
+Decisions where the specification is silent
+-------------------------------------------
 
 * Ties go to the first tied port at or after the pointer, and the pointer moves
   past each winner, so equal ports are used in turn.

@@ -257,7 +257,7 @@ What the models leave out:
 
 Findings and the rules decided from them:
 
-#. The plan's rule that every INIT reaching an initialized egress is a peer
+#. The earlier rule that every INIT reaching an initialized egress is a peer
    restart makes the two ends restart each other forever (INIT ping-pong).
    Sequence number 0 is now reserved for the INIT sent after reset and after
    link-up, and asks the peer to start over. An INIT that an egress receives

@@ -285,8 +285,8 @@ Link down with many packets queued             Counter of open packets paid out
                                                as discard pulses
 =============================================  =================================
 
-Decisions where the plan is silent
-----------------------------------
+Decisions where the specification is silent
+-------------------------------------------
 
 * Room counts flits from allocation, so ``o_depth`` includes reserved room not
   yet written. The response reserve is a reserve of the buffer (requests see
