@@ -217,7 +217,7 @@ link       credit protocol with INIT, INIT_ACK and 4-bit          2,195,461
            messages in flight each way, staggered link-up, two
            resets or link drops per run
 order      ordered flows: one entry shared by two aliasing        31,826
-           flows, two ports with a fixed FIFO path each, two IDs,
+           flows, two ports with a FIFO path each, two IDs,
            three packets, acks in any order, timeouts of packets
            still in the fabric, port down, resume with and
            without re-pin

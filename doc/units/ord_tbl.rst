@@ -28,18 +28,18 @@ count is their difference modulo 2^13, which is exact because no more than
 4,096 packets are ever outstanding. Every table has one writer, and every
 reader has its own copy.
 
-===============  ===========  ==============================================
-Table            Size         Writer and reader
-===============  ===========  ==============================================
-dispatch, lookup 4,096 x 15   port and sent count; update stage writes,
-                              lookup reads
-sent, update     4,096 x 13   sent count; update stage writes and reads
-returned, lookup 4,096 x 13   returned count; decrement stage writes, lookup
-                              reads
-returned, dec    4,096 x 13   returned count; decrement stage writes and reads
-frozen           4,096 flops  freeze, timeout and resume
-kept             4,096 flops  timeout and resume with re-pin
-===============  ===========  ==============================================
+================  ===========  ==============================================
+Table             Size         Writer and reader
+================  ===========  ==============================================
+dispatch, lookup  4,096 x 15   port and sent count; update stage writes,
+                               lookup reads
+sent, update      4,096 x 13   sent count; update stage writes and reads
+returned, lookup  4,096 x 13   returned count; decrement stage writes, lookup
+                               reads
+returned, dec     4,096 x 13   returned count; decrement stage writes and reads
+frozen            4,096 flops  freeze, timeout and resume
+kept              4,096 flops  timeout and resume with re-pin
+================  ===========  ==============================================
 
 The four count tables are ``brg_ram_2p`` instances. The frozen and kept bits
 are flop arrays, because an update freeze, a timeout and a resume can each
