@@ -66,10 +66,10 @@ Weaknesses
   of two pending synthetic tails is closed first, an order the specification
   leaves free), row 28 (the FRAMING counter for a head lost behind a pending
   close is not checked by any test), row 26 (the purge's header lock
-  defaults; it survives the purge tests too, so a test is needed), and rows 29
-  and 32, which survived their first test sets and have been given the purge
-  tests or host_room as catching tests, not yet run against them. Row 7 survived its first test set
-  and is killed by the purge tests.
+  defaults; it survives the purge tests too, so a test is needed), and row 32,
+  which survived its first test set and has been given host_room as a
+  catching test, not yet run against it. Rows 7 and 29 survived their first
+  test sets and are killed by the purge tests.
   None of the survivors was proved equivalent with eqy. Rows 5, 6 and 9 left
   the table (lines changed, or the fault did not build) and rows 31 to 33 were
   drawn to replace them.
