@@ -65,11 +65,10 @@ Weaknesses
   visible at the ports within the sequence limit), row 20 (changes only which
   of two pending synthetic tails is closed first, an order the specification
   leaves free), row 28 (the FRAMING counter for a head lost behind a pending
-  close is not checked by any test), row 26 (the purge's header lock
-  defaults; it survives the purge tests too, so a test is needed), and row 32,
-  which survived its first test set and has been given host_room as a
-  catching test, not yet run against it. Rows 7 and 29 survived their first
-  test sets and are killed by the purge tests.
+  close is not checked by any test), and row 26 (the purge's header lock
+  defaults; it survives the purge tests too, so a test is needed). Rows 7, 29
+  and 32 survived their first test sets and are killed by tests added to them
+  (the purge tests and host_room).
   None of the survivors was proved equivalent with eqy. Rows 5, 6 and 9 left
   the table (lines changed, or the fault did not build) and rows 31 to 33 were
   drawn to replace them.
