@@ -328,7 +328,32 @@ package brg_pkg;
     logic nid_err;
     logic overrun;
     logic framing;
+    logic evt_lost;
   } ing_cnt_t;
+
+  // per-context counters: one increment set per lane and cycle
+  localparam int NUM_CTX_CNT = 9;
+  localparam int CTX_IDX_W = $clog2(NUM_CTX);
+  localparam int CNT_POST = 0;
+  localparam int CNT_MSG = 1;
+  localparam int CNT_MSG_MATCH = 2;
+  localparam int CNT_POST_MATCH = 3;
+  localparam int CNT_UNEXP = 4;
+  localparam int CNT_NOT_MATCHED = 5;
+  localparam int CNT_HANDOFF = 6;
+  localparam int CNT_CANCEL = 7;
+  localparam int CNT_REJECT = 8;
+
+  typedef struct packed {
+    logic [CTX_IDX_W-1:0]   ctx;
+    logic [NUM_CTX_CNT-1:0] inc;
+  } ctx_cnt_t;
+
+  // context table read for the register window
+  typedef struct packed {
+    logic [1:0]       state;
+    logic [SEQ_W-1:0] next_seq;
+  } ctx_peek_t;
 
   typedef struct packed {
     logic tx_pkt;
