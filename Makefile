@@ -18,7 +18,7 @@ export TMPDIR := /tmp
 
 HASH := $(shell printf '\043')
 
-.PHONY: lint elab test format FORCE
+.PHONY: lint elab test coverage format FORCE
 
 # lint
 # Without a top level, every library module in the file list is linted on its own.
@@ -101,22 +101,33 @@ TEST_LINES = $(wildcard $(TEST_LIST) $(KNOWN_FAILING))
 TEST_RESULTS := $(shell cat $(TEST_LINES) /dev/null | sed -e 's/$(HASH).*//' | \
   awk 'NF == 3 { dir = $$1; sub(/^dv\//, "", dir); sub(/\/$$/, "", dir); \
   print "$(SIM_DIR)/" dir "/" $$2 "." $$3 ".result" }' | sort -u)
-SIM_SOURCES := $(shell find rtl dv -type f \( -name '*.sv' -o -name '*.svh' -o -name '*.f' \
-  -o -name '*.vlt' -o -name 'top.txt' \) 2>/dev/null)
-VERILATOR_SIM_FLAGS := --binary --timing --assert --x-initial unique -O2 -CFLAGS -O2 \
-  -j $(VERILATOR_JOBS)
+# Test builds are instrumented for line, branch and user coverage, so make test also
+# collects what make coverage reports. The C++ is compiled at -O0 because the unit
+# tests run for well under a second and the compile dominates; the top level runs long
+# enough that -O1 pays for itself.
+SIM_CFLAGS ?= -O0
+SIM_CFLAGS_top ?= -O1
+VERILATOR_SIM_FLAGS := --binary --timing --assert --x-initial unique \
+  --coverage-line --coverage-user dv/coverage.vlt -j $(VERILATOR_JOBS)
+
+# A testbench is rebuilt only when a file Verilator read for it has changed, as listed
+# in its dependency file after the previous build.
+-include $(shell find $(SIM_DIR) -name deps.mk 2>/dev/null)
 
 # build status is "ok" or "failed", and a failed build is dated back so that it is retried
-$(SIM_DIR)/%/build.status: $(SIM_SOURCES) Makefile
+$(SIM_DIR)/%/build.status: dv/%/tb.f dv/%/top.txt dv/coverage.vlt Makefile
 	@mkdir -p $(@D)
 	@top=$$(cat dv/$*/top.txt 2>/dev/null | awk 'NF { print $$1; exit }'); \
-	rm -f $(@D)/sim.bin; \
+	rm -f $(@D)/sim.bin $(@D)/deps.mk; \
 	echo "building dv/$* ($$top)"; \
 	echo "dv/$* needs tb.f and top.txt" > $(@D)/build.log; \
 	if [ -n "$$top" ] && [ -f dv/$*/tb.f ] && \
-	   verilator $(VERILATOR_SIM_FLAGS) -f dv/$*/tb.f --top-module $$top \
+	   verilator $(VERILATOR_SIM_FLAGS) -CFLAGS $(or $(SIM_CFLAGS_$(subst /,_,$*)),$(SIM_CFLAGS)) \
+	     -f dv/$*/tb.f --top-module $$top \
 	     -Mdir $(@D) -o sim.bin > $(@D)/build.log 2>&1; then \
 	  echo ok > $@; \
+	  tr ' ' '\n' < $(@D)/V$${top}__ver.d | grep -E '^(rtl|dv)/' | sort -u | \
+	    awk -v target=$@ '{ print target ": " $$0; print $$0 ":" }' > $(@D)/deps.mk; \
 	else \
 	  echo "build of dv/$* failed, see $(@D)/build.log"; \
 	  echo failed > $@; touch -d @0 $@; \
@@ -132,8 +143,10 @@ $(SIM_DIR)/%.result: $$(dir $$@)build.status FORCE
 	if [ "$$(cat $$dir/build.status)" != ok ] || [ ! -x $$dir/sim.bin ]; then \
 	  echo "FAIL build failed" > $@; exit 0; \
 	fi; \
+	rm -f $(SIM_DIR)/$*.dat; \
 	timeout $(TEST_TIMEOUT) $$dir/sim.bin +test=$$test +seed=$$seed \
-	  +verilator+rand+reset+2 +verilator+seed+$$seed > $$log 2>&1; \
+	  +verilator+rand+reset+2 +verilator+seed+$$seed \
+	  +verilator+coverage+file+$(SIM_DIR)/$*.dat > $$log 2>&1; \
 	rc=$$?; \
 	if [ $$rc -eq 124 ]; then verdict="FAIL time-out"; \
 	elif [ ! -s $$log ]; then verdict="FAIL no log"; \
@@ -169,6 +182,18 @@ test: $(TEST_RESULTS)
 	echo "$$known_failed known failing, listed in $(KNOWN_FAILING) and not counted below"; \
 	echo "$$passed passed, $$((failed - known_failed)) failed"; \
 	[ $$((failed - known_failed)) -eq 0 ]
+
+# coverage
+# Read from the coverage data that every test of make test writes.
+COVERAGE_DIR := $(BUILD_DIR)/coverage
+
+coverage: test
+	@mkdir -p $(COVERAGE_DIR)
+	@python3 dv/coverage.py $(SIM_DIR) $(TEST_LIST) $(wildcard $(KNOWN_FAILING)) > $(COVERAGE_DIR)/report.txt; \
+	status=$$?; \
+	grep -E '^coverage' $(COVERAGE_DIR)/report.txt || { echo "coverage: no figures, see $(COVERAGE_DIR)/report.txt"; status=1; }; \
+	if [ $$status -ne 0 ]; then echo "coverage FAILED, see $(COVERAGE_DIR)/report.txt"; else echo "coverage passed"; fi; \
+	exit $$status
 
 include model/model.mk
 include dv/mutants/mutants.mk

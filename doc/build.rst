@@ -4,9 +4,11 @@ Build and test flow
 The design is described by one file list, ``rtl/brg.f``, with paths relative to
 the repository root in compile order. Every target below is run from the
 repository root and writes only below ``build/``. Continuous integration runs
-``.ci/run``, which installs the Debian packages it needs, checks that Verilator,
-slang, Yosys and Icarus Verilog are present, and then runs ``lint``, ``test``
-and ``elab``. All three always run, and the script fails if any of them fails.
+``.ci/run``, which installs the Debian packages it needs, checks that
+Verilator, slang, Yosys, SymbiYosys with its solvers and Icarus Verilog are
+present, and then runs ``lint``, ``test`` with ``coverage``, ``elab``,
+``mutants`` and ``formal``. Every step always runs, the script prints the time
+of each, and it fails if any of them fails.
 
 Make targets
 ------------
@@ -22,6 +24,11 @@ elab       Yosys reads the whole design with ``read_slang``, then runs
            ``hierarchy``, ``proc``, ``flatten`` and ``check``.
 test       Builds every testbench named in ``dv/tests.txt`` and runs each
            listed test.
+coverage   Runs ``test`` and reports line, branch and cover-point coverage of
+           the RTL from the data the tests wrote.
+mutants    Plants each row of ``dv/mutants/mutants.tsv`` in a copy of the
+           repository and runs its catching tests.
+formal     Runs the SymbiYosys proofs.
 format     Formats the SystemVerilog files in ``rtl/`` and ``dv/`` in place
            with ``verible-verilog-format``. It is not part of CI.
 =========  ====================================================================
@@ -60,13 +67,22 @@ top.txt    Name of the testbench top module.
 =========  ====================================================================
 
 Each testbench folder is built once into ``build/sim/<tb_dir>`` with
-``--binary --timing --assert --x-initial unique -O2`` and at most two compile
-jobs. Different folders can be built in parallel with ``make -j``. A test is
-run as
+``--binary --timing --assert --x-initial unique --coverage-line
+--coverage-user`` and at most two compile jobs, and every test of the folder
+runs on that one build. The C++ is compiled at ``-O0`` (``SIM_CFLAGS``),
+because a unit test runs for well under a second and the compile dominates.
+The top level is compiled at ``-O1`` (``SIM_CFLAGS_top``), which takes about
+half again as long to build as ``-O0`` and runs its longest test in 5 s
+instead of 110 s. Different folders can be built in parallel with ``make -j``.
+After a build, the files Verilator read for it are kept in
+``build/sim/<tb_dir>/deps.mk``, and the folder is rebuilt only when one of
+them, its ``tb.f``, its ``top.txt`` or the ``Makefile`` changes. A test is run
+as
 
 .. code-block:: none
 
-   sim.bin +test=<test_name> +seed=<seed> +verilator+rand+reset+2 +verilator+seed+<seed>
+   sim.bin +test=<test_name> +seed=<seed> +verilator+rand+reset+2 +verilator+seed+<seed> \
+     +verilator+coverage+file+build/sim/<tb_dir>/<test_name>.<seed>.dat
 
 with a limit of 20 minutes. Its log is written to
 ``build/sim/<tb_dir>/<test_name>.<seed>.log``. Seeds should be nonzero,
@@ -87,3 +103,22 @@ reported as known failures (``KNOWN FAIL``), each with its reason in the
 known-issues list. They are counted on a line of their own ahead of the closing
 line, which counts the other tests, and they do not make the target fail. Any
 other failure does.
+
+Coverage
+--------
+
+Coverage is collected on ``rtl/`` only; ``dv/coverage.vlt`` turns it off for
+the testbenches. ``make coverage`` runs ``dv/coverage.py`` on the data files of
+every line of ``dv/tests.txt`` and ``dv/known_failing.txt``. A line point
+counts as hit when any test hit it in any instance, and so does a branch point
+(each arm of an ``if``, ``case`` or ``?:``). Cover points are the ``cover
+property`` statements and covergroup bins of the design and of the bind files
+in ``dv/cover``. The target writes ``build/coverage/report.txt`` with the
+figures per file and the points not hit, and fails when line or branch
+coverage is below 90%, when a cover point was never hit, when a test has no
+data file, or on a line of a data file it cannot parse.
+
+Points that no test should reach are listed in ``dv/coverage_exclusions.tsv``
+as file, line or line range, and reason, one per line. A cover point is
+excluded with ``cover`` in the first column and a regular expression over its
+name in the second. Every exclusion needs its reason.

@@ -142,6 +142,12 @@ o_evt                  out    128     event record
 i_evt_ready            in     1       event taken
 o_posted_free          out    14      free posted entries
 o_unexp_free           out    14      free unexpected entries
+o_ctx_cnt_valid        out    1       counter increment set
+o_ctx_cnt              out    17      context 8, increment mask 9
+i_ctx_peek_valid       in     1       context read request
+i_ctx_peek_ctx         in     8       context to read
+o_ctx_peek_done        out    1       context read answer
+o_ctx_peek             out    34      state 2, next post sequence 32
 =====================  =====  ======  ==========================================
 
 The model is called at the handshake of each request and command, in the
@@ -229,7 +235,25 @@ resume_ctx          hand-off with results in flight, HANDOFF_DONE, posts and
 bad_command         BAD_COMMAND for ops 6 and 7, CTX_STATE for CTX_ENABLE and
                     RESUME_CTX in the wrong state, POST_REJECTED and
                     CANCEL_MISS for disabled and out-of-range contexts
+ctx_read            state and next post sequence read back through the context
+                    read against the model after enables (one near the wrap),
+                    stored posts and posts that take a header, reads under
+                    traffic answered within 8 cycles, disabled contexts
+purge_bound         a disable of a context with 8 headers and 8 posts on one
+                    exact bin while traffic of three other contexts keeps its
+                    exact, (context, tag) and (context, rank) bins held in
+                    every frame; DISABLE_DONE within the bound of the
+                    specification, taken with frames of 18 cycles
+purge_lock          cancels on a purged header's bins as posted bins, which
+                    meet no purge lock and must each be taken within 4 cycles
+                    of being offered; then messages on a purged header's
+                    unexpected bins, which must not be taken while the purge
+                    holds the header lock
 ==================  ============================================================
+
+Every test also checks the counter lane: the increments raised on
+``o_ctx_cnt`` are summed per context and bit and compared at the end with the
+counts worked out from the checked requests, commands, results and events.
 
 Measurements
 ~~~~~~~~~~~~
@@ -298,13 +322,30 @@ planted only in temporary copies of the RTL. Its columns are the row number,
 file, line, old text, new text, testbench folder, tests and seed. A row
 leaves the table only when it does not build or its line is gone.
 
-``make mutants`` runs ``dv/mutants/run.sh``, which takes all rows or, with
-``MUTANT_SELECT``, the rows of one path prefix or one row number. For each
-test set it first builds and runs the unchanged repository, because a kill
-counts only against a passing baseline. Each row is then applied to its own
-copy of the repository (without ``build/`` and ``.git``). A line that has
-moved is found by its old text. The copy is built as the test flow builds it,
-and the tests are run until one fails. The verdicts are written to
+``make mutants`` runs ``dv/mutants/run.py``, which takes all rows or, with
+``MUTANT_SELECT``, the rows of one path prefix or one row number. Each
+testbench is built once for all of its rows. The script copies the repository
+(without ``build/`` and ``.git``) once per testbench and plants every row of
+that testbench in the copy behind a run-time select, so that the copy holds
+both the old and the new text of each row:
+
+.. code-block:: none
+
+   old   if (close_evt_r[v]) begin
+   new   if (1'b1) begin
+   copy  if (((brg_mutant_pkg::sel == 1) ? (1'b1) : (close_evt_r[v]))) begin
+
+The select is the innermost parenthesized expression around the change (one
+part of a ``for`` header, one argument of a call), or else the right-hand side
+of the statement's assignment, which may span several lines. ``sel`` is read
+once from ``+mutant=<row>`` and is 0 by default. The copy is built as the test
+flow builds it, with ``-Wno-fatal`` so that a warning of one row does not stop
+the others. Every test set is first run with select 0, the unchanged design,
+because a kill counts only against a passing baseline. Each row's tests then
+run with its select until one fails. A row that has no expression to put
+behind the select, or a testbench whose shared build fails, is planted as
+plain text in a copy of its own and built alone, as before. A line that has
+moved is found by its old text. The verdicts are written to
 ``build/mutants/results.tsv``:
 
 ==============  ============================================================

@@ -13,7 +13,7 @@ trap 'rm -rf "$work"' EXIT
 
 if [ ! -f "$table" ]; then
   {
-    echo "# Deliberate test bugs: each row is a one-line fault that run.sh plants in a temporary copy of the RTL to check that a test catches it. None of them is ever applied to the product."
+    echo "# Deliberate test bugs: each row is a one-line fault that run.py plants in a temporary copy of the RTL to check that a test catches it. None of them is ever applied to the product."
     printf 'id\tfile\tline\told\tnew\ttb_dir\ttests\tseed\n'
   } >"$table"
 fi

@@ -3,4 +3,4 @@ MUTANT_SELECT ?=
 
 .PHONY: mutants
 mutants:
-	dv/mutants/run.sh $(MUTANT_SELECT)
+	python3 dv/mutants/run.py $(MUTANT_SELECT)

@@ -1,0 +1,5 @@
+`verilator_config
+
+// coverage is measured on the design only
+coverage_off -file "dv/*"
+coverage_off -file "syn/*"

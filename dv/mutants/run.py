@@ -1,0 +1,362 @@
+#!/usr/bin/env python3
+"""Run the deliberate test bugs of mutants.tsv against their catching tests.
+
+Each testbench is built once on a copy of the repository into which every row
+that maps to it is planted behind a run-time select (+mutant=<id>); select 0 is
+the unchanged design. A row whose line cannot be put behind a select is planted
+alone in a copy of its own and built separately. The product is never changed.
+
+usage: dv/mutants/run.py [rtl path prefix | row id]
+"""
+import os
+import re
+import shutil
+import subprocess
+import sys
+import tempfile
+from concurrent.futures import ThreadPoolExecutor
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+HERE = os.path.join(ROOT, "dv", "mutants")
+OUT = os.path.join(ROOT, "build", "mutants")
+LIMIT = int(os.environ.get("MUTANT_TIMEOUT", "900"))
+JOBS = max(1, int(os.environ.get("MUTANT_JOBS", "2")))
+CFLAGS = os.environ.get("MUTANT_CFLAGS", "-O0")
+SELECT_PKG = """package brg_mutant_pkg;
+  function automatic int unsigned plusarg();
+    int unsigned value = 0;
+    void'($value$plusargs("mutant=%d", value));
+    return value;
+  endfunction
+  int unsigned sel = plusarg();
+endpackage
+"""
+
+
+def read_rows(select):
+    rows = []
+    with open(os.path.join(HERE, "mutants.tsv")) as table:
+        for raw in table:
+            cols = raw.rstrip("\n").split("\t")
+            if len(cols) != 8 or not cols[0].isdigit():
+                continue
+            row = dict(zip(("id", "file", "line", "old", "new", "tb", "tests", "seed"), cols))
+            if select and select != row["id"] and not row["file"].startswith(select):
+                continue
+            rows.append(row)
+    return rows
+
+
+def read_notes(name):
+    notes = {}
+    path = os.path.join(HERE, name)
+    if os.path.exists(path):
+        for raw in open(path):
+            cols = raw.rstrip("\n").split("\t", 1)
+            if len(cols) == 2 and cols[0].isdigit():
+                notes[cols[0]] = cols[1]
+    return notes
+
+
+def copy_repo(dest):
+    os.makedirs(dest, exist_ok=True)
+    tar = subprocess.Popen(["tar", "--exclude=./build", "--exclude=./.git", "-cf", "-", "."],
+                           cwd=ROOT, stdout=subprocess.PIPE)
+    subprocess.run(["tar", "-xf", "-"], cwd=dest, stdin=tar.stdout, check=True)
+    tar.wait()
+
+
+def locate(lines, row):
+    """0-based index of the row's old line, or None when it is gone or not unique."""
+    number = int(row["line"])
+    if 0 < number <= len(lines) and lines[number - 1] == row["old"]:
+        return number - 1
+    hits = [i for i, text in enumerate(lines) if text == row["old"]]
+    return hits[0] if len(hits) == 1 else None
+
+
+# planting behind a select
+
+def groups(text):
+    """Matching bracket pairs (open index, close index, char) of one statement."""
+    pairs, stack = [], []
+    for i, char in enumerate(text):
+        if char in "([{":
+            stack.append((i, char))
+        elif char in ")]}":
+            if not stack:
+                return None
+            start, kind = stack.pop()
+            pairs.append((start, i, kind))
+    return pairs if not stack else None
+
+
+def top_level(text, char):
+    depth, hits = 0, []
+    for i, c in enumerate(text):
+        if c in "([{":
+            depth += 1
+        elif c in ")]}":
+            depth -= 1
+        elif c == char and depth == 0:
+            hits.append(i)
+    return hits
+
+
+def assignment(text):
+    """Index just past the first top-level assignment operator, or None."""
+    depth = 0
+    for i, c in enumerate(text):
+        if c in "([{":
+            depth += 1
+        elif c in ")]}":
+            depth -= 1
+        elif depth == 0 and c == "=":
+            before = text[i - 1] if i else ""
+            after = text[i + 1] if i + 1 < len(text) else ""
+            if after == "=" or before in "=!>":
+                continue
+            return i + 1
+    return None
+
+
+def plant(old, new, guard):
+    """The old statement text with new behind guard, or None."""
+    prefix = 0
+    while prefix < min(len(old), len(new)) and old[prefix] == new[prefix]:
+        prefix += 1
+    suffix = 0
+    while (suffix < min(len(old), len(new)) - prefix and
+           old[len(old) - 1 - suffix] == new[len(new) - 1 - suffix]):
+        suffix += 1
+    word = re.compile(r"[\w']")
+    while prefix > 0 and word.match(old[prefix - 1]):
+        prefix -= 1
+    while suffix > 0 and word.match(old[len(old) - suffix]):
+        suffix -= 1
+    start, end_old, end_new = prefix, len(old) - suffix, len(new) - suffix
+    shift = len(new) - len(old)
+    pairs = groups(old)
+    if pairs is None or groups(new) is None:
+        return None
+
+    def wrap(a, b_old):
+        b_new = b_old + shift
+        if not old[a:b_old].strip():
+            return None
+        return (old[:a] + f"(({guard}) ? ({new[a:b_new]}) : ({old[a:b_old]}))" + old[b_old:])
+
+    # innermost parenthesized group around the change
+    around = [p for p in pairs if p[0] < start and p[1] >= end_old and p[2] == "("]
+    if around:
+        open_at, close_at, _ = max(around, key=lambda p: p[0])
+        inner = old[open_at + 1:close_at]
+        cuts = [open_at] + [open_at + 1 + i for i in top_level(inner, ";")] + [close_at]
+        if len(cuts) > 2:
+            for lo, hi in zip(cuts, cuts[1:]):
+                if lo < start and hi >= end_old:
+                    if cuts.index(lo) != 1:
+                        return None
+                    return wrap(lo + 1, hi)
+            return None
+        cuts = [open_at] + [open_at + 1 + i for i in top_level(inner, ",")] + [close_at]
+        for lo, hi in zip(cuts, cuts[1:]):
+            if lo < start and hi >= end_old:
+                return wrap(lo + 1, hi)
+        return None
+
+    # otherwise the right-hand side of the statement's assignment
+    rhs = assignment(old)
+    ends = top_level(old, ";")
+    if rhs is None or not ends or start < rhs or end_old > ends[0]:
+        return None
+    return wrap(rhs, ends[0])
+
+
+def plant_row(lines, index, row):
+    """Plant one row into lines (a list, changed in place); False if it cannot."""
+    last = index
+    while ";" not in lines[last] and last + 1 < len(lines) and last - index < 8:
+        last += 1
+    header = re.match(r"\s*(end\s+else\s+)?(if|for)\b", row["old"]) is not None
+    if header:
+        last = index
+    old = " ".join(lines[index:last + 1])
+    new = " ".join([row["new"]] + lines[index + 1:last + 1])
+    planted = plant(old, new, f"brg_mutant_pkg::sel == {row['id']}")
+    if planted is None:
+        return False
+    lines[index] = planted
+    for i in range(index + 1, last + 1):
+        lines[i] = ""
+    return True
+
+
+# build and run
+
+def top_of(copy, tb):
+    for raw in open(os.path.join(copy, "dv", tb, "top.txt")):
+        if raw.split():
+            return raw.split()[0]
+    raise RuntimeError(f"no top in dv/{tb}/top.txt")
+
+
+def build(copy, tb, extra=()):
+    command = ["verilator", "--binary", "--timing", "--assert", "--x-initial", "unique",
+               "-Wno-fatal", "-CFLAGS", CFLAGS, "-j", "2", *extra, "-f", f"dv/{tb}/tb.f",
+               "--top-module", top_of(copy, tb), "--Mdir", "obj", "-o", "sim"]
+    with open(os.path.join(copy, "build.log"), "w") as log:
+        try:
+            done = subprocess.run(command, cwd=copy, stdout=log, stderr=subprocess.STDOUT,
+                                  timeout=LIMIT)
+        except subprocess.TimeoutExpired:
+            return False
+    return done.returncode == 0
+
+
+def run_test(copy, test, seed, mutant):
+    log_path = os.path.join(copy, f"run_{test}_{mutant}.log")
+    with open(log_path, "w") as log:
+        try:
+            done = subprocess.run(["obj/sim", f"+test={test}", f"+seed={seed}", f"+mutant={mutant}",
+                                   "+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+                                  cwd=copy, stdout=log, stderr=subprocess.STDOUT, timeout=LIMIT)
+        except subprocess.TimeoutExpired:
+            return "timeout"
+    text = open(log_path, errors="replace").read()
+    if (done.returncode == 0 and re.search(r"^TEST PASSED", text, re.M) and
+            not re.search(r"^(%Error|%Fatal|FAIL)", text, re.M)):
+        return "passed"
+    return "failed"
+
+
+def verdict_of(copy, row, mutant):
+    for test in row["tests"].split(","):
+        result = run_test(copy, test, row["seed"], mutant)
+        if result == "failed":
+            return "killed", f"by {test}"
+        if result == "timeout":
+            return "timeout", f"{test} ran past {LIMIT}s"
+    return "survived", ""
+
+
+def main():
+    select = sys.argv[1] if len(sys.argv) > 1 else ""
+    rows = read_rows(select)
+    if not rows:
+        print("no rows selected")
+        return 1
+    waivers, known = read_notes("waivers.tsv"), read_notes("known_survivors.tsv")
+    os.makedirs(OUT, exist_ok=True)
+    work = tempfile.mkdtemp(prefix="brg_mutants_")
+    results = {}
+
+    def record(row, verdict, detail, line=None):
+        if verdict == "survived" and row["id"] in waivers:
+            verdict, detail = "waived", waivers[row["id"]]
+        elif verdict == "survived" and row["id"] in known:
+            verdict, detail = "known_survivor", known[row["id"]]
+        results[row["id"]] = (row["file"], line or row["line"], verdict, detail)
+        print(f"{row['id']:<4} {verdict:<10} {row['file']}:{line or row['line']} {detail}", flush=True)
+
+    # one shared copy per testbench, rows planted behind the select
+    shared, alone = {}, []
+    for row in rows:
+        if row["tb"] == "-":
+            record(row, "no_test", "no test mapped")
+            continue
+        shared.setdefault(row["tb"], [])
+    copies = {}
+    for tb in shared:
+        copies[tb] = os.path.join(work, tb.replace("/", "_"))
+        copy_repo(copies[tb])
+        with open(os.path.join(copies[tb], "brg_mutant_pkg.sv"), "w") as pkg:
+            pkg.write(SELECT_PKG)
+    files = {}
+    for row in rows:
+        if row["tb"] == "-":
+            continue
+        copy = copies[row["tb"]]
+        path = os.path.join(copy, row["file"])
+        if (copy, path) not in files:
+            files[(copy, path)] = open(path).read().split("\n") if os.path.exists(path) else None
+        lines = files[(copy, path)]
+        index = None if lines is None else locate(lines, row)
+        if index is None:
+            record(row, "gone", "line not found")
+            continue
+        row["at"] = index + 1
+        if plant_row(lines, index, row):
+            shared[row["tb"]].append(row)
+        else:
+            alone.append(row)
+    for (copy, path), lines in files.items():
+        if lines is not None:
+            with open(path, "w") as out:
+                out.write("\n".join(lines))
+
+    def run_shared(tb):
+        copy, planted = copies[tb], shared[tb]
+        if not build(copy, tb, ["brg_mutant_pkg.sv"]):
+            # one row that does not build must not take the others down with it
+            shutil.copy(os.path.join(copy, "build.log"), os.path.join(OUT, f"build_{tb.replace('/', '_')}.log"))
+            print(f"shared build of dv/{tb} failed, building its rows alone", flush=True)
+            for row in planted:
+                run_alone(row)
+            return
+        for key in sorted({(r["tests"], r["seed"]) for r in planted}):
+            for test in key[0].split(","):
+                result = run_test(copy, test, key[1], 0)
+                if result != "passed":
+                    for row in planted:
+                        if (row["tests"], row["seed"]) == key:
+                            row["baseline"] = f"{test} {result}"
+        with ThreadPoolExecutor(max_workers=2) as pool:
+            for row, (verdict, detail) in zip(planted, pool.map(
+                    lambda r: ("baseline", "unchanged RTL: " + r["baseline"]) if "baseline" in r
+                    else verdict_of(copy, r, r["id"]), planted)):
+                record(row, verdict, detail, row["at"])
+
+    def run_alone(row):
+        copy = os.path.join(work, f"row_{row['id']}")
+        copy_repo(copy)
+        path = os.path.join(copy, row["file"])
+        lines = open(path).read().split("\n")
+        lines[row["at"] - 1] = row["new"]
+        with open(path, "w") as out:
+            out.write("\n".join(lines))
+        if not build(copy, row["tb"]):
+            shutil.copy(os.path.join(copy, "build.log"), os.path.join(OUT, f"build_{row['id']}.log"))
+            record(row, "build_error", f"see the build log of row {row['id']}", row["at"])
+            return
+        verdict, detail = verdict_of(copy, row, 0)
+        record(row, verdict, detail + " (built alone)", row["at"])
+        shutil.rmtree(copy, ignore_errors=True)
+
+    with ThreadPoolExecutor(max_workers=JOBS) as pool:
+        jobs = [pool.submit(run_shared, tb) for tb in shared if shared[tb]]
+        jobs += [pool.submit(run_alone, row) for row in alone]
+        for job in jobs:
+            job.result()
+    shutil.rmtree(work, ignore_errors=True)
+
+    with open(os.path.join(OUT, "results.tsv"), "w") as table:
+        table.write("id\tfile\tline\tverdict\tdetail\n")
+        for key in sorted(results, key=int):
+            table.write("\t".join([key, *map(str, results[key])]) + "\n")
+    counts = {}
+    for _, _, verdict, _ in results.values():
+        counts[verdict] = counts.get(verdict, 0) + 1
+    print()
+    for verdict in sorted(counts):
+        print(f"{counts[verdict]:>4} {verdict}")
+    print(f"{len(alone)} of {len(rows)} rows built alone")
+    if counts.get("waived", 0) > 2:
+        print("more than two waived survivors")
+        return 1
+    bad = [k for k, v in results.items() if v[2] not in ("killed", "waived", "known_survivor")]
+    return 1 if bad else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
