@@ -15,8 +15,8 @@ The file list is ``rtl/egress/egress.f``.
 Module            Contents
 ================  ============================================================
 brg_egress        link state, ack record queue, received control, credits,
-                  flit selection, control and ack flit forming, CRC stage,
-                  output queue, status and counters
+                  flit selection, control and ack flit forming, read and
+                  CRC stages, output queue, status and counters
 brg_egress_buf    flit RAM, free slots, per-VC linked queues, room and
                   occupancy, discard of packets written while the link is
                   down
@@ -37,7 +37,7 @@ bits                            flit
 free slots         192          brg_free_list, cleared when the link goes
                                 down
 ack records        8 x 152      brg_fifo
-output queue       3 x 518      brg_fifo, flit and sideband
+output queue       4 x 518      brg_fifo, flit and sideband
 =================  ===========  ==============================================
 
 The RAM holds flit data only. The head and tail bits sit in flops because they
@@ -85,8 +85,9 @@ Flit selection
 --------------
 
 Selection runs every cycle in which the output queue has space for one more
-flit counting the one in the CRC stage. Three entries cover the two-cycle loop
-from selection to the output queue, so the port sends one flit per cycle when
+flit counting those in the read and CRC stages. Four entries cover the
+three-cycle loop from selection to the output queue, so the port sends one
+flit per cycle when
 ``i_tx_ready`` is held high, and ``i_tx_ready`` does not reach the selection
 logic.
 
@@ -110,14 +111,16 @@ queue head moves to the next slot from the flop array. The slot is freed in
 the same cycle. It can be written again in the next cycle at the earliest,
 after the read has taken its data.
 
-CRC stage and output
---------------------
+Read and CRC stages and output
+------------------------------
 
-The cycle after selection holds the flit in the CRC stage. For a header flit
-the stage computes ``brg_pkg::hdr_crc`` over bits 255:0 of the RAM data, puts
-it in bits 287:256 and clears bits 511:288. For an ack flit it does the same
-on the fields formed at selection. Payload flits pass unchanged. The flit and
-its sideband then enter the three-entry output queue, whose head drives
+The cycle after selection is the read stage. It takes the RAM data of a data
+flit, or the fields formed at selection for a control or ack flit, clears bits
+511:256 of a header, control or ack flit, and registers the flit. The next
+cycle is the CRC stage. For a header or ack flit it computes
+``brg_pkg::hdr_crc`` over bits 255:0 of the registered flit and puts it in bits
+287:256. Control and payload flits pass unchanged. The flit and its sideband
+then enter the four-entry output queue, whose head drives
 ``o_tx_valid``, ``o_tx_data`` and ``o_tx_side`` and holds until
 ``i_tx_ready``.
 
@@ -130,7 +133,8 @@ data           0     VC    bit   bit   pool spent
 =============  ====  ====  ====  ====  =========================================
 
 A header flit written in cycle 0 on an idle port with credits is selected in
-cycle 1, is in the CRC stage in cycle 2 and is on ``o_tx_valid`` in cycle 3.
+cycle 1, is in the read stage in cycle 2 and in the CRC stage in cycle 3, and
+is on ``o_tx_valid`` in cycle 4.
 
 Ack flits
 ---------
@@ -209,16 +213,16 @@ head selected and its tail not) goes into drop mode: its remaining flits are
 taken from the queue one per cycle, without a RAM read or a credit, as they
 arrive from the engine, up to and including the tail. The next flit sent on
 that VC is a head. Drops use the queue pop in cycles in which no data flit is
-selected. Flits already in the CRC stage or the output queue still go out and
-are dropped by the peer, which has not yet received the INIT_ACK.
+selected. Flits already in the read or CRC stage or the output queue still go
+out and are dropped by the peer, which has not yet received the INIT_ACK.
 
 Link down
 ---------
 
 ``i_link_up`` is registered once. While the registered link is low, or
 ``i_run`` is low, or the block is in reset, the port is flushed: the queues,
-occupancies, free slots, ack records, CRC stage and output queue are cleared,
-the credits are zero, ``o_cr_ready`` is low, drop mode and the INIT_ACK owed
+occupancies, free slots, ack records, read and CRC stages and output queue are
+cleared, the credits are zero, ``o_cr_ready`` is low, drop mode and the INIT_ACK owed
 are cleared and ``o_hint`` is zero. ``o_tx_valid`` falls in the second cycle
 after ``i_link_up`` falls. Once the link is back, control flits can go at
 once, and ack and data flits wait until the port is confirmed again. ``o_ackrec_ready`` stays high while the link is down and
@@ -299,6 +303,20 @@ Decisions where the specification is silent
 * Control flits carry zero in VC, head, tail and pool.
 * Header flits have bits 511:288 cleared, whatever the engine wrote there.
 
+Timing
+------
+
+The flit RAM returns its read data about 220 ps after the clock edge, and the
+header CRC is an XOR tree over 256 bits. Computing the CRC straight on the RAM
+data missed 575 MHz, so the read stage registers the flit first and the CRC
+has a stage of its own. The output queue grew from three to four entries to
+keep one flit per cycle over the longer loop from selection, and the head flit
+latency went from 3 to 4 cycles.
+
+``make synth UNIT=brg_egress`` gives 48,434 cells, 10,932 um2 and 16
+fakeregfile_128x64 macros. The worst slack after fanout repair is 430 ps, on
+the path from ``i_rst_n`` to the room registers of the buffer.
+
 Verification
 ------------
 
@@ -360,7 +378,4 @@ reset                  reset in mid-traffic, then 20 cycles with ``i_run``
 The tests run in sequence in one simulation, together with the brg_adapt
 directed test, whatever ``+test`` names, and the testbench prints
 ``TEST PASSED`` when all of them pass. One run is about 150,000 cycles and
-delivers about 5,300 packets and 6,500 ack flits. Seeds 1 to 40 pass except 24
-and 32, which stop at the first clock edge, before reset has taken effect, on
-the address assertion of the RAM inside ``brg_free_list``, whose read is
-issued from the random initial state.
+delivers about 5,300 packets and 6,500 ack flits. Seeds 1 to 40 pass.

@@ -134,21 +134,21 @@ stalls that stream only.
 Class queues
 ------------
 
-Each class queue is a list of packets in admission order. The descriptor of
-every admitted packet is written at its header slot, and when the class
-already holds a packet the packet link of the previous tail is set to the new
-header slot. A link is written only behind a live tail, so a slot that has
-been freed is never written.
+Each class queue is a list of packets in admission order. The queue registers
+the writer's enqueue, and in the next cycle writes the descriptor at the
+packet's header slot and, when the class already holds a packet, sets the
+packet link of the previous tail to the new header slot. A link is written only
+behind a live tail, so a slot that has been freed is never written.
 
 Dispatch sees the oldest untaken packet of each class, held with the next one
 in a two-entry head register per class. A packet that arrives while nothing
 older of its class waits in the RAM goes straight into the head register in
-its header cycle. Otherwise a fetch reads its descriptor from the RAM, one
-fetch per stream per cycle chosen round-robin among classes with room in the
-head register. The fetch address is kept per class, and after a fetch the
-next address is the packet link of the fetched packet. A class refills one
-entry two cycles after dispatch takes one, so one class on one stream can be
-taken every second cycle, which is what two-flit packets need.
+the cycle after its header write. Otherwise a fetch reads its descriptor from
+the RAM, one fetch per stream per cycle chosen round-robin among classes with
+room in the head register. The fetch address is kept per class, and after a
+fetch the next address is the packet link of the fetched packet. A class
+refills one entry two cycles after dispatch takes one, so one class on one
+stream can be taken every second cycle, which is what two-flit packets need.
 
 Dispatch takes a head when it selects it, before the decision. When the
 decision fails the class is rewound: its head register is cleared, a fetch
@@ -182,49 +182,61 @@ Stage    Action
 =======  =================================================================
 S0       Round-robin over the 16 stream and class heads whose path can
          proceed. The head is taken from its queue.
-S1       Flow lookup request for an ordered packet (result in S3).
-S2       Port choice request with VC and flit count (result in S3).
-S3       Decision: send, drop or fail. Engine start, ID take, egress
-         allocation, class commit. Flow table update from a flop in the
-         next cycle.
+S1       Flow lookup request for an ordered packet (result in S3) and port
+         choice request with VC and flit count (result in S2).
+S2       Port check: which ports can take the packet in S3, and the port
+         from brg_adapt or the next usable one. Registered.
+S3       Decision on the flow lookup result, the ID and the engines: send,
+         drop or fail. Engine start, ID take, egress allocation, class
+         commit. Flow table update from a flop in the next cycle.
 =======  =================================================================
 
 A head can proceed in S0 when its class queue shows it, no choice of its
-stream is in S1, its engine is predicted free at S3, and either it is ordered
-and holds the next speculative tag, or it is unordered, an ID is offered and
-some port that is up showed room for it in the previous cycle. The engine
-prediction assumes that the choice of the same stream in S2 or S3, if any, is
-sent. Choices of one stream are at least two cycles apart, so the two streams
+stream is in S1, its class did not fail in the previous cycle, its engine is
+predicted free at S3, and either it is ordered and holds the next speculative
+tag, or it is unordered, an ID was offered in the previous cycle and some port
+that is up showed room for it in the previous cycle. The engine prediction
+assumes that the choice of the same stream in S2 or S3, if any, is sent.
+Choices of one stream are at least two cycles apart, so the two streams
 alternate at full rate.
 
-In S3 a packet is sent when its engine is free (idle, or reading its last flit
-this cycle), an ID is offered, and its port is usable: up, with room for the
-whole packet on the packet's VC, and not being written by the other engine.
-The port is the flow's pinned port for an ordered packet whose flow is busy.
-Otherwise it is the port from brg_adapt, or, when that port is not usable in
-S3, the next usable port after it in port order. An ordered packet of a frozen
-flow is dropped with FROZEN_DROP. One whose pinned port is down is dropped
-with PIN_DOWN_DROP and the flow is frozen. A drop needs a free engine, which
-walks the packet to free its slots and return its space, and a free drop
-event register. An ordered packet that is sent presents an update with the
-port to pin in the next cycle.
+S2 checks every port against the state that the decision of S3 in the same
+cycle leaves behind. A port is usable when it is up, has room for the whole
+packet on the packet's VC once the flits that S3 allocates on it in this cycle
+are counted, and the other engine has at most one flit of it left to read in
+the next cycle, counting the packet that S3 starts on that engine. The port is
+the one from brg_adapt, or, when that port is not usable, the next usable port
+after it in port order. The usable flags of all ports and this port are
+registered for S3.
 
-A choice that is neither sent nor dropped fails. Every younger choice of the
-same class in S0, S1 and S2 is killed, the class queue of each stream involved
-is rewound to its oldest killed or failed packet, and the speculative tag of
-the class returns to the committed tag. A failure therefore costs only the
-classes involved, and order within a class queue and within the ordered tags
-is kept.
+In S3 a packet is sent when its engine is free (idle, or reading its last flit
+this cycle), an ID is offered, and its port was found usable in S2 and is still
+up. The port is the flow's pinned port for an ordered packet whose flow is
+busy, otherwise the port found in S2. When the other engine reads its last
+flit of that port in this cycle, the packet starts with a delay and its header
+is read a cycle late. An ordered packet of a frozen flow is dropped with
+FROZEN_DROP. One whose pinned port is down is dropped with PIN_DOWN_DROP and
+the flow is frozen. A drop needs a free engine, which walks the packet to free
+its slots and return its space, and a free drop event register. An ordered
+packet that is sent presents an update with the port to pin in the next cycle.
+
+A choice that is neither sent nor dropped fails, and the failure is acted on
+from a register in the next cycle. Every younger choice of the same class in
+S1, S2 and S3 is killed, the class queue of each stream involved is rewound
+to its oldest killed or failed packet, the speculative tag of the class
+returns to the committed tag, and S0 does not select the class in that cycle.
+A failure therefore costs only the classes involved, and order within a class
+queue and within the ordered tags is kept.
 
 Engines
 -------
 
 An engine copies one packet at a time. A packet that starts on an idle engine
 has its header read in the decision cycle. One that starts while the engine
-reads the last flit of the previous packet has its header read in the next
-cycle, so an engine copies back to back at one flit per cycle. Every read slot
-is freed in the cycle of its read, and one flit of the packet's space is
-returned with it.
+reads the last flit of the previous packet, or with a delay, has its header
+read in the next cycle, so an engine copies back to back at one flit per
+cycle. Every read slot is freed from a register in the cycle after its read,
+and one flit of the packet's space is returned with it.
 
 Cut-through: when a packet starts while the writer is still writing it, the
 engine reads flit k only once the writer has written more than k flits. The
@@ -237,9 +249,11 @@ The read data is registered in the output stage. For the header flit, the
 packet ID, generation and ordered bit are filled in on the way. The egress
 computes the CRC. The sideband is ctrl 0, the packet's VC, head and tail, and
 pool 0 (the egress sets the pool). The two engines' output registers are
-multiplexed onto the port each one was given. A port is not usable by one
-engine while the other still has a flit of its packet to read, so the two
-never write one port in one cycle and packets never interleave on a port.
+multiplexed onto the port each one was given. A packet starts on a port only
+when the other engine has no flit of that port left to read after the current
+cycle, and it reads its header a cycle late when that engine reads its last
+flit of the port in the start cycle. The two engines therefore never write one
+port in one cycle and packets never interleave on a port.
 
 Events
 ------
@@ -255,10 +269,11 @@ Latency and rate
 ----------------
 
 On an idle block the header flit of a packet whose first beat is accepted in
-cycle 0 is on ``o_egr_wr_valid`` in cycle 7, ordered or not. The cycles are:
-skid buffer (1), header write and head bypass (1), S0 to S3 (3), header read
-in the decision cycle (1), output register (1). This leaves 7 cycles of the
-unordered and 9 of the ordered injection target for the egress.
+cycle 0 is on ``o_egr_wr_valid`` in cycle 8, ordered or not. The cycles are:
+skid buffer (1), header write (1), enqueue register and head bypass (1), S0
+to S3 (3), header read in the decision cycle (1), output register (1). This
+leaves 6 cycles of the unordered and 8 of the ordered injection target for the
+egress.
 
 With both streams at full rate in two-flit packets, one packet is dispatched
 per cycle, whatever the classes, and also with ordered packets mixed in.
@@ -275,9 +290,13 @@ Design decisions
   packet rises before the engine has finished the previous one.
 * The response pool is 65 flits in addition to the class reserves, leaving 62
   shared flits.
-* When the port from brg_adapt cannot take the packet in the decision cycle
-  (the other engine holds it, or its room fell), the next usable port is used,
-  so two engines that agree on the cheapest port do not halve the rate.
+* When the port from brg_adapt cannot take the packet in S3 (the other engine
+  holds it, or its room fell), the next usable port is used, so two engines
+  that agree on the cheapest port do not halve the rate.
+* A packet may follow the other engine's packet on a port with its header read
+  a cycle late, so after a two-flit packet of one stream, a packet of the
+  other stream for the same port, such as the next ordered packet of the same
+  flow, can be dispatched in the next cycle.
 * ``tkeep`` is not used. Zero-length packets are one beat.
 * The event source of host injection errors is the stream number. The detail of
   a drop event is the destination NID.
@@ -294,19 +313,55 @@ Two packets of one flow in S1 to S3            The first one's update is
                                                the second one's result at the
                                                latest, so the second sees the
                                                pin and count.
-Head taken, then the decision fails            Kill younger choices of the
-                                               class and rewind its queues.
+Allocation of S3 not yet in the egress room    S2 counts the flits that S3
+when S2 checks the port                        allocates on each port in the
+                                               same cycle.
+Head taken, then the decision fails            In the next cycle, kill younger
+                                               choices of the class, rewind
+                                               its queues and keep it from
+                                               selection for that cycle.
 Descriptor fetch returning into a rewound      Fetch dropped by a cancel flag
 class
 Engine reads a flit the writer has not         Cut-through check against the
 written                                        writer's flit count
 Two engines on one port                        Port not usable while the other
-                                               engine has reads left on it
+                                               engine has more than its last
+                                               read left on it; a packet
+                                               behind that read starts with a
+                                               delay
 Slot reused while its packet is still read     Slots freed only by the read;
                                                links written only behind a
                                                live tail
 Drop and front-end events of one stream        Oldest granted first
 =============================================  =================================
+
+Timing
+------
+
+Before the changes below, ``make synth UNIT=brg_host_tx`` missed 575 MHz by
+358 ps. The decision cycle took the ID offer, the port from brg_adapt, the
+egress room and the flow lookup result into the engine start, the ID take and
+the rewind of a failed choice, whose kill of the choice just selected ran back
+through head selection into the fetch address of the class queues.
+
+* The port check moved to S2. The port from brg_adapt, the egress room with
+  the allocation of S3 counted, and the other engine's hold are resolved there
+  and registered, so the lookup result in S3 only selects a registered flag.
+* A failure rewinds its class from a register in the next cycle, and selection
+  skips that class in that cycle, so no kill depends on the arbiter output.
+* Head selection takes the ID offer of the previous cycle. The decision checks
+  the live one.
+* The queue registers the writer's enqueue, which took the front end's
+  admission decision into the fetch address, and the engines free slots and
+  return space from a register a cycle after the read, which took the decision
+  into the free list and the space counters.
+
+The enqueue register adds one cycle to the latency of the unit. ``make synth
+UNIT=brg_host_tx`` now gives 103,879 cells, 26,185 um2 and 44
+fakeregfile_128x64 macros. The worst slack after fanout repair is 119 ps, on
+the path from ``i_port_down`` to the room hint of head selection. Before
+fanout repair the worst path, from ``i_flow_lk_port`` through the decision and
+the engine start to the freed-slot register, has -79 ps.
 
 Verification
 ------------

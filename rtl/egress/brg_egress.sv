@@ -50,7 +50,7 @@ module brg_egress
 
   localparam int SIDE_W = $bits(side_t);
   localparam int OUT_W = FLIT_W + SIDE_W;
-  localparam int OUT_DEPTH = 3;
+  localparam int OUT_DEPTH = 4;
   localparam int OUT_CNT_W = $clog2(OUT_DEPTH + 1);
   localparam int ACKQ_CNT_W = $clog2(ACK_REC_QUEUE + 1);
   localparam int MISS_W = CREDIT_W + 2;
@@ -146,14 +146,18 @@ module brg_egress
   ctrl_t ctrl_flit;
   ack_t ack_flit;
 
-  // output stage with crc
+  // read stage, then crc stage
   logic s2_valid_r;
   kind_e s2_kind_r;
   side_t s2_side_r;
   logic [HDR_FIELDS_W-1:0] s2_fields_r;
-  logic [HDR_FIELDS_W-1:0] s2_crc_in;
-  logic [CRC_W-1:0] s2_crc;
   logic [FLIT_W-1:0] s2_flit;
+  logic s3_valid_r;
+  logic s3_crc_r;
+  side_t s3_side_r;
+  logic [FLIT_W-1:0] s3_flit_r;
+  logic [CRC_W-1:0] s3_crc;
+  logic [FLIT_W-1:0] s3_flit;
   logic out_push_ready;
   logic out_valid;
   logic [OUT_W-1:0] out_data;
@@ -256,7 +260,7 @@ module brg_egress
   assign rx_return = rx_plain && applied_r;
 
   // issue select: control, then ack, then data vcs round-robin
-  assign out_room = (32'(out_count) + 32'(s2_valid_r)) < OUT_DEPTH;
+  assign out_room = (32'(out_count) + 32'(s2_valid_r) + 32'(s3_valid_r)) < OUT_DEPTH;
   assign data_ok = link_ok && cr_ready_r && !ack_owed_r;
 
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_credit
@@ -462,30 +466,46 @@ module brg_egress
     end
   end
 
-  // header crc in its own stage, on the read data or the formed ack
-  assign s2_crc_in = (s2_kind_r == KIND_DATA) ? rd_data[HDR_FIELDS_W-1:0] : s2_fields_r;
-  assign s2_crc = hdr_crc(s2_crc_in);
-
+  // the read data is registered before the crc; header and ack flits carry
+  // zero above the crc
   always_comb begin
     s2_flit = '0;
-    unique case (s2_kind_r)
-      KIND_CTRL: s2_flit[HDR_FIELDS_W-1:0] = s2_fields_r;
-      KIND_ACK: begin
-        s2_flit[HDR_FIELDS_W-1:0] = s2_fields_r;
-        s2_flit[CRC_LSB+:CRC_W]   = s2_crc;
-      end
-      default: begin
-        if (s2_side_r.head) begin
-          s2_flit[HDR_FIELDS_W-1:0] = rd_data[HDR_FIELDS_W-1:0];
-          s2_flit[CRC_LSB+:CRC_W]   = s2_crc;
-        end else begin
-          s2_flit = rd_data;
-        end
-      end
-    endcase
+    if (s2_kind_r != KIND_DATA) begin
+      s2_flit[HDR_FIELDS_W-1:0] = s2_fields_r;
+    end else if (s2_side_r.head) begin
+      s2_flit[HDR_FIELDS_W-1:0] = rd_data[HDR_FIELDS_W-1:0];
+    end else begin
+      s2_flit = rd_data;
+    end
   end
 
-  // output queue; its depth covers the two-cycle issue loop at one flit per cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || flush) begin
+      s3_valid_r <= 1'b0;
+    end else begin
+      s3_valid_r <= s2_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s2_valid_r) begin
+      s3_crc_r  <= (s2_kind_r == KIND_ACK) || (s2_kind_r == KIND_DATA && s2_side_r.head);
+      s3_side_r <= s2_side_r;
+      s3_flit_r <= s2_flit;
+    end
+  end
+
+  // header crc
+  assign s3_crc = hdr_crc(s3_flit_r[HDR_FIELDS_W-1:0]);
+
+  always_comb begin
+    s3_flit = s3_flit_r;
+    if (s3_crc_r) begin
+      s3_flit[CRC_LSB+:CRC_W] = s3_crc;
+    end
+  end
+
+  // output queue; its depth covers the three-cycle issue loop at one flit per cycle
   assign out_rst_n = i_rst_n && !flush;
 
   brg_fifo #(
@@ -494,9 +514,9 @@ module brg_egress
   ) u_out (
       .i_clk       (i_clk),
       .i_rst_n     (out_rst_n),
-      .i_push_valid(s2_valid_r),
+      .i_push_valid(s3_valid_r),
       .o_push_ready(out_push_ready),
-      .i_push_data ({s2_side_r, s2_flit}),
+      .i_push_data ({s3_side_r, s3_flit}),
       .o_pop_valid (out_valid),
       .i_pop_ready (i_tx_ready),
       .o_pop_data  (out_data),
@@ -576,7 +596,7 @@ module brg_egress
       issue_data |-> (q_first[data_grant_idx] != in_prog_r[data_grant_idx]))
   else $error("brg_egress: packets interleaved on one vc");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_valid_r |-> out_push_ready)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s3_valid_r |-> out_push_ready)
   else $error("brg_egress: output queue overrun");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(

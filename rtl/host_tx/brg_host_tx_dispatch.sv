@@ -94,25 +94,47 @@ module brg_host_tx_dispatch
   cand_t s3_r;
   logic [NUM_DATA_VCS-1:0][7:0] room_hint_r;
   logic [NUM_DATA_VCS-1:0][7:0] room_hint_nxt;
+  logic id_hint_r;
 
-  // decision
-  cand_t x;
+  // stage 2: port check against the state that stage 3 leaves behind
   logic [STREAM_W-1:0] other;
-  logic [VC_W-1:0] x_vc;
-  logic engine_free;
+  logic [7:0] pair_flits_r;
+  logic [NUM_PORTS-1:0][7:0] need;
+  logic y_blocks;
+  logic [NUM_PORTS-1:0] other_busy;
   logic [NUM_PORTS-1:0] usable;
   logic pick_valid;
   logic [PORT_W-1:0] pick_port;
+  logic [NUM_PORTS-1:0] usable_r;
+  logic pick_valid_r;
+  logic [PORT_W-1:0] pick_port_r;
+
+  // stage 3: decision
+  cand_t y;
+  logic [STREAM_W-1:0] y_other;
+  logic [VC_W-1:0] y_vc;
+  logic y_live;
+  logic engine_free;
+  logic pinned;
   logic pin_down;
-  logic send_ok;
+  logic port_ok;
   logic [PORT_W-1:0] send_port;
+  logic port_held;
+  logic port_last;
+  logic delay;
   logic send;
   logic drop;
   logic commit;
   logic fail;
-  logic kill_s0;
+
+  // a failure rewinds its class in the next cycle
+  logic fail_r;
+  logic [CLASS_W-1:0] fail_cls_r;
+  logic [STREAM_W-1:0] fail_stream_r;
+  logic [SLOT_W-1:0] fail_hdr_r;
   logic kill_s1;
   logic kill_s2;
+  logic kill_s3;
 
   // flow table update, from flops
   logic upd_valid_r;
@@ -151,7 +173,7 @@ module brg_host_tx_dispatch
     end
   end
 
-  // heads whose path can proceed
+  // heads whose path can proceed; the class of a failed choice waits for its rewind
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -159,11 +181,12 @@ module brg_host_tx_dispatch
         if (i_head_desc[s][c].ordered) begin
           path_ok = (i_head_desc[s][c].seq == seq_spec_r[c]);
         end else begin
-          path_ok = i_id_valid &&
+          path_ok = id_hint_r &&
               (room_hint_r[i_head_desc[s][c].rsp] >= 8'(i_head_desc[s][c].flits));
         end
         sel_req[s*NUM_CLASSES+c] = i_run && i_head_valid[s][c] && path_ok &&
-            engine_ok_pred[s] && !(s1_r.valid && s1_r.stream == STREAM_W'(s));
+            engine_ok_pred[s] && !(s1_r.valid && s1_r.stream == STREAM_W'(s)) &&
+            !(fail_r && fail_cls_r == CLASS_W'(c));
       end
     end
   end
@@ -194,26 +217,43 @@ module brg_host_tx_dispatch
     o_pop_cls = s0.cls;
   end
 
-  // stage 1: flow lookup, stage 2: port choice request
+  // stage 1: flow lookup and port choice requests
   assign o_flow_lk_valid = s1_r.valid && s1_r.desc.ordered;
   assign o_flow_lk_flow = s1_r.desc.flow[FLOW_W-1:0];
-  assign o_adapt_req_valid = s2_r.valid;
-  assign o_adapt_req_vc = s2_r.desc.rsp ? VC_RSP : VC_REQ;
-  assign o_adapt_req_flits = 7'(s2_r.desc.flits);
+  assign o_adapt_req_valid = s1_r.valid;
+  assign o_adapt_req_vc = s1_r.desc.rsp ? VC_RSP : VC_REQ;
+  assign o_adapt_req_flits = 7'(s1_r.desc.flits);
 
-  // stage 3: decision
-  assign x = s3_r;
-  assign other = ~x.stream;
-  assign x_vc = x.desc.rsp ? VC_RSP : VC_REQ;
-  assign engine_free = (i_eng_rem[x.stream] == '0) ||
-      (i_eng_rem[x.stream] == FLITS_W'(1) && i_eng_go[x.stream]);
+  // stage 2: the ports that can take the packet in the next cycle, after the
+  // decision of stage 3 in this cycle
+  assign other = ~s2_r.stream;
+
+  // the allocation of stage 3 is not yet in the egress room
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      need[p] = 8'(s2_r.desc.flits);
+      if (send && send_port == PORT_W'(p)) begin
+        need[p] = pair_flits_r;
+      end
+    end
+  end
+
+  // a port can be taken behind the other engine when that one has at most
+  // one flit of it left to read in the next cycle; the engine then reads the
+  // header a cycle late
+  assign y_blocks = send && y.stream == other &&
+      !((y.desc.flits == FLITS_W'(1)) ||
+      (y.desc.flits == FLITS_W'(2) && i_eng_rem[other] == '0 && !delay));
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      logic other_busy;
-      other_busy = (i_eng_rem[other] != '0) && !i_eng_drop[other] &&
-          (i_eng_port[other] == PORT_W'(p));
-      usable[p] = !i_port_down[p] && !other_busy && (i_egr_room[p][x.desc.rsp] >= 8'(x.desc.flits));
+      logic held;
+      held = ((i_eng_rem[other] > FLITS_W'(2)) ||
+          (i_eng_rem[other] == FLITS_W'(2) && !i_eng_go[other])) &&
+          !i_eng_drop[other] && (i_eng_port[other] == PORT_W'(p));
+      other_busy[p] = held || (y_blocks && send_port == PORT_W'(p));
+      usable[p] = !i_port_down[p] && !other_busy[p] &&
+          (i_egr_room[p][s2_r.desc.rsp] >= need[p]);
     end
   end
 
@@ -234,61 +274,99 @@ module brg_host_tx_dispatch
     end
   end
 
-  always_comb begin
-    pin_down  = 1'b0;
-    send_ok   = pick_valid;
-    send_port = pick_port;
-    if (x.desc.ordered && i_flow_lk_busy) begin
-      pin_down  = i_port_down[PORT_IDX_W'(i_flow_lk_port)];
-      send_ok   = usable[PORT_IDX_W'(i_flow_lk_port)];
-      send_port = i_flow_lk_port;
-    end
-    if (x.desc.ordered && (i_flow_lk_frozen || pin_down)) begin
-      send_ok = 1'b0;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      usable_r     <= '0;
+      pick_valid_r <= 1'b0;
+      pick_port_r  <= '0;
+      pair_flits_r <= '0;
+    end else begin
+      usable_r     <= usable;
+      pick_valid_r <= pick_valid;
+      pick_port_r  <= pick_port;
+      pair_flits_r <= 8'(s1_r.desc.flits) + 8'(s2_r.desc.flits);
     end
   end
 
-  assign send = x.valid && engine_free && i_id_valid && send_ok;
-  assign drop = x.valid && engine_free && !evt_valid_r && x.desc.ordered &&
+  // stage 3: decision on the flow lookup result, the id and the engines
+  assign y = s3_r;
+  assign y_other = ~y.stream;
+  assign y_vc = y.desc.rsp ? VC_RSP : VC_REQ;
+  assign y_live = y.valid && !kill_s3;
+  assign engine_free = (i_eng_rem[y.stream] == '0) ||
+      (i_eng_rem[y.stream] == FLITS_W'(1) && i_eng_go[y.stream]);
+
+  // the pinned port of a busy flow, otherwise the port checked in stage 2
+  assign pinned = y.desc.ordered && i_flow_lk_busy;
+  assign send_port = pinned ? i_flow_lk_port : pick_port_r;
+  assign port_ok = pinned ? usable_r[PORT_IDX_W'(i_flow_lk_port)] : pick_valid_r;
+  assign pin_down = pinned && i_port_down[PORT_IDX_W'(i_flow_lk_port)];
+
+  // the other engine still on the port reads its last flit in this cycle
+  assign port_held = (i_eng_rem[y_other] != '0) && !i_eng_drop[y_other] &&
+      (i_eng_port[y_other] == send_port);
+  assign port_last = (i_eng_rem[y_other] == FLITS_W'(1)) && i_eng_go[y_other];
+  assign delay = port_held;
+
+  assign send = y_live && engine_free && i_id_valid && port_ok &&
+      !(y.desc.ordered && (i_flow_lk_frozen || pin_down)) &&
+      !i_port_down[PORT_IDX_W'(send_port)] && (!port_held || port_last);
+  assign drop = y_live && engine_free && !evt_valid_r && y.desc.ordered &&
       (i_flow_lk_frozen || pin_down);
   assign commit = send || drop;
-  assign fail = x.valid && !commit;
+  assign fail = y_live && !commit;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fail_r <= 1'b0;
+    end else begin
+      fail_r <= fail;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    fail_cls_r    <= y.cls;
+    fail_stream_r <= y.stream;
+    fail_hdr_r    <= y.desc.hdr;
+  end
 
   // a failed choice returns every younger choice of its class to the queues
-  assign kill_s0 = fail && s0.valid && s0.cls == x.cls;
-  assign kill_s1 = fail && s1_r.valid && s1_r.cls == x.cls;
-  assign kill_s2 = fail && s2_r.valid && s2_r.cls == x.cls;
+  assign kill_s1 = fail_r && s1_r.valid && s1_r.cls == fail_cls_r;
+  assign kill_s2 = fail_r && s2_r.valid && s2_r.cls == fail_cls_r;
+  assign kill_s3 = fail_r && s3_r.valid && s3_r.cls == fail_cls_r;
 
+  // the oldest killed choice of the other stream sets its rewind
   always_comb begin
     o_rewind_valid = '0;
     o_rewind_hdr = '0;
-    o_rewind_cls = x.cls;
-    o_rewind_valid[x.stream] = fail;
-    o_rewind_hdr[x.stream] = x.desc.hdr;
-    if (kill_s0 && s0.stream == other) begin
-      o_rewind_valid[other] = 1'b1;
-      o_rewind_hdr[other]   = s0.desc.hdr;
+    o_rewind_cls = fail_cls_r;
+    o_rewind_valid[fail_stream_r] = fail_r;
+    o_rewind_hdr[fail_stream_r] = fail_hdr_r;
+    if (kill_s1 && s1_r.stream != fail_stream_r) begin
+      o_rewind_valid[s1_r.stream] = 1'b1;
+      o_rewind_hdr[s1_r.stream]   = s1_r.desc.hdr;
     end
-    if (kill_s1 && s1_r.stream == other) begin
-      o_rewind_valid[other] = 1'b1;
-      o_rewind_hdr[other]   = s1_r.desc.hdr;
+    if (kill_s2 && s2_r.stream != fail_stream_r) begin
+      o_rewind_valid[s2_r.stream] = 1'b1;
+      o_rewind_hdr[s2_r.stream]   = s2_r.desc.hdr;
     end
-    if (kill_s2 && s2_r.stream == other) begin
-      o_rewind_valid[other] = 1'b1;
-      o_rewind_hdr[other]   = s2_r.desc.hdr;
+    if (kill_s3 && s3_r.stream != fail_stream_r) begin
+      o_rewind_valid[s3_r.stream] = 1'b1;
+      o_rewind_hdr[s3_r.stream]   = s3_r.desc.hdr;
     end
   end
 
   always_comb begin
     o_commit_valid = '0;
-    o_commit_valid[x.stream] = commit;
-    o_commit_cls = x.cls;
+    o_commit_valid[y.stream] = commit;
+    o_commit_cls = y.cls;
     o_start_valid = '0;
-    o_start_valid[x.stream] = commit;
+    o_start_valid[y.stream] = commit;
     o_start = '0;
-    o_start.desc = x.desc;
-    o_start.cls = x.cls;
+    o_start.desc = y.desc;
+    o_start.cls = y.cls;
     o_start.drop = drop;
+    o_start.delay = delay;
     o_start.port = send_port;
     o_start.pkt_id = i_id;
     o_start.gen = i_id_gen;
@@ -297,17 +375,17 @@ module brg_host_tx_dispatch
   assign o_id_take = send;
   always_comb begin
     o_id_rec         = '0;
-    o_id_rec.flow    = brg_pkg::FLOW_W'(x.desc.flow[FLOW_W-1:0]);
-    o_id_rec.ordered = x.desc.ordered;
-    o_id_rec.cookie  = x.desc.cookie;
-    o_id_rec.dst_nid = x.desc.dst_nid;
+    o_id_rec.flow    = brg_pkg::FLOW_W'(y.desc.flow[FLOW_W-1:0]);
+    o_id_rec.ordered = y.desc.ordered;
+    o_id_rec.cookie  = y.desc.cookie;
+    o_id_rec.dst_nid = y.desc.dst_nid;
   end
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       o_egr_alloc_valid[p] = send && (send_port == PORT_W'(p));
-      o_egr_alloc_vc[p]    = x_vc;
-      o_egr_alloc_flits[p] = 7'(x.desc.flits);
+      o_egr_alloc_vc[p]    = y_vc;
+      o_egr_alloc_flits[p] = 7'(y.desc.flits);
     end
   end
 
@@ -315,14 +393,14 @@ module brg_host_tx_dispatch
   always_comb begin
     seq_spec_nxt   = seq_spec_r;
     seq_commit_nxt = seq_commit_r;
-    if (s0.valid && s0.desc.ordered && !kill_s0) begin
+    if (s0.valid && s0.desc.ordered) begin
       seq_spec_nxt[s0.cls] = seq_spec_r[s0.cls] + SEQ_ONE;
     end
-    if (commit && x.desc.ordered) begin
-      seq_commit_nxt[x.cls] = seq_commit_r[x.cls] + SEQ_ONE;
+    if (commit && y.desc.ordered) begin
+      seq_commit_nxt[y.cls] = seq_commit_r[y.cls] + SEQ_ONE;
     end
-    if (fail) begin
-      seq_spec_nxt[x.cls] = seq_commit_r[x.cls];
+    if (fail_r) begin
+      seq_spec_nxt[fail_cls_r] = seq_commit_r[fail_cls_r];
     end
   end
 
@@ -347,17 +425,18 @@ module brg_host_tx_dispatch
       seq_spec_r   <= '0;
       seq_commit_r <= '0;
       room_hint_r  <= '0;
+      id_hint_r    <= 1'b0;
     end else begin
       s1_r         <= s0;
       s2_r         <= s1_r;
       s3_r         <= s2_r;
-      s1_r.valid   <= s0.valid && !kill_s0;
       s2_r.valid   <= s1_r.valid && !kill_s1;
       s3_r.valid   <= s2_r.valid && !kill_s2;
       seq_alloc_r  <= seq_alloc_nxt;
       seq_spec_r   <= seq_spec_nxt;
       seq_commit_r <= seq_commit_nxt;
       room_hint_r  <= room_hint_nxt;
+      id_hint_r    <= i_id_valid;
     end
   end
 
@@ -370,8 +449,8 @@ module brg_host_tx_dispatch
       upd_send_r   <= 1'b0;
       upd_freeze_r <= 1'b0;
     end else begin
-      upd_valid_r  <= (send && x.desc.ordered) || (drop && pin_down);
-      upd_flow_r   <= x.desc.flow[FLOW_W-1:0];
+      upd_valid_r  <= (send && y.desc.ordered) || (drop && pin_down);
+      upd_flow_r   <= y.desc.flow[FLOW_W-1:0];
       upd_port_r   <= send_port;
       upd_send_r   <= send;
       upd_freeze_r <= drop && pin_down;
@@ -387,9 +466,9 @@ module brg_host_tx_dispatch
   // drop event
   always_comb begin
     evt_body        = '0;
-    evt_body.detail = 32'(x.desc.dst_nid);
-    evt_body.cookie = x.desc.cookie;
-    evt_body.source = 4'(x.stream);
+    evt_body.detail = 32'(y.desc.dst_nid);
+    evt_body.cookie = y.desc.cookie;
+    evt_body.source = 4'(y.stream);
     evt_body.code   = i_flow_lk_frozen ? ERR_FROZEN_DROP : ERR_PIN_DOWN_DROP;
   end
 
@@ -405,7 +484,7 @@ module brg_host_tx_dispatch
 
   always_ff @(posedge i_clk) begin
     if (drop) begin
-      evt_stream_r <= x.stream;
+      evt_stream_r <= y.stream;
       evt_r.kind   <= EVT_ERROR;
       evt_r.body   <= evt_body;
     end
@@ -428,19 +507,28 @@ module brg_host_tx_dispatch
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       send |-> !i_port_down[PORT_IDX_W'(send_port)] &&
-      i_egr_room[PORT_IDX_W'(send_port)][x.desc.rsp] >= 8'(x.desc.flits))
+      i_egr_room[PORT_IDX_W'(send_port)][y.desc.rsp] >= 8'(y.desc.flits))
   else $error("brg_host_tx_dispatch: packet sent to a port that cannot take it");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(send && drop))
   else $error("brg_host_tx_dispatch: packet both sent and dropped");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s3_r.valid && s3_r.desc.ordered |-> s3_r.desc.seq == seq_commit_r[s3_r.cls])
+      y_live && y.desc.ordered |-> y.desc.seq == seq_commit_r[y.cls])
   else $error("brg_host_tx_dispatch: ordered packet out of turn");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(s1_r.valid && s2_r.valid && s1_r.stream == s2_r.stream))
+      !(s1_r.valid && s2_r.valid && s1_r.stream == s2_r.stream) &&
+      !(s2_r.valid && s3_r.valid && s2_r.stream == s3_r.stream))
   else $error("brg_host_tx_dispatch: two choices of one stream in adjacent stages");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      send |-> !port_held || (port_last && delay))
+  else $error("brg_host_tx_dispatch: packet sent to a port the other engine still reads");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fail_r |-> !(s0.valid && s0.cls == fail_cls_r))
+  else $error("brg_host_tx_dispatch: class selected in the cycle of its rewind");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) drop |-> !evt_valid_r)
   else $error("brg_host_tx_dispatch: drop event over a pending one");

@@ -56,13 +56,22 @@ module brg_host_tx_engine
   logic busy_start;
   logic written;
   logic go;
+  // the delay bit acts at the start only
+  /* verilator lint_off UNUSEDSIGNAL */
   start_t rd_pkt;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic rd_head;
   logic rd_tail;
   logic [TAKE_POOL_W-1:0] rd_left_pool;
   logic [TAKE_POOL_W-1:0] rd_left_shared;
   logic rel_pool;
   logic rel_shared;
+  release_t rel;
+
+  // slot free and space return
+  logic free_valid_r;
+  logic [SLOT_W-1:0] free_slot_r;
+  release_t rel_r;
 
   // read stage
   logic rd_valid_r;
@@ -82,8 +91,9 @@ module brg_host_tx_engine
   logic [FLIT_W-1:0] stamped;
   hdr_t stamp_hdr;
 
-  assign idle_start = i_start_valid && (rem_r == '0);
-  assign busy_start = i_start_valid && (rem_r != '0);
+  // a delayed start waits a cycle like a start behind the last flit
+  assign idle_start = i_start_valid && (rem_r == '0) && !i_start.delay;
+  assign busy_start = i_start_valid && ((rem_r != '0) || i_start.delay);
 
   // a flit of the packet still being written is read only once it is in
   assign written = hdr_pend_r || !(cut_r && i_cur_busy) || (idx_r < i_cur_count);
@@ -104,9 +114,26 @@ module brg_host_tx_engine
     end
   end
 
-  // every flit read is freed at once, the ram has already latched it
-  assign o_free_valid = o_rd_en;
-  assign o_free_slot = o_rd_slot;
+  // every flit read is freed from a register in the next cycle, with its
+  // space, which keeps the start decision off the free list and the space
+  // counters
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_valid_r <= 1'b0;
+    end else begin
+      free_valid_r <= o_rd_en;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    free_slot_r <= o_rd_slot;
+    rel_r       <= rel;
+  end
+
+  assign o_free_valid = free_valid_r;
+  assign o_free_slot = free_slot_r;
+  assign o_rel_valid = free_valid_r;
+  assign o_rel = rel_r;
 
   // space goes back a flit per read, shared space first and the class reserve last
   assign rd_left_pool = idle_start ? i_start.desc.take_pool : left_pool_r;
@@ -114,12 +141,11 @@ module brg_host_tx_engine
   assign rel_shared = (rd_left_shared != '0);
   assign rel_pool = !rel_shared && (rd_left_pool != '0);
 
-  assign o_rel_valid = o_rd_en;
   always_comb begin
-    o_rel        = '0;
-    o_rel.cls    = rd_pkt.cls;
-    o_rel.pool   = rel_pool;
-    o_rel.shared = rel_shared;
+    rel        = '0;
+    rel.cls    = rd_pkt.cls;
+    rel.pool   = rel_pool;
+    rel.shared = rel_shared;
   end
 
   // packet state
@@ -239,7 +265,8 @@ module brg_host_tx_engine
   assign o_port = pkt_r.port;
 
   // assertions
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_start |-> rem_r == ONE_FLIT && go)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      busy_start |-> (rem_r == ONE_FLIT && go) || (rem_r == '0 && i_start.delay))
   else $error("brg_host_tx_engine: start while the engine is busy");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

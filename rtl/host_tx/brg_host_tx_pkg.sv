@@ -45,11 +45,12 @@ package brg_host_tx_pkg;
     desc_t               desc;
   } cand_t;
 
-  // packet handed to an engine
+  // packet handed to an engine; with delay set the header is read a cycle late
   typedef struct packed {
     desc_t               desc;
     logic [CLASS_W-1:0]  cls;
     logic                drop;
+    logic                delay;
     logic [PORT_W-1:0]   port;
     logic [PKT_ID_W-1:0] pkt_id;
     logic [GEN_W-1:0]    gen;
