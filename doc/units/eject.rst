@@ -3,10 +3,10 @@ brg_eject: host ejection
 
 brg_eject moves packets from the four ingress buffers onto the two host
 ejection streams. It has one engine per stream. An engine reads the queues of
-its own stream in every port, one flit per granted cycle, into a small
-prefetch buffer per port, and sends the packets on its stream back to back.
-brg_eject also keeps the match results of every port and puts them into the
-header beat.
+its own stream in every port through that port's read port for its stream,
+one flit per cycle, into a small prefetch buffer per port, and sends the
+packets on its stream back to back. brg_eject also keeps the match results of
+every port and puts them into the header beat.
 
 The file list is ``rtl/eject/eject.f``. It needs ``brg_rx_pkg`` from
 ``rtl/ingress/ingress.f``.
@@ -34,19 +34,20 @@ Packet choice
 
 An engine that is not inside a packet picks a new one in the same cycle in
 which it reads that packet's header. A queue head is a candidate when it is a
-head flit, the engine's prefetch buffer for that port has room, and:
+head flit, the engine's read port on that port is granted, its prefetch buffer
+for that port has room, and:
 
 - the packet is complete (``o_ej_q_done``), or the same port and VC hold no
   flits for the other stream, and
 - it is not a request-VC MSG, or its result is present.
 
-Responses are taken first, round-robin over ports. Otherwise requests go
-round-robin within the first non-empty tier of three: complete requests on a
-port the other engine is not inside a packet on; then requests that are
-complete or on such a port; then any candidate. A packet still arriving is
-read at link pace, and two engines on one port share its read port, so the
-first tier keeps the host stream full under load. The tiers only reorder
-candidates, so the cut-through rule below is unchanged.
+The engine takes the first non-empty tier of four, round-robin over ports
+within it: complete responses, complete requests, responses still arriving,
+requests still arriving. A packet still arriving is read at link pace, which
+leaves the host stream idle between its flits, so a complete packet goes
+first. The tiers only reorder candidates, so the cut-through rule below is
+unchanged. The two engines read through separate read ports and do not
+depend on each other's choice.
 
 The cut-through rule prevents a deadlock. Without it, a request cut through
 for one stream can hold the last shared credit that the other stream's
@@ -54,20 +55,23 @@ responses need, and those responses then wait until the first stream drains.
 
 Once started, a packet is read to its tail, one flit per granted cycle, as its
 flits arrive. An engine requests a port only when its prefetch buffer for that
-port has room for one more flit, counting the flit in flight. The ingress
-grants its read port to the ack queue first, so an engine's request can be
-refused in any cycle.
+port has room for one more flit, counting the flit in flight, and only while
+the port's grant is high. The grant is low in a cycle in which the ingress
+reads an ack flit through this engine's read port. The ingress gives an ack
+to a port whose engine did not read in the previous cycle when there is one,
+so an engine reading at full rate loses a cycle only while both engines do,
+and then at most for every other ack.
 
 Results
 -------
 
-Each port has a result table of 256 entries (brg_ram_2p, status and handle)
-and a valid bit per ticket. ``i_mres`` writes the entry of its port and ticket
-and sets the valid bit. It is always taken. A request queue head with the msg
-bit is a candidate only when the valid bit of its ticket is set. The entry is
-read in the cycle its header read is granted and arrives with the header flit.
-The valid bit is cleared then. Only one header per port is read in a cycle, so
-one read port per table is enough.
+Each port has a result table of 256 entries (status and handle) and a valid
+bit per ticket. The table is kept in two brg_ram_2p copies, one per stream,
+because both engines can read a message header of the same port in one cycle.
+``i_mres`` writes both copies of its port and sets the valid bit. It is always
+taken. A request queue head with the msg bit is a candidate only when the
+valid bit of its ticket is set. The entry is read in the cycle its header is
+read and arrives with the header flit. The valid bit is cleared then.
 
 Header beat
 -----------
@@ -111,6 +115,14 @@ Beats of consecutive packets follow without an idle beat while their flits
 are present. After a framing-error packet one idle cycle is possible, because
 the synthetic tail is removed in the cycle its beat is taken.
 
+An assertion in brg_eject_engine checks the idle rule. It fails when the
+stream has no valid beat with tready high for four cycles in a row while a
+complete packet for the stream, a candidate but for the prefetch room, waits
+at a queue head whose read port is granted. Four cycles cover the three from
+the header read to the header beat. Cycles in which the engine is inside a
+packet whose next flit has not arrived, or holds a last beat for want of
+room in the delivery queue, do not count.
+
 Deliveries
 ----------
 
@@ -139,13 +151,50 @@ header beat in 6 cycles, against a target of 10. The testbench measures it.
 Timing
 ------
 
-The longest path starts at the ingress queue registers and ends in the same
-registers and in the engine's fetch registers. It runs through the head
-descriptor, the result valid bit (a 256:1 select on the ticket), the
-candidate and round-robin choice, the read request, the ingress grant and the
-link table select (264:1) that advances the queue head. It has not been timed
-yet. Should it fail, the result valid bit of each queue head can be looked up
-in the cycle before, from the ticket of the next head.
+The longest path of the block starts at the ingress queue head registers,
+runs through the candidate test, the tiers and the round-robin choice to the
+read request and its VC, and continues in the ingress through the queue
+select into the queue state. Two changes keep it within one cycle:
+
+- The result valid bit of each request queue head is looked up (a 256:1
+  select on the ticket) one cycle ahead and registered with the ticket it was
+  looked up for. A head is a candidate only while its ticket equals the
+  registered one. A message whose result or whose place at the head is new
+  therefore waits one cycle more.
+- The ingress grant comes from registers, so the request no longer waits for
+  a grant that depends on it.
+
+.. list-table:: ``make synth UNIT=brg_eject``
+   :header-rows: 1
+
+   * - Figure
+     - Earlier version
+     - Two read ports
+   * - cells
+     - 75,222
+     - 77,620
+   * - area (um2)
+     - 13,201
+     - 15,646
+   * - macros (fakeregfile_128x64)
+     - 8
+     - 16
+   * - worst setup slack after fanout repair (ps)
+     - 239
+     - 343
+   * - worst path after repair
+     - ``i_q_meta`` to the order queue pointer of engine 1
+     - ``i_q_meta`` to ``o_rd_vc``
+
+The earlier figures are those of the synthesis manual, measured on an
+earlier version of the block. The second result table copy per port doubles
+the macros. The worst path runs
+from input to output, so it is timed with both port budgets of 348 ps, and it
+takes about 700 ps inside the block. ``make synth UNIT=brg_ingress`` gives
+the ingress side of the same path about 820 ps from its input. With a clock
+to output time of about 100 ps at the queue registers, the whole path comes
+to about 1,620 ps of the 1,739 ps period before placement. It has not been
+timed as one path, because no synthesis run holds both units.
 
 Reset
 -----
@@ -196,11 +245,22 @@ rsp_pass        stream 0 held low in mid-request, a response for stream 1 on
                 at a packet boundary
 latency         readable within 4 cycles, header beat within 10
 throughput      two full host streams, one beat per cycle each
+eject_rate      all four buffers full of complete packets of 1 to 8 payload
+                flits for both streams: no idle cycle on either stream in
+                2,000 cycles
 framing         heads where a body was expected (stored behind the synthetic
                 tail, to the same or the other stream) and bodies with no head
 phantoms        nine closed packets waiting for ejection in one port: the
                 ninth close waits for a phantom and the head that caused it is
                 lost and reported
+close_wait      the same on the request VC with three heads lost behind the
+                waiting close, one with body flits: framing counted once per
+                close and per lost head, bodies dropped quietly
+close_order     link down with both data VCs in mid-packet: the request VC's
+                close event leaves first
+evt_storm       ERROR events of every kind against a stopped event queue, then
+                closes only: ``evt_lost`` pulses equal the events caused less
+                those that left, two of three closes of one VC are lost
 reset           reset in mid-traffic, stale flits in the first cycles after
                 reset (ignored until ``i_run``), traffic again after INIT
 chaos           random traffic with bad CRC and destination, ack flits, link

@@ -11,16 +11,22 @@ handshake.
 
 The file list is ``rtl/ingress/ingress.f``.
 
-================  ============================================================
-Module            Contents
-================  ============================================================
-brg_rx_pkg        flit descriptor type and data VC indices of the read
-                  interface (also used by brg_eject)
-brg_ingress       input register, checks, packet state per VC, synthetic
-                  tails, credit accounting, INIT, match requests, events
-brg_ingress_buf   flit RAM, slot and phantom free lists, queues and links,
-                  read port arbitration, ack output queue
-================  ============================================================
+==================  ==========================================================
+Module              Contents
+==================  ==========================================================
+brg_rx_pkg          flit descriptor type, link event marks and data VC indices
+                    of the read interface (also used by brg_eject)
+brg_ingress         instances and the counter register
+brg_ingress_parse   input register, link edges, control flits, header CRC,
+                    destination and stream hash (stage 1)
+brg_ingress_pkt     stage 2 register, packet state per VC, store and drop
+                    decision, synthetic tails, counters, match requests
+brg_ingress_link    INIT handshake, credit accounting, control flit contents
+brg_ingress_evt     ERROR event queue, waiting close events, lost events
+brg_ingress_buf     flit RAM copies, phantom slots, queues and links, read
+                    ports, ack output queue
+brg_ingress_slots   slot free list with one free per read port
+==================  ==========================================================
 
 Parameters
 ----------
@@ -62,12 +68,12 @@ Buffer and queues
 =================  =============  =============================================
 Table              Size           Access per cycle
 =================  =============  =============================================
-flit RAM           256 x 512      brg_ram_2p, one write (stage 2), one read
-                                  (read port)
-slot free list     256            brg_free_list, one take, one free
-phantom free list  8              brg_free_list, one take, one free
-link slot          264 x 9        flops, two writes, one read
-link descriptor    264 x 13       flops, two writes, one read
+flit RAM           2 x 256 x 512  two brg_ram_2p copies, both written (stage
+                                  2), each read by one read port
+slot free list     256            brg_ingress_slots, one take, two frees
+phantom slots      8              bit map, one take, two frees
+link slot          264 x 9        flops, two writes, five reads
+link descriptor    264 x 13       flops, two writes, five reads
 queue state        5 queues       registers: count, tail count, head slot,
                                   head descriptor, tail slot
 =================  =============  =============================================
@@ -78,27 +84,38 @@ number and the descriptor of the next flit in its queue, so that advancing a
 head is a single lookup: the new head and its descriptor come from the link
 entry of the old head, and no second table read is chained behind the first.
 A descriptor holds head, tail, synthetic-tail and MSG bits, the match ticket,
-and the pool bit of the credit the flit took.
+and the pool bit of the credit the flit took. The link entry of every queue
+head is looked up from the registers in every cycle, five lookups in all, so
+that a read only selects the lookup of its queue.
+
+The slot free list keeps the slots that were never used in a counter and the
+freed ones in one 256-entry queue (brg_fifo_ram) per read port. A take uses a
+fresh slot first, then the queue of read port 0, then that of read port 1.
 
 Queue state per queue is kept in registers, so brg_eject sees the head
 descriptor, whether the queue is empty (``o_ej_q_valid``) and whether it holds
 a tail (``o_ej_q_done``, which means the packet at the head is complete)
 without reading the buffer.
 
-Read port
----------
+Read ports
+----------
 
-The flit RAM has one read port, granted every cycle. The ack queue has first
-claim whenever the ack output queue (3 entries, ``o_ack``) has room for the
-flit and the one in flight. Otherwise the port goes round-robin to one of the
-two brg_eject engines that request it. An engine requests only when its
-prefetch buffer for this port has room, so a stalled host stream never holds
-the port. Read data and its descriptor appear one cycle after the grant on
-``o_ej_rd_*``, with the stream it was read for.
+The buffer has one read port per host stream, each with its own copy of the
+flit RAM, so that both brg_eject engines can read the same buffer at full
+rate. Engine ``s`` reads only the queues of stream ``s``, so the two ports
+never read the same queue. The ack queue is read whenever the ack output queue
+(3 entries, ``o_ack``) has room for the flit and the one in flight. It takes
+the read port of an engine that did not read in the previous cycle, or, when
+both did, the two ports in turn. ``o_ej_rd_grant`` is low for the port the ack
+takes. It comes from registers only and is known before the request. An
+engine requests a port only while its grant is high and its prefetch buffer
+for this port has room, so a stalled host stream never holds the port. Read
+data and its descriptor appear on the port's ``o_ej_rd_*`` one cycle after
+the request.
 
-When a flit leaves the buffer its slot is freed and its credit becomes a
-pending return to the pool its pool bit names. A synthetic tail frees its
-phantom and returns nothing.
+When a flit leaves the buffer, its slot is freed and its credit becomes a
+pending return to the pool its pool bit names in the following cycle, one per
+read port. A synthetic tail frees its phantom at once and returns nothing.
 
 Brg_eject read interface
 ------------------------
@@ -113,19 +130,18 @@ o_ej_q_meta           out  2 VCs x 2 streams x 12    head flit descriptor
                                                      (``rx_meta_t``)
 i_ej_rd_req           in   2 streams                 engine of this stream reads
 i_ej_rd_vc            in   2 streams x 1             0 request, 1 response
-o_ej_rd_grant         out  2 streams                 read taken this cycle
-                                                     (combinational)
-o_ej_rd_valid         out  1                         read data valid
-o_ej_rd_stream        out  1                         stream the data is for
-o_ej_rd_meta          out  12                        its descriptor
-o_ej_rd_data          out  512                       flit as received
+o_ej_rd_grant         out  2 streams                 read port free this cycle
+                                                     (from registers)
+o_ej_rd_valid         out  2 streams                 read data valid
+o_ej_rd_meta          out  2 streams x 12            its descriptor
+o_ej_rd_data          out  2 streams x 512           flit as received
 ====================  ===  ========================  ==========================
 
 An engine may request only the queue of its own stream, only while that queue
-is not empty, and the grant depends combinationally on the request. The head
-descriptor seen in a cycle is the one of the flit that a grant in that cycle
-reads. After a grant the queue shows its next flit in the following cycle, so
-one queue can be read on every cycle.
+is not empty and only while its grant is high. A request with the grant low
+reads nothing. The head descriptor seen in a cycle is the one of the flit
+that a request in that cycle reads. After a read the queue shows its next
+flit in the following cycle, so one queue can be read on every cycle.
 
 ``rx_meta_t`` holds, from the most significant bit: head, tail, err (this
 entry is a synthetic tail and carries no data), msg (a request-VC MSG head)
@@ -182,7 +198,8 @@ While a close is pending on a VC, every flit of that VC is dropped with its
 credit returned, and a head dropped this way raises ERROR FRAMING and counts as
 framing, so a good packet can be lost when more than eight closed packets wait
 for ejection in one port. Link down and peer restart close both data VCs in
-successive cycles.
+successive cycles, the request VC first, and their ERROR events leave in the
+same order when no flit event is raised between them.
 
 Link down closes the open packets two cycles after the falling edge, after the
 flits already in the pipeline, and drops nothing else: complete packets stay
@@ -197,9 +214,9 @@ sent. ``o_cr`` shows the pending returns. ``o_cr_due`` is raised when 16 or
 more returns are pending, or in the eighth cycle after the oldest unsent
 return became pending. In a cycle with ``i_cr_sent`` high, exactly the values
 shown on ``o_cr`` are subtracted, and returns that arise in that cycle stay
-pending. With at most two returns per cycle (one read, one drop) the
-eight-cycle rule always fires first, so the 16-return rule never changes the
-timing in this design.
+pending. Up to three returns arise in a cycle (one per read port and one
+drop), so under full load the 16-return rule can fire before the eight-cycle
+rule.
 
 INIT
 ----
@@ -269,12 +286,71 @@ Events and counters
 
 ERROR events carry code, ``source`` = PORT and ``detail`` = {src_nid, VC} for
 flit errors, or the VC for a synthetic tail. They go through a 4-entry queue.
-The flit's own event has priority in a cycle, and a synthetic-tail event waits
-in a pending bit per VC. A flit event that finds the queue full is lost, but
-its counter still counts. ``o_cnt`` pulses rx_pkt (data head stored), rx_ack,
+The flit's own event has priority in a cycle, and synthetic-tail events wait
+per VC, up to eight of one VC (a pending bit and a 3-bit count), for a cycle
+in which the queue has room and no flit event is raised. ``o_cnt`` pulses rx_pkt (data head stored), rx_ack,
 crc_err, nid_err, overrun (flits) and framing (synthetic tails, bodies with no
 open packet, heads dropped behind a pending close). A synthetic tail and a
 framing flit in the same cycle give one framing pulse.
+
+An event is lost when a flit event finds the queue full, or when a synthetic
+tail closes a VC with eight close events waiting. Its counter still counts,
+and ``o_cnt.evt_lost`` pulses once per lost event. Two events can be lost in
+one cycle. The extra pulse then follows in a later cycle from a small
+backlog counter, so the pulses always add up to the events lost.
+
+Timing
+------
+
+No pipeline stage was added, and the latencies above are unchanged. One
+register was added on the return path. Four paths were built for the 575 MHz
+clock:
+
+- The header CRC of stage 1 is one XOR tree per CRC bit over the header bits
+  that its constant mask selects (``hdr_crc`` of brg_pkg), followed by the
+  compare with the received CRC. It is no longer among the worst paths.
+- ``o_ej_rd_grant`` comes from registers only: the ack queue state and which
+  engines read in the previous cycle. No path runs from a brg_eject request
+  through the ingress back into brg_eject in one cycle.
+- The link entry of every queue head is looked up from registers, so a read
+  only selects the lookup of its queue, and does not wait for a 264:1 select
+  behind the request.
+- A read frees its slot and makes its credit return pending one cycle after
+  the read, from a register, so the slot free queues and the credit sums are
+  off the request path. The return bound of eight cycles counts from the
+  cycle the return is pending.
+
+The path that remains from brg_eject into the ingress runs from the request
+and its VC through the queue select into the queue state and the RAM read
+address.
+
+.. list-table:: ``make synth UNIT=brg_ingress``
+   :header-rows: 1
+
+   * - Figure
+     - One read port
+     - Two read ports
+   * - cells
+     - 59,168
+     - 98,141
+   * - area (um2)
+     - 13,706
+     - 22,179
+   * - macros (fakeregfile_128x64)
+     - 20
+     - 36
+   * - worst setup slack after fanout repair (ps)
+     - 514
+     - 569
+   * - worst path after repair
+     - ``i_ej_rd_vc`` to the RAM of the slot free queue
+     - ``i_ej_rd_vc`` to the head descriptor register of a queue
+
+The second flit RAM copy and the second slot free queue are most of the
+growth. Both columns were measured with the same flow, the first on the block
+with one read port. Inputs are timed as if they arrived 348 ps after the clock
+edge, so the request path holds only if brg_eject delivers its request within
+that budget. The figures of brg_eject are in its manual.
 
 Reset
 -----

@@ -2,9 +2,8 @@ module brg_eject
   import brg_pkg::*;
   import brg_rx_pkg::*;
 #(
-    parameter  int NUM_PORTS  = brg_pkg::NUM_PORTS,
-    parameter  int PF_DEPTH   = 3,
-    localparam int PORT_IDX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1
+    parameter int NUM_PORTS = brg_pkg::NUM_PORTS,
+    parameter int PF_DEPTH  = 3
 ) (
     input  logic                                                          i_clk,
     input  logic                                                          i_rst_n,
@@ -20,10 +19,9 @@ module brg_eject
     output logic     [  NUM_PORTS-1:0][ NUM_STREAMS-1:0]                  o_rd_req,
     output logic     [  NUM_PORTS-1:0][ NUM_STREAMS-1:0][      DVC_W-1:0] o_rd_vc,
     input  logic     [  NUM_PORTS-1:0][ NUM_STREAMS-1:0]                  i_rd_grant,
-    input  logic     [  NUM_PORTS-1:0]                                    i_rd_valid,
-    input  logic     [  NUM_PORTS-1:0][    STREAM_W-1:0]                  i_rd_stream,
-    input  rx_meta_t [  NUM_PORTS-1:0]                                    i_rd_meta,
-    input  logic     [  NUM_PORTS-1:0][      FLIT_W-1:0]                  i_rd_data,
+    input  logic     [  NUM_PORTS-1:0][ NUM_STREAMS-1:0]                  i_rd_valid,
+    input  rx_meta_t [  NUM_PORTS-1:0][ NUM_STREAMS-1:0]                  i_rd_meta,
+    input  logic     [  NUM_PORTS-1:0][ NUM_STREAMS-1:0][     FLIT_W-1:0] i_rd_data,
     // host ejection
     output logic     [NUM_STREAMS-1:0]                                    o_ej_tvalid,
     input  logic     [NUM_STREAMS-1:0]                                    i_ej_tready,
@@ -50,99 +48,110 @@ module brg_eject
     logic [HANDLE_W-1:0] handle;
   } res_t;
 
-  // per-port result tables
+  // per-port result tables, one copy per stream
   logic [NUM_PORTS-1:0][NUM_TICKETS-1:0] res_valid_r;
+  logic [NUM_PORTS-1:0][NUM_STREAMS-1:0] res_arriving;
   logic [NUM_PORTS-1:0][NUM_STREAMS-1:0] res_present;
-  logic [NUM_PORTS-1:0] res_take;
-  logic [NUM_PORTS-1:0][TICKET_W-1:0] res_take_ticket;
-  logic [NUM_PORTS-1:0][TICKET_W-1:0] res_rd_ticket;
-  res_t [NUM_PORTS-1:0] res_rd_data;
+  logic [NUM_PORTS-1:0][NUM_STREAMS-1:0] res_present_r;
+  logic [NUM_PORTS-1:0][NUM_STREAMS-1:0][TICKET_W-1:0] res_head_ticket_r;
+  logic [NUM_PORTS-1:0][NUM_STREAMS-1:0] res_rd;
+  logic [NUM_PORTS-1:0][NUM_STREAMS-1:0] res_take;
+  logic [NUM_PORTS-1:0][NUM_STREAMS-1:0][TICKET_W-1:0] res_ticket;
+  res_t [NUM_PORTS-1:0][NUM_STREAMS-1:0] res_rd_data;
   res_t res_wr_data;
 
   // fills, with the header beat formed on the way into the prefetch buffers
-  logic [NUM_PORTS-1:0][FLIT_W-1:0] fill_data;
+  logic [NUM_STREAMS-1:0][NUM_PORTS-1:0][FLIT_W-1:0] fill_data;
   logic [NUM_STREAMS-1:0][NUM_PORTS-1:0] fill_valid;
+  rx_meta_t [NUM_STREAMS-1:0][NUM_PORTS-1:0] fill_meta;
 
-  // engine cross-connections
-  logic [NUM_STREAMS-1:0] engine_busy;
-  logic [NUM_STREAMS-1:0][PORT_IDX_W-1:0] engine_port;
+  // engine connections
   logic [NUM_STREAMS-1:0][NUM_PORTS-1:0] engine_rd_req;
   logic [NUM_STREAMS-1:0][NUM_PORTS-1:0][DVC_W-1:0] engine_rd_vc;
 
   assign res_wr_data = '{status: match_status_e'(i_mres.status), handle: i_mres.handle};
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    // result presence for the request queue head of each stream
-    for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_present
-      assign res_present[p][s] = res_valid_r[p][i_q_meta[p][DVC_REQ][s].ticket];
-    end
+    for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream
+      // Result presence for the request queue head of the stream. The 256:1
+      // select of the valid bit takes a cycle of its own, so the bit is used
+      // only while the head still has the ticket it was looked up for. A result
+      // arriving for the head's ticket is compared directly, so that the head
+      // is a candidate in the next cycle, when its table entry can be read.
+      assign res_arriving[p][s] = i_mres_valid && (32'(i_mres.port) == p) &&
+          (i_mres.ticket == i_q_meta[p][DVC_REQ][s].ticket);
 
-    // a granted read of a message header takes its result
-    always_comb begin
-      res_take[p] = 1'b0;
-      res_take_ticket[p] = '0;
-      res_rd_ticket[p] = '0;
-      for (int s = 0; s < NUM_STREAMS; s++) begin
-        if (i_rd_grant[p][s]) begin
-          res_rd_ticket[p] = i_q_meta[p][o_rd_vc[p][s]][s].ticket;
-          if ((o_rd_vc[p][s] == DVC_REQ) && i_q_meta[p][DVC_REQ][s].head &&
-              i_q_meta[p][DVC_REQ][s].msg) begin
-            res_take[p] = 1'b1;
-            res_take_ticket[p] = i_q_meta[p][DVC_REQ][s].ticket;
-          end
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          res_present_r[p][s] <= 1'b0;
+          res_head_ticket_r[p][s] <= '0;
+        end else begin
+          res_present_r[p][s] <= res_valid_r[p][i_q_meta[p][DVC_REQ][s].ticket] ||
+              res_arriving[p][s];
+          res_head_ticket_r[p][s] <= i_q_meta[p][DVC_REQ][s].ticket;
         end
       end
+
+      assign res_present[p][s] = res_present_r[p][s] &&
+          (res_head_ticket_r[p][s] == i_q_meta[p][DVC_REQ][s].ticket);
+
+      // a read of a message header takes its result
+      assign res_rd[p][s] = o_rd_req[p][s] && i_rd_grant[p][s];
+      assign res_ticket[p][s] = i_q_meta[p][o_rd_vc[p][s]][s].ticket;
+      assign res_take[p][s] = res_rd[p][s] && (o_rd_vc[p][s] == DVC_REQ) &&
+          i_q_meta[p][DVC_REQ][s].head && i_q_meta[p][DVC_REQ][s].msg;
+
+      brg_ram_2p #(
+          .DEPTH(NUM_TICKETS),
+          .WIDTH(RES_W)
+      ) u_results (
+          .i_clk    (i_clk),
+          .i_wr_en  (i_mres_valid && (32'(i_mres.port) == p)),
+          .i_wr_addr(i_mres.ticket),
+          .i_wr_data(res_wr_data),
+          .i_rd_en  (res_rd[p][s]),
+          .i_rd_addr(res_ticket[p][s]),
+          .o_rd_data(res_rd_data[p][s])
+      );
+
+      // header beat: fields as received, then status and handle; the CRC is dropped
+      always_comb begin
+        eject_hdr_t beat;
+        beat = '0;
+        beat.hdr = hdr_t'(i_rd_data[p][s][HDR_FIELDS_W-1:0]);
+        beat.status = MST_NONE;
+        if (i_rd_meta[p][s].msg) begin
+          beat.status = res_rd_data[p][s].status;
+          beat.handle = res_rd_data[p][s].handle;
+        end
+        if (i_rd_meta[p][s].err) begin
+          fill_data[s][p] = '0;
+        end else if (i_rd_meta[p][s].head) begin
+          fill_data[s][p] = beat;
+        end else begin
+          fill_data[s][p] = i_rd_data[p][s];
+        end
+      end
+
+      assign fill_valid[s][p] = i_rd_valid[p][s];
+      assign fill_meta[s][p] = i_rd_meta[p][s];
+      assign o_rd_req[p][s] = engine_rd_req[s][p];
+      assign o_rd_vc[p][s] = engine_rd_vc[s][p];
     end
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         res_valid_r[p] <= '0;
       end else begin
-        if (res_take[p]) begin
-          res_valid_r[p][res_take_ticket[p]] <= 1'b0;
+        for (int s = 0; s < NUM_STREAMS; s++) begin
+          if (res_take[p][s]) begin
+            res_valid_r[p][res_ticket[p][s]] <= 1'b0;
+          end
         end
         if (i_mres_valid && (32'(i_mres.port) == p)) begin
           res_valid_r[p][i_mres.ticket] <= 1'b1;
         end
       end
-    end
-
-    brg_ram_2p #(
-        .DEPTH(NUM_TICKETS),
-        .WIDTH(RES_W)
-    ) u_results (
-        .i_clk    (i_clk),
-        .i_wr_en  (i_mres_valid && (32'(i_mres.port) == p)),
-        .i_wr_addr(i_mres.ticket),
-        .i_wr_data(res_wr_data),
-        .i_rd_en  (i_rd_grant[p] != '0),
-        .i_rd_addr(res_rd_ticket[p]),
-        .o_rd_data(res_rd_data[p])
-    );
-
-    // header beat: fields as received, then status and handle; the CRC is dropped
-    always_comb begin
-      eject_hdr_t beat;
-      beat = '0;
-      beat.hdr = hdr_t'(i_rd_data[p][HDR_FIELDS_W-1:0]);
-      beat.status = MST_NONE;
-      if (i_rd_meta[p].msg) begin
-        beat.status = res_rd_data[p].status;
-        beat.handle = res_rd_data[p].handle;
-      end
-      if (i_rd_meta[p].err) begin
-        fill_data[p] = '0;
-      end else if (i_rd_meta[p].head) begin
-        fill_data[p] = beat;
-      end else begin
-        fill_data[p] = i_rd_data[p];
-      end
-    end
-
-    for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_fill
-      assign fill_valid[s][p] = i_rd_valid[p] && (32'(i_rd_stream[p]) == s);
-      assign o_rd_req[p][s] = engine_rd_req[s][p];
-      assign o_rd_vc[p][s] = engine_rd_vc[s][p];
     end
   end
 
@@ -184,16 +193,12 @@ module brg_eject
         .i_q_meta     (q_meta),
         .i_q_other    (q_other),
         .i_res_present(present),
-        .i_other_busy (engine_busy[(s+1)%NUM_STREAMS]),
-        .i_other_port (engine_port[(s+1)%NUM_STREAMS]),
-        .o_busy       (engine_busy[s]),
-        .o_port       (engine_port[s]),
         .o_rd_req     (engine_rd_req[s]),
         .o_rd_vc      (engine_rd_vc[s]),
         .i_rd_grant   (rd_grant),
         .i_fill_valid (fill_valid[s]),
-        .i_fill_meta  (i_rd_meta),
-        .i_fill_data  (fill_data),
+        .i_fill_meta  (fill_meta[s]),
+        .i_fill_data  (fill_data[s]),
         .o_tvalid     (o_ej_tvalid[s]),
         .i_tready     (i_ej_tready[s]),
         .o_tdata      (o_ej_tdata[s]),
@@ -214,12 +219,11 @@ module brg_eject
         i_mres_valid && (32'(i_mres.port) == p) |-> !res_valid_r[p][i_mres.ticket])
     else $error("brg_eject: result for port %0d ticket %0d arrived twice", p, i_mres.ticket);
 
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        res_take[p] |-> res_valid_r[p][res_take_ticket[p]])
-    else $error("brg_eject: message on port %0d started without its result", p);
-
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_rd_grant[p]))
-    else $error("brg_eject: two reads granted on port %0d", p);
+    for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_take_check
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          res_take[p][s] |-> res_valid_r[p][res_ticket[p][s]])
+      else $error("brg_eject: message on port %0d started without its result", p);
+    end
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_run |-> o_ej_tvalid == '0)

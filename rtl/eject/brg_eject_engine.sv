@@ -6,39 +6,34 @@ module brg_eject_engine
     parameter  int PF_DEPTH   = 3,
     localparam int PORT_IDX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1
 ) (
-    input  logic                                        i_clk,
-    input  logic                                        i_rst_n,
+    input  logic                                       i_clk,
+    input  logic                                       i_rst_n,
     // queue heads of the own stream, and whether the other stream has flits queued
-    input  logic     [ NUM_PORTS-1:0][NUM_DATA_VCS-1:0] i_q_valid,
-    input  logic     [ NUM_PORTS-1:0][NUM_DATA_VCS-1:0] i_q_done,
-    input  rx_meta_t [ NUM_PORTS-1:0][NUM_DATA_VCS-1:0] i_q_meta,
-    input  logic     [ NUM_PORTS-1:0][NUM_DATA_VCS-1:0] i_q_other,
-    input  logic     [ NUM_PORTS-1:0]                   i_res_present,
-    // the other engine's packet fetch
-    input  logic                                        i_other_busy,
-    input  logic     [PORT_IDX_W-1:0]                   i_other_port,
-    output logic                                        o_busy,
-    output logic     [PORT_IDX_W-1:0]                   o_port,
-    // reads from the ingress ports
-    output logic     [ NUM_PORTS-1:0]                   o_rd_req,
-    output logic     [ NUM_PORTS-1:0][       DVC_W-1:0] o_rd_vc,
-    input  logic     [ NUM_PORTS-1:0]                   i_rd_grant,
-    input  logic     [ NUM_PORTS-1:0]                   i_fill_valid,
-    input  rx_meta_t [ NUM_PORTS-1:0]                   i_fill_meta,
-    input  logic     [ NUM_PORTS-1:0][      FLIT_W-1:0] i_fill_data,
+    input  logic     [NUM_PORTS-1:0][NUM_DATA_VCS-1:0] i_q_valid,
+    input  logic     [NUM_PORTS-1:0][NUM_DATA_VCS-1:0] i_q_done,
+    input  rx_meta_t [NUM_PORTS-1:0][NUM_DATA_VCS-1:0] i_q_meta,
+    input  logic     [NUM_PORTS-1:0][NUM_DATA_VCS-1:0] i_q_other,
+    input  logic     [NUM_PORTS-1:0]                   i_res_present,
+    // reads from the ingress ports; a grant is known before the request
+    output logic     [NUM_PORTS-1:0]                   o_rd_req,
+    output logic     [NUM_PORTS-1:0][       DVC_W-1:0] o_rd_vc,
+    input  logic     [NUM_PORTS-1:0]                   i_rd_grant,
+    input  logic     [NUM_PORTS-1:0]                   i_fill_valid,
+    input  rx_meta_t [NUM_PORTS-1:0]                   i_fill_meta,
+    input  logic     [NUM_PORTS-1:0][      FLIT_W-1:0] i_fill_data,
     // host stream
-    output logic                                        o_tvalid,
-    input  logic                                        i_tready,
-    output logic     [    FLIT_W-1:0]                   o_tdata,
-    output logic     [    KEEP_W-1:0]                   o_tkeep,
-    output logic                                        o_tlast,
-    output logic                                        o_tuser,
+    output logic                                       o_tvalid,
+    input  logic                                       i_tready,
+    output logic     [   FLIT_W-1:0]                   o_tdata,
+    output logic     [   KEEP_W-1:0]                   o_tkeep,
+    output logic                                       o_tlast,
+    output logic                                       o_tuser,
     // deliveries
-    output logic                                        o_mdlv_valid,
-    output mdlv_t                                       o_mdlv,
-    output logic                                        o_dlv_valid,
-    output dlv_ack_t                                    o_dlv,
-    input  logic                                        i_dlv_ready
+    output logic                                       o_mdlv_valid,
+    output mdlv_t                                      o_mdlv,
+    output logic                                       o_dlv_valid,
+    output dlv_ack_t                                   o_dlv,
+    input  logic                                       i_dlv_ready
 );
 
   localparam int PF_COUNT_W = $clog2(PF_DEPTH + 1);
@@ -67,10 +62,11 @@ module brg_eject_engine
 
   // packet choice
   logic [NUM_PORTS-1:0][NUM_DATA_VCS-1:0] cand;
+  logic [NUM_PORTS-1:0][NUM_DATA_VCS-1:0] complete;
   logic [NUM_PORTS-1:0] rsp_req;
   logic [NUM_PORTS-1:0] req_req;
-  logic [NUM_PORTS-1:0] req_best;
-  logic [NUM_PORTS-1:0] req_pref;
+  logic rsp_complete;
+  logic req_complete;
   // the arbiter indices are used, their one-hot grants are not
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_PORTS-1:0] rsp_grant;
@@ -80,6 +76,7 @@ module brg_eject_engine
   logic [PORT_IDX_W-1:0] req_idx;
   logic rsp_any;
   logic req_any;
+  logic pick_rsp;
   logic pick_valid;
   logic [PORT_IDX_W-1:0] pick_port;
   logic [DVC_W-1:0] pick_vc;
@@ -165,25 +162,27 @@ module brg_eject_engine
     assign room[p] = (32'(pf_count[p]) + 32'(inflight_r[p])) < PF_DEPTH;
   end
 
-  // packet choice: responses first, then requests, each round-robin over ports
+  // packet choice: complete responses, complete requests, then responses and
+  // requests still arriving, each round-robin over ports
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int v = 0; v < NUM_DATA_VCS; v++) begin
-        cand[p][v] = i_q_valid[p][v] && i_q_meta[p][v].head && room[p] &&
+        cand[p][v] = i_q_valid[p][v] && i_q_meta[p][v].head && room[p] && i_rd_grant[p] &&
             (i_q_done[p][v] || !i_q_other[p][v]) &&
             ((DVC_W'(v) != DVC_REQ) || !i_q_meta[p][v].msg || i_res_present[p]);
+        complete[p][v] = cand[p][v] && i_q_done[p][v];
       end
-      rsp_req[p] = cand[p][DVC_RSP];
-      req_best[p] = cand[p][DVC_REQ] && i_q_done[p][DVC_REQ] &&
-          !(i_other_busy && (32'(i_other_port) == p));
-      req_pref[p] = cand[p][DVC_REQ] &&
-          (i_q_done[p][DVC_REQ] || !(i_other_busy && (32'(i_other_port) == p)));
     end
-    // a complete packet on a port the other engine is not reading runs at full
-    // rate; a packet still arriving runs at link pace and a shared port at half
+    rsp_complete = 1'b0;
+    req_complete = 1'b0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      req_req[p] = (req_best != '0) ? req_best[p] :
-          (req_pref != '0) ? req_pref[p] : cand[p][DVC_REQ];
+      rsp_complete = rsp_complete || complete[p][DVC_RSP];
+      req_complete = req_complete || complete[p][DVC_REQ];
+    end
+    // a packet still arriving is read at link pace, so a complete one goes first
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      rsp_req[p] = rsp_complete ? complete[p][DVC_RSP] : cand[p][DVC_RSP];
+      req_req[p] = req_complete ? complete[p][DVC_REQ] : cand[p][DVC_REQ];
     end
   end
 
@@ -193,7 +192,7 @@ module brg_eject_engine
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_req      (rsp_req),
-      .i_take     (fetch_fire && !busy_r && rsp_any),
+      .i_take     (fetch_fire && !busy_r && pick_rsp),
       .o_grant    (rsp_grant),
       .o_grant_idx(rsp_idx),
       .o_valid    (rsp_any)
@@ -205,21 +204,22 @@ module brg_eject_engine
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_req      (req_req),
-      .i_take     (fetch_fire && !busy_r && !rsp_any),
+      .i_take     (fetch_fire && !busy_r && !pick_rsp),
       .o_grant    (req_grant),
       .o_grant_idx(req_idx),
       .o_valid    (req_any)
   );
 
+  assign pick_rsp = rsp_complete || (rsp_any && !req_complete);
   assign pick_valid = rsp_any || req_any;
-  assign pick_port = rsp_any ? rsp_idx : req_idx;
-  assign pick_vc = rsp_any ? DVC_RSP : DVC_REQ;
+  assign pick_port = pick_rsp ? rsp_idx : req_idx;
+  assign pick_vc = pick_rsp ? DVC_RSP : DVC_REQ;
 
   // fetch: one packet at a time, one flit per granted cycle
   assign req_port = busy_r ? fetch_port_r : pick_port;
   assign req_vc = busy_r ? fetch_vc_r : pick_vc;
-  assign req_valid = busy_r ? (i_q_valid[fetch_port_r][fetch_vc_r] && room[fetch_port_r]) :
-      pick_valid;
+  assign req_valid = busy_r ? (i_q_valid[fetch_port_r][fetch_vc_r] && room[fetch_port_r] &&
+      i_rd_grant[fetch_port_r]) : pick_valid;
 
   always_comb begin
     o_rd_req = '0;
@@ -250,9 +250,6 @@ module brg_eject_engine
       inflight_err_r <= (o_rd_req & i_rd_grant) & {NUM_PORTS{fetch_meta.err}};
     end
   end
-
-  assign o_busy = busy_r;
-  assign o_port = fetch_port_r;
 
   // packet order across the prefetch buffers
   brg_fifo #(
@@ -403,9 +400,6 @@ module brg_eject_engine
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_rd_req & i_rd_grant))
   else $error("brg_eject_engine: more than one read granted");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_rd_grant & ~o_rd_req) == '0)
-  else $error("brg_eject_engine: read granted without a request");
-
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> !load_entry.err)
   else $error("brg_eject_engine: synthetic tail reached the output without a beat to close");
 
@@ -429,5 +423,45 @@ module brg_eject_engine
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) dlv_push |-> dlv_push_ready)
   else $error("brg_eject_engine: delivery queue overrun");
+
+`ifndef SYNTHESIS
+  // The stream must not idle while a complete packet waits at a queue head
+  // whose read port is free. A new packet needs IDLE_LIMIT - 1 cycles from its
+  // read to its header beat. A packet read at link pace and a last beat held for
+  // a delivery record are not counted.
+  localparam int IDLE_LIMIT = 4;
+  logic [NUM_PORTS-1:0] waiting;
+  logic starved;
+  logic [$clog2(IDLE_LIMIT+1)-1:0] starved_run_r;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      waiting[p] = 1'b0;
+      for (int v = 0; v < NUM_DATA_VCS; v++) begin
+        if (i_q_valid[p][v] && i_q_meta[p][v].head && i_q_done[p][v] && i_rd_grant[p] &&
+            ((DVC_W'(v) != DVC_REQ) || !i_q_meta[p][v].msg || i_res_present[p])) begin
+          waiting[p] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign starved = i_tready && !o_tvalid && (waiting != '0) &&
+      !(busy_r && !i_q_valid[fetch_port_r][fetch_vc_r]) &&
+      !(beat_ready && out_last_r && !dlv_push_ready);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      starved_run_r <= '0;
+    end else if (!starved) begin
+      starved_run_r <= '0;
+    end else if (32'(starved_run_r) < IDLE_LIMIT) begin
+      starved_run_r <= starved_run_r + 1'b1;
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(starved_run_r) < IDLE_LIMIT)
+  else $error("brg_eject_engine: stream idle while a complete packet waits on a free read port");
+`endif
 
 endmodule

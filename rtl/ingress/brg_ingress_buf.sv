@@ -24,22 +24,21 @@ module brg_ingress_buf
     output logic     [NUM_DATA_VCS-1:0][NUM_STREAMS-1:0] o_q_valid,
     output logic     [NUM_DATA_VCS-1:0][NUM_STREAMS-1:0] o_q_done,
     output rx_meta_t [NUM_DATA_VCS-1:0][NUM_STREAMS-1:0] o_q_meta,
-    // read port
+    // read ports, one per stream
     input  logic     [ NUM_STREAMS-1:0]                  i_rd_req,
     input  logic     [ NUM_STREAMS-1:0][      DVC_W-1:0] i_rd_vc,
     output logic     [ NUM_STREAMS-1:0]                  o_rd_grant,
-    output logic                                         o_rd_valid,
-    output logic     [    STREAM_W-1:0]                  o_rd_stream,
-    output rx_meta_t                                     o_rd_meta,
-    output logic     [      FLIT_W-1:0]                  o_rd_data,
+    output logic     [ NUM_STREAMS-1:0]                  o_rd_valid,
+    output rx_meta_t [ NUM_STREAMS-1:0]                  o_rd_meta,
+    output logic     [ NUM_STREAMS-1:0][     FLIT_W-1:0] o_rd_data,
     // ack flits for brg_e2e
     output logic                                         o_ack_valid,
     output ack_t                                         o_ack,
     input  logic                                         i_ack_ready,
-    // a flit that held a credit left the buffer
-    output logic                                         o_ret_valid,
-    output logic     [        VC_W-1:0]                  o_ret_vc,
-    output logic                                         o_ret_pool
+    // flits that held a credit left the buffer, one per read port
+    output logic     [ NUM_STREAMS-1:0]                  o_ret_valid,
+    output logic     [ NUM_STREAMS-1:0][       VC_W-1:0] o_ret_vc,
+    output logic     [ NUM_STREAMS-1:0]                  o_ret_pool
 );
 
   localparam int NUM_SLOTS = BUF_FLITS + NUM_PHANTOMS;
@@ -49,7 +48,6 @@ module brg_ingress_buf
   localparam int COUNT_W = $clog2(NUM_SLOTS + 1);
   localparam int ACK_COUNT_W = $clog2(ACK_OUT_DEPTH + 1);
   localparam int FREE_COUNT_W = $clog2(BUF_FLITS + 1);
-  localparam int PHANTOM_COUNT_W = $clog2(NUM_PHANTOMS + 1);
   localparam int ACK_QUEUE = NUM_QUEUES - 1;
   localparam logic [SLOT_W-1:0] FIRST_PHANTOM = SLOT_W'(BUF_FLITS);
 
@@ -74,6 +72,9 @@ module brg_ingress_buf
   info_t [NUM_QUEUES-1:0] head_info_nxt;
   logic [NUM_QUEUES-1:0][SLOT_W-1:0] tail_r;
   logic [NUM_QUEUES-1:0][SLOT_W-1:0] tail_nxt;
+  logic [NUM_QUEUES-1:0][SLOT_W-1:0] succ_slot;
+  info_t [NUM_QUEUES-1:0] succ_info;
+  logic [NUM_QUEUES-1:0] queue_rd;
 
   // links, each slot holds the slot and descriptor of its successor
   logic [SLOT_W-1:0] link_slot_r[NUM_SLOTS];
@@ -86,14 +87,13 @@ module brg_ingress_buf
   // slot pools
   logic slot_avail;
   logic [BUF_IDX_W-1:0] slot_idx;
-  logic slot_free;
-  logic [BUF_IDX_W-1:0] slot_free_idx;
+  logic [NUM_STREAMS-1:0] slot_free_r;
+  logic [NUM_STREAMS-1:0][BUF_IDX_W-1:0] slot_free_idx_r;
   logic [FREE_COUNT_W-1:0] slot_free_count;
+  logic [NUM_PHANTOMS-1:0] phantom_free_r;
+  logic [NUM_PHANTOMS-1:0] phantom_free_nxt;
   logic phantom_avail;
   logic [PHANTOM_IDX_W-1:0] phantom_idx;
-  logic phantom_free;
-  logic [PHANTOM_IDX_W-1:0] phantom_free_idx;
-  logic [PHANTOM_COUNT_W-1:0] phantom_free_count;
   logic close_fire;
   logic [SLOT_W-1:0] app_slot;
   logic [SLOT_W-1:0] close_slot;
@@ -102,23 +102,22 @@ module brg_ingress_buf
 
   // read side
   logic ack_read;
+  logic [STREAM_W-1:0] ack_port_r;
+  logic [STREAM_W-1:0] ack_port;
+  logic [STREAM_W-1:0] ack_data_port_r;
   logic [ACK_COUNT_W-1:0] ack_count;
   logic ack_inflight_r;
   logic ack_push_ready;
-  logic [NUM_STREAMS-1:0] engine_grant;
-  logic [STREAM_W-1:0] engine_idx;
-  logic engine_valid;
-  logic rd_fire;
-  logic [QUEUE_W-1:0] rd_queue;
-  logic [SLOT_W-1:0] rd_slot;
-  info_t rd_info;
-  logic [SLOT_W-1:0] rd_next_slot;
-  info_t rd_next_info;
-  logic rd_real;
-  logic rd_valid_r;
-  logic [STREAM_W-1:0] rd_stream_r;
-  rx_meta_t rd_meta_r;
-  logic [FLIT_W-1:0] ram_rd_data;
+  logic [NUM_STREAMS-1:0] ack_on;
+  logic [NUM_STREAMS-1:0] engine_read;
+  logic [NUM_STREAMS-1:0] rd_fire;
+  logic [NUM_STREAMS-1:0][QUEUE_W-1:0] rd_queue;
+  logic [NUM_STREAMS-1:0][SLOT_W-1:0] rd_slot;
+  info_t [NUM_STREAMS-1:0] rd_info;
+  logic [NUM_STREAMS-1:0] rd_real;
+  logic [NUM_STREAMS-1:0] rd_valid_r;
+  rx_meta_t [NUM_STREAMS-1:0] rd_meta_r;
+  logic [NUM_STREAMS-1:0][FLIT_W-1:0] ram_rd_data;
 
   // slot allocation
   assign app_slot = SLOT_W'(slot_idx);
@@ -128,80 +127,129 @@ module brg_ingress_buf
   assign app_info = '{meta: i_app_meta, pool: i_app_pool};
   assign same_queue = close_fire && i_app_valid && (i_close_queue == i_app_queue);
 
-  brg_free_list #(
-      .DEPTH(BUF_FLITS)
+  brg_ingress_slots #(
+      .DEPTH    (BUF_FLITS),
+      .NUM_FREES(NUM_STREAMS)
   ) u_slots (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .o_alloc_valid(slot_avail),
       .o_alloc_idx  (slot_idx),
       .i_alloc      (i_app_valid),
-      .i_free       (slot_free),
-      .i_free_idx   (slot_free_idx),
+      .i_free       (slot_free_r),
+      .i_free_idx   (slot_free_idx_r),
       .o_free_count (slot_free_count)
   );
 
-  brg_free_list #(
-      .DEPTH(NUM_PHANTOMS)
-  ) u_phantoms (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .o_alloc_valid(phantom_avail),
-      .o_alloc_idx  (phantom_idx),
-      .i_alloc      (close_fire),
-      .i_free       (phantom_free),
-      .i_free_idx   (phantom_free_idx),
-      .o_free_count (phantom_free_count)
-  );
+  // phantom slots: lowest free one, freed by either read port
+  assign phantom_avail = (phantom_free_r != '0);
 
-  // flit storage
-  brg_ram_2p #(
-      .DEPTH(BUF_FLITS),
-      .WIDTH(FLIT_W)
-  ) u_ram (
-      .i_clk    (i_clk),
-      .i_wr_en  (i_app_valid),
-      .i_wr_addr(slot_idx),
-      .i_wr_data(i_app_data),
-      .i_rd_en  (rd_fire && rd_real),
-      .i_rd_addr(rd_slot[BUF_IDX_W-1:0]),
-      .o_rd_data(ram_rd_data)
-  );
+  always_comb begin
+    phantom_idx = '0;
+    for (int i = NUM_PHANTOMS - 1; i >= 0; i--) begin
+      if (phantom_free_r[i]) begin
+        phantom_idx = PHANTOM_IDX_W'(i);
+      end
+    end
+  end
 
-  // read arbitration: the ack queue first, then an engine
+  always_comb begin
+    phantom_free_nxt = phantom_free_r;
+    if (close_fire) begin
+      phantom_free_nxt[phantom_idx] = 1'b0;
+    end
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      if (rd_fire[s] && !rd_real[s]) begin
+        phantom_free_nxt[PHANTOM_IDX_W'(rd_slot[s]-FIRST_PHANTOM)] = 1'b1;
+      end
+    end
+  end
+
+  // Flit storage, one copy per read port. Both copies take every write, so an
+  // engine never waits for the other stream's reads of the same buffer.
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_ram
+    brg_ram_2p #(
+        .DEPTH(BUF_FLITS),
+        .WIDTH(FLIT_W)
+    ) u_ram (
+        .i_clk    (i_clk),
+        .i_wr_en  (i_app_valid),
+        .i_wr_addr(slot_idx),
+        .i_wr_data(i_app_data),
+        .i_rd_en  (rd_fire[s] && rd_real[s]),
+        .i_rd_addr(rd_slot[s][BUF_IDX_W-1:0]),
+        .o_rd_data(ram_rd_data[s])
+    );
+  end
+
+  // Read ports: the ack queue takes a port whose engine did not read in the
+  // last cycle, else the ports in turn, and the engines the rest. The grant
+  // comes from registers only, so it is known before the request.
   assign ack_read = (count_r[ACK_QUEUE] != '0) &&
       (32'(ack_count) + 32'(ack_inflight_r) < ACK_OUT_DEPTH);
 
-  brg_rr_arb #(
-      .N(NUM_STREAMS)
-  ) u_engine_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (ack_read ? '0 : i_rd_req),
-      .i_take     (engine_valid),
-      .o_grant    (engine_grant),
-      .o_grant_idx(engine_idx),
-      .o_valid    (engine_valid)
-  );
+  always_comb begin
+    ack_port = ack_port_r;
+    for (int s = NUM_STREAMS - 1; s >= 0; s--) begin
+      if (!rd_valid_r[s]) begin
+        ack_port = STREAM_W'(s);
+      end
+    end
+  end
 
-  assign o_rd_grant = engine_grant;
-  assign rd_fire = ack_read || engine_valid;
-  assign rd_queue = ack_read ? QUEUE_W'(ACK_QUEUE) :
-      QUEUE_W'(32'(i_rd_vc[engine_idx]) * NUM_STREAMS + 32'(engine_idx));
-  assign rd_slot = head_r[rd_queue];
-  assign rd_info = head_info_r[rd_queue];
-  assign rd_real = !rd_info.meta.err;
-  assign rd_next_slot = link_slot_r[rd_slot];
-  assign rd_next_info = link_info_r[rd_slot];
+  always_comb begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      ack_on[s] = ack_read && (32'(ack_port) == s);
+      o_rd_grant[s] = !ack_on[s];
+    end
+  end
 
-  // slot release and credit return
-  assign slot_free = rd_fire && rd_real;
-  assign slot_free_idx = rd_slot[BUF_IDX_W-1:0];
-  assign phantom_free = rd_fire && !rd_real;
-  assign phantom_free_idx = PHANTOM_IDX_W'(rd_slot - FIRST_PHANTOM);
-  assign o_ret_valid = rd_fire && rd_real;
-  assign o_ret_vc = ack_read ? VC_ACK : VC_W'(i_rd_vc[engine_idx]);
-  assign o_ret_pool = rd_info.pool;
+  always_comb begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      engine_read[s] = i_rd_req[s] && !ack_on[s];
+      rd_fire[s] = ack_on[s] || engine_read[s];
+      rd_queue[s] = ack_on[s] ? QUEUE_W'(ACK_QUEUE) : QUEUE_W'(32'(i_rd_vc[s]) * NUM_STREAMS + s);
+      rd_slot[s] = head_r[rd_queue[s]];
+      rd_info[s] = head_info_r[rd_queue[s]];
+      rd_real[s] = !rd_info[s].meta.err;
+    end
+  end
+
+  // Slot release and credit return, one cycle after the read. The register
+  // keeps the free queues and the credit sums off the path from the request.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_free_r <= '0;
+      o_ret_valid <= '0;
+    end else begin
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        slot_free_r[s] <= rd_fire[s] && rd_real[s];
+        o_ret_valid[s] <= rd_fire[s] && rd_real[s];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      slot_free_idx_r[s] <= rd_slot[s][BUF_IDX_W-1:0];
+      o_ret_vc[s] <= ack_on[s] ? VC_ACK : VC_W'(i_rd_vc[s]);
+      o_ret_pool[s] <= rd_info[s].pool;
+    end
+  end
+
+  // successor of every queue head, looked up from registers ahead of the read
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      succ_slot[q] = link_slot_r[head_r[q]];
+      succ_info[q] = link_info_r[head_r[q]];
+      queue_rd[q]  = 1'b0;
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        if (rd_fire[s] && (32'(rd_queue[s]) == q)) begin
+          queue_rd[q] = 1'b1;
+        end
+      end
+    end
+  end
 
   // queue update
   always_comb begin
@@ -218,15 +266,15 @@ module brg_ingress_buf
       info_t first_info;
       app_close = close_fire && (32'(i_close_queue) == q);
       app_flit = i_app_valid && (32'(i_app_queue) == q);
-      rd = rd_fire && (32'(rd_queue) == q);
+      rd = queue_rd[q];
       first_slot = app_close ? close_slot : app_slot;
       first_info = app_close ? PHANTOM_INFO : app_info;
       count_nxt[q] = count_r[q] + COUNT_W'(app_close) + COUNT_W'(app_flit) - COUNT_W'(rd);
       tails_nxt[q] = tails_r[q] + COUNT_W'(app_close) + COUNT_W'(app_flit && i_app_meta.tail) -
           COUNT_W'(rd && head_info_r[q].meta.tail);
       if (rd && (count_r[q] != COUNT_W'(1))) begin
-        head_nxt[q] = rd_next_slot;
-        head_info_nxt[q] = rd_next_info;
+        head_nxt[q] = succ_slot[q];
+        head_info_nxt[q] = succ_info[q];
       end else if ((rd || (count_r[q] == '0)) && (app_close || app_flit)) begin
         head_nxt[q] = first_slot;
         head_info_nxt[q] = first_info;
@@ -264,9 +312,11 @@ module brg_ingress_buf
       head_r <= '0;
       head_info_r <= '0;
       tail_r <= '0;
+      phantom_free_r <= '1;
+      ack_port_r <= '0;
+      ack_data_port_r <= '0;
       ack_inflight_r <= 1'b0;
-      rd_valid_r <= 1'b0;
-      rd_stream_r <= '0;
+      rd_valid_r <= '0;
       rd_meta_r <= '0;
     end else begin
       count_r <= count_nxt;
@@ -274,10 +324,16 @@ module brg_ingress_buf
       head_r <= head_nxt;
       head_info_r <= head_info_nxt;
       tail_r <= tail_nxt;
+      phantom_free_r <= phantom_free_nxt;
+      if (ack_read) begin
+        ack_port_r <= ack_port + 1'b1;
+      end
+      ack_data_port_r <= ack_port;
       ack_inflight_r <= ack_read;
-      rd_valid_r <= engine_valid;
-      rd_stream_r <= engine_idx;
-      rd_meta_r <= rd_info.meta;
+      rd_valid_r <= engine_read;
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        rd_meta_r[s] <= rd_info[s].meta;
+      end
     end
   end
 
@@ -292,10 +348,9 @@ module brg_ingress_buf
     end
   end
 
-  assign o_rd_valid  = rd_valid_r;
-  assign o_rd_stream = rd_stream_r;
-  assign o_rd_meta   = rd_meta_r;
-  assign o_rd_data   = ram_rd_data;
+  assign o_rd_valid = rd_valid_r;
+  assign o_rd_meta  = rd_meta_r;
+  assign o_rd_data  = ram_rd_data;
 
   // ack output queue
   brg_fifo #(
@@ -306,7 +361,7 @@ module brg_ingress_buf
       .i_rst_n     (i_rst_n),
       .i_push_valid(ack_inflight_r),
       .o_push_ready(ack_push_ready),
-      .i_push_data (ram_rd_data[$bits(ack_t)-1:0]),
+      .i_push_data (ram_rd_data[ack_data_port_r][$bits(ack_t)-1:0]),
       .o_pop_valid (o_ack_valid),
       .i_pop_ready (i_ack_ready),
       .o_pop_data  (o_ack),
@@ -323,16 +378,26 @@ module brg_ingress_buf
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ack_inflight_r |-> ack_push_ready)
   else $error("brg_ingress_buf: ack output queue overrun");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) engine_valid |-> count_r[rd_queue] != '0)
-  else $error("brg_ingress_buf: read granted on an empty queue");
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_port_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        rd_fire[s] |-> count_r[rd_queue[s]] != '0)
+    else $error("brg_ingress_buf: read on an empty queue by port %0d", s);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        rd_fire[s] && !rd_real[s] |-> rd_slot[s] >= FIRST_PHANTOM)
+    else $error("brg_ingress_buf: synthetic tail outside the phantom slots");
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        rd_fire[s] && rd_real[s] |-> rd_slot[s] < FIRST_PHANTOM)
+    else $error("brg_ingress_buf: flit descriptor on a phantom slot");
+  end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rd_fire && !rd_real |-> rd_slot >= FIRST_PHANTOM)
-  else $error("brg_ingress_buf: synthetic tail outside the phantom slots");
+      !(rd_fire[0] && rd_fire[NUM_STREAMS-1] && (rd_queue[0] == rd_queue[NUM_STREAMS-1])))
+  else $error("brg_ingress_buf: both read ports on one queue");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rd_fire && rd_real |-> rd_slot < FIRST_PHANTOM)
-  else $error("brg_ingress_buf: flit descriptor on a phantom slot");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) close_fire |-> phantom_free_r[phantom_idx])
+  else $error("brg_ingress_buf: phantom taken while in use");
 
   // every slot is either free or on exactly one queue
   logic [31:0] held_count;
@@ -343,9 +408,14 @@ module brg_ingress_buf
     for (int q = 0; q < NUM_QUEUES; q++) begin
       held_count += 32'(count_r[q]);
     end
+    slots_held = BUF_FLITS - 32'(slot_free_count) + NUM_PHANTOMS;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      slots_held -= 32'(slot_free_r[s]);
+    end
+    for (int i = 0; i < NUM_PHANTOMS; i++) begin
+      slots_held -= 32'(phantom_free_r[i]);
+    end
   end
-
-  assign slots_held = BUF_FLITS - 32'(slot_free_count) + NUM_PHANTOMS - 32'(phantom_free_count);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) held_count == slots_held)
   else $error("brg_ingress_buf: %0d flits queued against %0d slots held", held_count, slots_held);

@@ -18,4 +18,11 @@ package brg_rx_pkg;
     logic [brg_pkg::TICKET_W-1:0] ticket;
   } rx_meta_t;
 
+  // link events on their way down the ingress pipeline
+  typedef struct packed {
+    logic fall;
+    logic restart;
+    logic rise;
+  } rx_mark_t;
+
 endpackage

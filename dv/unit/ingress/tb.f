@@ -8,3 +8,5 @@ rtl/lib/brg_free_list.sv
 -f rtl/eject/eject.f
 +incdir+dv/unit/ingress
 dv/unit/ingress/tb_brg_rx.sv
+formal/sva/brg_ingress_buf_sva.sv
+formal/sva/brg_eject_sva.sv

@@ -49,10 +49,9 @@ module tb_brg_rx;
   logic [P-1:0][S-1:0] rd_req;
   logic [P-1:0][S-1:0][DVC_W-1:0] rd_vc;
   logic [P-1:0][S-1:0] rd_grant;
-  logic [P-1:0] rd_valid;
-  logic [P-1:0][STREAM_W-1:0] rd_stream;
-  rx_meta_t [P-1:0] rd_meta;
-  logic [P-1:0][FLIT_W-1:0] rd_data;
+  logic [P-1:0][S-1:0] rd_valid;
+  rx_meta_t [P-1:0][S-1:0] rd_meta;
+  logic [P-1:0][S-1:0][FLIT_W-1:0] rd_data;
   logic [S-1:0] ej_tvalid;
   logic [S-1:0] ej_tready;
   logic [S-1:0][FLIT_W-1:0] ej_tdata;
@@ -109,7 +108,6 @@ module tb_brg_rx;
         .i_ej_rd_vc     (rd_vc[p]),
         .o_ej_rd_grant  (rd_grant[p]),
         .o_ej_rd_valid  (rd_valid[p]),
-        .o_ej_rd_stream (rd_stream[p]),
         .o_ej_rd_meta   (rd_meta[p]),
         .o_ej_rd_data   (rd_data[p]),
         .o_evt_valid    (evt_valid[p]),
@@ -131,7 +129,6 @@ module tb_brg_rx;
       .o_rd_vc     (rd_vc),
       .i_rd_grant  (rd_grant),
       .i_rd_valid  (rd_valid),
-      .i_rd_stream (rd_stream),
       .i_rd_meta   (rd_meta),
       .i_rd_data   (rd_data),
       .o_ej_tvalid (ej_tvalid),
@@ -158,6 +155,7 @@ module tb_brg_rx;
     bit bad_nid;
     bit deliver;
     bit framing;
+    bit lost;
     int nflits;
     int trunc;
     int n_sent;
@@ -248,8 +246,13 @@ module tb_brg_rx;
     mdlv_t exp_mdlv[S][$];
     int exp_evt[P][16];
     int got_evt[P][16];
-    int exp_cnt[P][6];
-    int got_cnt[P][6];
+    int exp_cnt[P][7];
+    int got_cnt[P][7];
+    // ERROR events in the order they left, and a lossy event queue
+    int evt_log_code[P][$];
+    int evt_log_detail[P][$];
+    bit evt_hold[P];
+    bit evt_lossy = 1'b0;
     int max_ack_latency = 0;
     int max_hdr_latency = 0;
     int max_readable = 0;
@@ -308,6 +311,7 @@ module tb_brg_rx;
       pk[idx].bad_nid = bad_nid;
       pk[idx].deliver = !bad_crc && !bad_nid;
       pk[idx].framing = 1'b0;
+      pk[idx].lost = 1'b0;
       pk[idx].nflits = 1 + 32'(payload_flits(h.len));
       pk[idx].trunc = pk[idx].nflits;
       pk[idx].n_sent = 0;
@@ -450,7 +454,12 @@ module tb_brg_rx;
           open_pkt[p][f.side.vc] = -1;
         end
         dropping[p][f.side.vc] = 1'b0;
-        if (pk[idx].bad_crc) begin
+        if (pk[idx].lost) begin
+          // a head behind a close that waits for a phantom
+          exp_evt[p][ERR_FRAMING]++;
+          exp_cnt[p][4]++;
+          dropping[p][f.side.vc] = !f.side.tail;
+        end else if (pk[idx].bad_crc) begin
           exp_evt[p][ERR_HDR_CRC]++;
           exp_cnt[p][1]++;
           dropping[p][f.side.vc] = !f.side.tail;
@@ -627,10 +636,12 @@ module tb_brg_rx;
           exp_evt[p][c] = 0;
           got_evt[p][c] = 0;
         end
-        for (int c = 0; c < 6; c++) begin
+        for (int c = 0; c < 7; c++) begin
           exp_cnt[p][c] = 0;
           got_cnt[p][c] = 0;
         end
+        evt_log_code[p].delete();
+        evt_log_detail[p].delete();
       end
       for (int st = 0; st < S; st++) begin
         exp_dlv[st].delete();
@@ -677,14 +688,39 @@ module tb_brg_rx;
           fail($sformatf("port %0d: %0d ack flits not seen", p, exp_ack[p].size()));
         if (exp_mreq[p].size() != 0)
           fail($sformatf("port %0d: %0d match requests not seen", p, exp_mreq[p].size()));
-        for (int c = 0; c < 16; c++) begin
-          if (exp_evt[p][c] != got_evt[p][c])
-            fail(
-                $sformatf(
-                "port %0d: %0d events of code %0d, expected %0d", p, got_evt[p][c], c, exp_evt[p][c]
-                ));
+        // a lossy queue: each code arrives at most as often as caused, and every
+        // event caused and not seen is counted once as lost
+        if (evt_lossy) begin
+          int caused;
+          int seen;
+          caused = 0;
+          seen   = 0;
+          for (int c = 0; c < 16; c++) begin
+            if (got_evt[p][c] > exp_evt[p][c])
+              fail($sformatf(
+                   "port %0d: %0d events of code %0d, at most %0d caused",
+                   p,
+                   got_evt[p][c],
+                   c,
+                   exp_evt[p][c]
+                   ));
+            caused += exp_evt[p][c];
+            seen += got_evt[p][c];
+          end
+          exp_cnt[p][6] = caused - seen;
+        end else begin
+          for (int c = 0; c < 16; c++) begin
+            if (exp_evt[p][c] != got_evt[p][c])
+              fail($sformatf(
+                   "port %0d: %0d events of code %0d, expected %0d",
+                   p,
+                   got_evt[p][c],
+                   c,
+                   exp_evt[p][c]
+                   ));
+          end
         end
-        for (int c = 0; c < 6; c++) begin
+        for (int c = 0; c < 7; c++) begin
           if (exp_cnt[p][c] != got_cnt[p][c])
             fail($sformatf(
                  "port %0d: counter %0d is %0d, expected %0d", p, c, got_cnt[p][c], exp_cnt[p][c]));
@@ -969,8 +1005,10 @@ module tb_brg_rx;
           m.fail($sformatf("port %0d: event of type %0d", p, evt[p].kind));
         if (32'(b.source) != p) m.fail($sformatf("port %0d: event source %0d", p, b.source));
         m.got_evt[p][b.code]++;
+        m.evt_log_code[p].push_back(32'(b.code));
+        m.evt_log_detail[p].push_back(32'(b.detail));
       end
-      evt_ready[p] <= 1'b1;
+      evt_ready[p] <= !m.evt_hold[p];
       if (rst_n) begin
         m.got_cnt[p][0] += 32'(cnt[p].rx_pkt);
         m.got_cnt[p][1] += 32'(cnt[p].crc_err);
@@ -978,6 +1016,7 @@ module tb_brg_rx;
         m.got_cnt[p][3] += 32'(cnt[p].overrun);
         m.got_cnt[p][4] += 32'(cnt[p].framing);
         m.got_cnt[p][5] += 32'(cnt[p].rx_ack);
+        m.got_cnt[p][6] += 32'(cnt[p].evt_lost);
       end
     end
   end
@@ -1163,6 +1202,7 @@ module tb_brg_rx;
   endtask
 
   `include "tb_brg_rx_tests.svh"
+  `include "tests_cov.svh"
 
   initial begin
     string test;
@@ -1203,10 +1243,11 @@ module tb_brg_rx;
         m.exp_evt[p][c] = 0;
         m.got_evt[p][c] = 0;
       end
-      for (int c = 0; c < 6; c++) begin
+      for (int c = 0; c < 7; c++) begin
         m.exp_cnt[p][c] = 0;
         m.got_cnt[p][c] = 0;
       end
+      m.evt_hold[p] = 1'b0;
     end
     for (int s = 0; s < S; s++) begin
       m.tready_pct[s] = 100;

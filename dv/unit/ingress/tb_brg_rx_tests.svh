@@ -762,6 +762,178 @@ task automatic test_drop_in_flight();
   m.final_checks(link_up);
 endtask
 
+// heads lost behind a close that waits for a phantom each count as framing;
+// the bodies behind them are dropped quietly
+task automatic test_close_wait();
+  int x;
+  int a [9];
+  int h [3];
+  start();
+  m.tready_hold[1] = 1'b1;
+  x = m.new_pkt(2, VC_REQ, 1, 0, MAX_PAYLOAD_BYTES);
+  m.push_flits(x);
+  wait_cycles(100);
+  for (int i = 0; i < 9; i++) begin
+    a[i] = m.new_pkt(2, VC_REQ, 1, 0, 64);
+    m.push_flits(a[i], 0, 1);
+  end
+  wait_cycles(60);
+  if (m.got_cnt[2][4] != 8)
+    m.fail($sformatf(
+           "close_wait: %0d closes before the phantoms ran out, expected 8", m.got_cnt[2][4]));
+  // the first head finds no phantom and leaves the close pending, the next
+  // two arrive while it waits; the third has body flits
+  h[0] = m.new_pkt(2, VC_REQ, 1, 0, 0);
+  h[1] = m.new_pkt(2, VC_REQ, 0, 0, 0);
+  h[2] = m.new_pkt(2, VC_REQ, 1, 0, 3 * 64);
+  for (int i = 0; i < 3; i++) begin
+    m.pk[h[i]].deliver = 1'b0;
+    m.pk[h[i]].lost = 1'b1;
+    m.push_flits(h[i]);
+  end
+  wait_cycles(100);
+  if (m.got_cnt[2][4] != 11)
+    m.fail(
+        $sformatf(
+        "close_wait: framing counted %0d times, expected 8 closes and 3 lost heads", m.got_cnt[2][4]
+        ));
+  if (m.got_evt[2][ERR_FRAMING] != 11)
+    m.fail($sformatf("close_wait: %0d FRAMING events, expected 11", m.got_evt[2][ERR_FRAMING]));
+  m.tready_hold[1] = 1'b0;
+  wait_cycles(300);
+  if (m.got_cnt[2][4] != 12) m.fail("close_wait: the pending close did not fire after ejection");
+  for (int i = 0; i < 9; i++) begin
+    if (!m.pk[a[i]].delivered) m.fail($sformatf("close_wait: closed packet %0d not delivered", i));
+  end
+  for (int i = 0; i < 10; i++) m.send_pkt(2, $urandom % 2, $urandom % S, 0, rand_len());
+  drain();
+  m.final_checks(link_up);
+endtask
+
+// link down with both data VCs in mid-packet closes the request VC first
+task automatic test_close_order();
+  int r;
+  int q;
+  int n0;
+  int seen;
+  start();
+  m.send_pct[1] = 50;
+  r = m.new_pkt(1, VC_REQ, 1, 0, 2000);
+  q = m.new_pkt(1, VC_RSP, 0, 0, 3000);
+  m.push_flits(r);
+  m.push_flits(q);
+  while (m.pk[r].n_sent < 5 || m.pk[q].n_sent < 5) @(posedge clk);
+  n0 = m.evt_log_code[1].size();
+  m.link_cmd[1] = 1'b0;
+  wait_cycles(40);
+  seen = 0;
+  for (int i = n0; i < m.evt_log_code[1].size(); i++) begin
+    if (m.evt_log_code[1][i] == ERR_FRAMING) begin
+      if (m.evt_log_detail[1][i] != seen)
+        m.fail($sformatf(
+               "close_order: close event %0d is for VC %0d, expected VC %0d",
+               seen,
+               m.evt_log_detail[1][i],
+               seen
+               ));
+      seen++;
+    end
+  end
+  if (seen != 2) m.fail($sformatf("close_order: %0d close events, expected 2", seen));
+  m.send_pct[1] = 100;
+  m.link_cmd[1] = 1'b1;
+  wait_init(1);
+  for (int i = 0; i < 10; i++) m.send_pkt(1, $urandom % 2, $urandom % S, 1, rand_len());
+  drain();
+  m.final_checks(link_up);
+endtask
+
+// ERROR events against a stopped event queue: each one lost is counted once
+task automatic test_evt_storm();
+  int lost0;
+  int framing0;
+  int a;
+  int b;
+  start();
+  m.evt_lossy   = 1'b1;
+  m.evt_hold[0] = 1'b1;
+  // flit errors of every kind, far more than the queue holds
+  for (int i = 0; i < 60; i++) begin
+    case ($urandom % 5)
+      0: m.send_pkt(0, $urandom % 2, $urandom % S, 0, rand_len(), 1, 0);
+      1: m.send_pkt(0, $urandom % 2, $urandom % S, 0, rand_len(), 0, 1);
+      2: m.send_ack(0, 1, 0);
+      3: begin
+        a = m.new_pkt(0, $urandom % 2, $urandom % S, 0, 64 * (2 + $urandom % 4));
+        m.push_flits(a, 1 + $urandom % (m.pk[a].nflits - 1));
+      end
+      default: m.send_pkt(0, $urandom % 2, $urandom % S, 0, rand_len());
+    endcase
+  end
+  drain();
+  if (m.got_cnt[0][6] == 0) m.fail("evt_storm: no event was lost to the full queue");
+  // closes only: eight close events of the response VC wait, the ninth and
+  // tenth are lost
+  lost0 = m.got_cnt[0][6];
+  for (int i = 0; i < 10; i++) begin
+    a = m.new_pkt(0, VC_RSP, i % S, 0, 64 * 4);
+    m.push_flits(a, 0, 2);
+    b = m.new_pkt(0, VC_RSP, i % S, 0, 64);
+    m.push_flits(b);
+    while (m.pk[b].n_sent == 0) @(posedge clk);
+  end
+  drain();
+  if (m.got_cnt[0][6] - lost0 != 2)
+    m.fail($sformatf("evt_storm: %0d close events lost, expected 2", m.got_cnt[0][6] - lost0));
+  framing0 = m.got_evt[0][ERR_FRAMING];
+  m.evt_hold[0] = 1'b0;
+  wait_cycles(50);
+  if (m.got_evt[0][ERR_FRAMING] - framing0 < 8)
+    m.fail($sformatf(
+           "evt_storm: %0d FRAMING events after the queue resumed, expected the 8 waiting",
+           m.got_evt[0][ERR_FRAMING] - framing0
+           ));
+  for (int i = 0; i < 20; i++) m.send_pkt(0, $urandom % 2, $urandom % S, 0, rand_len(), 1, 0);
+  drain();
+  $display("evt_storm: %0d events lost and counted", m.got_cnt[0][6]);
+  m.final_checks(link_up);
+endtask
+
+// all four buffers full of complete packets for both streams: the host streams
+// take one beat in every cycle
+task automatic test_eject_rate();
+  longint unsigned idle[S];
+  longint unsigned b0  [S];
+  start();
+  m.tready_hold[0] = 1'b1;
+  m.tready_hold[1] = 1'b1;
+  for (int i = 0; i < 1200; i++)
+    m.send_pkt(i % P, $urandom % 2, $urandom % S, 0, 64 * (1 + $urandom % 8));
+  wait_cycles(600);
+  for (int p = 0; p < P; p++) begin
+    if (m.crd_shr[p] != 0) m.fail($sformatf("eject_rate: port %0d buffer not full", p));
+  end
+  m.tready_hold[0] = 1'b0;
+  m.tready_hold[1] = 1'b0;
+  wait_cycles(10);
+  for (int s = 0; s < S; s++) begin
+    idle[s] = 0;
+    b0[s]   = beats_out[s];
+  end
+  for (int c = 0; c < 2000; c++) begin
+    @(posedge clk);
+    for (int s = 0; s < S; s++) if (!ej_tvalid[s]) idle[s]++;
+  end
+  $display("eject_rate: %0d and %0d beats in 2,000 cycles, %0d and %0d idle cycles",
+           beats_out[0] - b0[0], beats_out[1] - b0[1], idle[0], idle[1]);
+  for (int s = 0; s < S; s++) begin
+    if (idle[s] != 0)
+      m.fail($sformatf("eject_rate: stream %0d idle in %0d of 2,000 cycles", s, idle[s]));
+  end
+  drain(40000);
+  m.final_checks(link_up);
+endtask
+
 task automatic run_test(string name);
   case (name)
     "basic": test_basic();
@@ -785,6 +957,12 @@ task automatic run_test(string name);
     "restart_wait": test_restart_wait();
     "restart_run": test_restart_run();
     "drop_in_flight": test_drop_in_flight();
+    "close_wait": test_close_wait();
+    "close_order": test_close_order();
+    "evt_storm": test_evt_storm();
+    "eject_rate": test_eject_rate();
+    "restart_wrap": test_restart_wrap();
+    "ack_checks": test_ack_checks();
     default: m.fail($sformatf("unknown test %s", name));
   endcase
 endtask
