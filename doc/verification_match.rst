@@ -272,11 +272,19 @@ target.
 ==========================  ========  ======================================
 Figure                      Target    Last measured
 ==========================  ========  ======================================
-latency, chains up to 2     9         6 cycles (128 messages)
-latency, chain of 16        29        20 cycles (24 messages)
+latency, chains up to 2     9         5 cycles (128 messages)
+latency, chain of 16        29        19 cycles (24 messages)
 match rate                  0.25      0.250 per cycle (2,047 intervals, all
                                       4 cycles)
+context read answer         8         5 cycles (ctx_read, about 600 reads)
+disable to DISABLE_DONE     19,040    1,601 cycles (purge_bound seed 1)
+under steady traffic
 ==========================  ========  ======================================
+
+The purge_bound target is the bound of the specification for the test's
+context (8 headers, 8 posts, 3 rows, 14 entries on them) in frames, taken at
+18 cycles per frame, with 256 frames for the end-of-purge scanner, 256 cycles
+for the start of the purge and 64 for deliveries added.
 
 Mutants
 -------

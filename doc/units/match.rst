@@ -7,16 +7,17 @@ three units and a wrapper:
 =================  ==========================================================
 Module             Contents
 =================  ==========================================================
-brg_mctl           operation intake, locks, the bank frame, oldest pick,
-                   unlink and append sequencing, context table, results and
-                   events
-brg_mctl_issue     queue heads, lock check, arbitration, restart register,
-                   flow resume
+brg_mctl           the bank frame, stage registers, store port sequencing
+brg_mctl_issue     queue heads decoded and checked against the locks, one
+                   cycle ahead of the decision, arbitration, restart
+                   register, flow resume
+brg_mctl_decide    oldest pick, late locks, the outcome of every operation,
+                   results, arrival stamps, event queue, counter lane
 brg_mctl_write     the store writes of the write slot
 brg_mctl_purge     purge of a disabled or resumed context, in slot 0 of the
                    entry arrays
 brg_mctl_ctx       context state, entry and delivery counts, post sequence
-                   table, end-of-purge scanner
+                   table, end-of-purge scanner, context read
 brg_mpost          posted store: four banks, four bin tables, four walkers
                    with per-bank arbitration, free lists
 brg_mpost_walk     one posted chain walker
@@ -27,8 +28,9 @@ brg_match          wires the three units; its ports are those of brg_mctl
 =================  ==========================================================
 
 brg_mpost and brg_munexp hold data and walk chains. They make no decisions.
-brg_mctl decides the outcome of every operation and drives every write to both
-stores, so the write sequencing of an operation is in one place. The purge
+brg_mctl_decide decides the outcome of every operation and brg_mctl_write
+drives every write to both stores, so the write sequencing of an operation is
+in one place. The purge
 writes through the same ports in slot 0.
 
 Stores
@@ -55,8 +57,9 @@ post sequence (per context)       256        32      1p
 
 A posted entry is named by a 13-bit pointer, bank in the upper two bits. A
 post goes into the bank of its index while that bank has a free entry, else
-into the bank with most free entries, taken from the free counts of the same
-cycle (a registered choice would lag the allocation that emptied it). The unexpected lists are the exact chain, the (context, tag)
+into the bank with most free entries (lowest index on a tie), which is
+registered from the counts with the allocation and free of the same cycle
+applied, so that it is never behind the allocation that emptied it. The unexpected lists are the exact chain, the (context, tag)
 chain, the (context, rank) chain and the context's age list.
 
 Chains are bounded by the length in their bin, so the next pointer of a tail
@@ -80,14 +83,14 @@ previous one share the frame as follows.
 =====  ==================================  ====================================
 Slot   Stage 1 (operation issued last)     Stage 2 (operation issued before)
 =====  ==================================  ====================================
-0      bin reads of all its chains,        oldest pick or unexpected
-       post sequence read                  candidate, outcome, late lock check
+0      decision, bin reads of all its      oldest pick or unexpected
+       chains, post sequence read          candidate, outcome, late lock check
 1      walk read 1, bin data captured      result to brg_eject, first event,
                                            state update, late bin read
-2      walk read 2, further walk reads     late bin data captured
-       while a chain still needs them
-3      last walk data compared             every store write, second event,
-                                           next decision
+2      walk read 2, further walk reads     late bin data captured, end of a
+       while a chain still needs them      purge
+3      last walk data compared, queue      every store write, second event
+       heads decoded for the decision
 =====  ==================================  ====================================
 
 Each key, pointer and next array is read at most twice and written at most
@@ -103,8 +106,9 @@ in parallel. When two of them want one bank in one cycle, which happens only
 after an overflow placed entries in a foreign bank, the lower index goes first
 and the other keeps its pointer and retries in the next cycle. A walk stops at
 its first match, which is the oldest of its chain. The read of the following
-entry is issued in the cycle the match is found only when the compare is not
-yet known, and its data is then ignored.
+entry is issued without waiting for the compare of the entry just returned, so
+a walk that matches issues one read more, inside the walk window, and its data
+is ignored.
 
 Operations
 ----------
@@ -206,13 +210,36 @@ when the context holds no entry, so a full scan (2,048 rows, about 2,700
 cycles on an empty store) is needed only when an entry of the context sits in
 the last rows.
 
+A lock that the purge is about to take is shown to the issue logic as if it
+were held: a header lock in the slot 2 in which the purge tries to take it,
+a row lock from the scan hit on. Queue heads that meet a shown lock wait.
+Operations already in flight can still hold the bins for two frames, and a
+post in stage 2 can meet a header's bins late. After two failed
+attempts on one header the purge therefore also holds back every post, and
+every operation that meets the header's bins, until it has the lock. A header
+lock is then taken within five attempts (one per frame) and a row lock within
+three, whatever the traffic.
+
+=======================================  ==================================
+Step                                     Frames at most
+=======================================  ==================================
+row scan (2,048 rows, three per frame)   700 in all
+unexpected header of the context         6 each
+row found with entries                   4 each, lock and walk start
+entry walked on such a row               1 each
+posted entry of the context              1 each, for its unlink
+=======================================  ==================================
+
+The sum is the bound of the interface specification (Receive commands). A
+frame is four cycles plus one per walk read beyond the second.
+
 The end of a purge is raised by the end-of-purge scanner of brg_mctl_ctx,
 which also checks the undelivered count. It looks at one context per frame.
 
 Locks and hazards
 -----------------
 
-An operation takes its locks at the decision in slot 3. The lock set is the
+An operation takes its locks at the decision in slot 0. The lock set is the
 context (any in-range context), and, for an active context, every bin it
 reads or writes: a message locks its four posted bins and its three
 unexpected bins, a post locks the posted bin of its index and the unexpected
@@ -222,8 +249,10 @@ unexpected bins are separate lock spaces, and bins are compared per index as
 table rows. With one decision per frame and two frames in flight, the only
 operation an incoming one can meet is the one in stage 1, so a queue head is
 blocked exactly when its lock set meets that operation's or the bins that the
-purge holds. The heads of the four port queues and the command queue are
-arbitrated round-robin among those not blocked, so a blocked head is passed.
+purge holds or shows. While the purge holds operations back, a head that
+meets the bins of its header waits too, and so does every post. The heads of
+the four port queues and the command queue are arbitrated round-robin among
+those not blocked, so a blocked head is passed.
 At most one operation of a context is in flight, and the operations of a
 context take effect in the order in which they are issued.
 
@@ -255,8 +284,10 @@ them in slot 3.                                while held.
 A bin written in slot 3 is read in the next    ``brg_ram_2p`` returns the new
 slot 0.                                        word after the write cycle.
 A context state change and the next decision.  State is written in slot 1 of
-                                               stage 2, before the decision in
-                                               slot 3 reads it.
+                                               stage 2 and by the end of a
+                                               purge in slot 2, before the
+                                               decode of slot 3 reads it for
+                                               the decision.
 The end-of-purge scanner and an operation on   The scanner skips contexts held
 the same context.                              by stage 1, stage 2, the
                                                restart register or the purge.
@@ -267,8 +298,8 @@ operation in flight reads or writes.           slot 2 only when neither stage
                                                and otherwise reads the header
                                                again in the next frame. Queue
                                                heads and the restart register
-                                               wait while the purge holds one
-                                               of their bins.
+                                               wait while the purge holds or
+                                               shows one of their bins.
 A post in stage 1 has read the pointer words   Purge writes pass the same
 of its candidate X' and the purge rewrites     forwarding into the candidate
 one of them in slot 0.                         registers as slot 3 writes.
@@ -311,20 +342,27 @@ contents are not.
 Latency and rate
 ----------------
 
-A request seen at the engine in the cycle of a decision is issued at once, so
-the decision logic works from the queue head combinationally (hash, lock
-compare, arbitration). With the result in slot 1 of stage 2, a request waits
-at most three cycles for the decision, and the result follows six cycles
-later. A chain of n entries adds n - 2 stretch cycles.
+The queue heads are decoded (hash, context state) and checked against the
+locks into registers in every cycle, and the decision in slot 0 arbitrates
+among the heads that were valid and free in slot 3. The operation reads its
+bins in the cycle of its decision, from the registered record. A request
+offered in slot 3 is taken in the next cycle, one offered in slot 0 waits
+four cycles, and the result in slot 1 of stage 2 follows five cycles after
+the handshake, so a request takes 6 to 9 cycles from its offer. A chain of n
+entries adds n - 2 stretch cycles.
 
 =========================================  =========  ===================
 Path                                       Target     Measured
 =========================================  =========  ===================
-request to result, chains of at most 2     9 cycles   6 to 9 cycles
-request to result, chain of 16             29 cycles  23 cycles worst
+offer to result, chains of at most 2       9 cycles   9 cycles worst
+handshake to result, chains of at most 2   9 cycles   5 cycles
+handshake to result, chain of 16           29 cycles  19 cycles
 decisions, 64 contexts, chains of at most  1 per 4    4.000 cycles per
 2, posts and messages mixed                cycles     decision
 =========================================  =========  ===================
+
+The figures are measured by ``make test`` (unit/match_smoke latency for the
+offer, unit/match latency_short, latency_long and match_rate for the rest).
 
 The peak rate of the frame equals the target, so there is no margin. The
 rate holds while some queue head is not blocked by the stage 1 operation. Any
@@ -374,6 +412,92 @@ purge read                 pointer in slot 0, then key and the prev and next
 alloc and free             free entry pointer, alloc and free strobes, count
 =========================  ======================================================
 
+Counters and context read
+-------------------------
+
+brg_match reports per-context counter increments to the register block and
+answers its reads of the context table.
+
+====================  =====  ==================================================
+Port                  Dir    Meaning
+====================  =====  ==================================================
+``o_ctx_cnt_valid``   out    one increment set, contexts 0 to 255 only
+``o_ctx_cnt``         out    ``ctx_cnt_t``: context and a mask of ``CNT_*`` bits
+``i_ctx_peek_valid``  in     one-cycle read request, one at a time
+``i_ctx_peek_ctx``    in     context to read
+``o_ctx_peek_done``   out    one-cycle answer, within 8 cycles of the request
+``o_ctx_peek``        out    ``ctx_peek_t``: state (``ctx_state_e``) and the
+                             next post sequence, valid with ``o_ctx_peek_done``
+====================  =====  ==================================================
+
+An increment set is raised in slot 1 of stage 2, one cycle after the outcome
+is decided, so there is at most one per cycle and one per operation.
+
+==================  ==========================================================
+Bit                 Set for
+==================  ==========================================================
+CNT_POST            every POST command taken for the context
+CNT_MSG             every message taken
+CNT_MSG_MATCH       a message delivered MATCHED
+CNT_POST_MATCH      a post that took an unexpected header (MATCH event)
+CNT_UNEXP           a header stored as unexpected
+CNT_HANDOFF         every HANDOFF event
+CNT_CANCEL          every CANCEL command taken
+CNT_REJECT          every POST_REJECTED event and every ERROR CTX_STATE
+CNT_NOT_MATCHED     never (the register block counts NOT_MATCHED deliveries)
+==================  ==========================================================
+
+A context read takes the post sequence table in a cycle outside slot 0 that no
+sequence write uses, at the latest in the next slot 2, and answers two cycles
+after that read, at most six cycles after the request. The state is taken in
+the cycle of the table read. An enable writes the state and the first
+sequence in the same cycle (slot 1 of stage 2), so a read sees both or
+neither. A post in flight advances the sequence only in its write slot.
+
+Timing
+------
+
+``make synth UNIT=brg_match`` synthesizes the engine alone. Three kinds of
+path were cut for 575 MHz.
+
+* Issue decision. The fold of each queue head's key, the context state lookup
+  (a 256-way select), the lock compares against stage 1 and the purge, the
+  round-robin arbitration and the select of the issued record formed one path
+  from the request ports to the stage 1 register and to the ready outputs.
+  brg_mctl_issue now decodes and checks every head into registers in every
+  cycle, and the decision only arbitrates among the registered results. This
+  holds because a waiting head does not change, the stage 1 operation stays
+  until the decision, context state changes only in slots 1 and 2, and the
+  purge shows a lock before it takes it. The decision moved from slot 3 to
+  slot 0, where the operation's bin reads are addressed from the registered
+  record through the arbitration select, so that the register costs no cycle
+  from the offer: a request still takes 6 to 9 cycles, and the handshake moved
+  one cycle later.
+* Placement of a posted append. The bank with most free entries was chosen
+  from the free counts by a chain of compares that fed the append's pointer
+  into the key, next and bin writes. brg_mpost now chooses it from the counts
+  of the next cycle (this cycle's allocation and free applied) into a
+  register, so the choice is exact and off the append path.
+* Walks. A walker's read request waited for the compare of the entry just
+  read, so the path ran from the RAM output through the 72-bit key compare,
+  the bank arbitration and the address select back to the RAM. The posted
+  and the unexpected walkers now request the next entry without the compare,
+  and the one extra read at a match is dropped. The compare goes only to
+  registers and to the stretch decision.
+
+None of the changes alters the frame or the rate, and none adds a cycle from
+the offer of a request to its result.
+
+=====================================  ==========  ==========================
+``make synth UNIT=brg_match``          Before      After
+=====================================  ==========  ==========================
+worst setup slack after fanout repair  -426 ps     +330 ps
+worst path                             free count  ``i_run`` to a posted bin
+                                       to a bin    table macro
+                                       table macro
+cells                                  130,663     132,699
+=====================================  ==========  ==========================
+
 Design decisions
 ----------------
 
@@ -403,9 +527,9 @@ Design decisions
 * The purge runs one context at a time and in the background, with no rate
   target. Posted entries are found by the row scan, because the posted
   chains are not linked per context.
-* The purge yields to the operations. It takes a bin only in a frame in which
-  neither stage holds it, so traffic that keeps one of its bins held in every
-  frame delays it for as long as that traffic lasts.
+* The purge yields to the operations until it has failed twice on one
+  header, and then holds the operations on its bins back. Traffic on the
+  bins of a purged context waits a few frames, and the purge has a bound.
 * Flow resume does not enter the frame and is not ordered against other
   commands behind it.
 * A walk issues the read of the next entry before the compare of the current
@@ -456,5 +580,6 @@ purge_race    a disabled context holding headers and posts on one exact bin
 
 Removing either the pointer forwarding or the late-lock restart makes
 late_lock fail its audit, and removing the purge's lock check against stage 1
-makes purge_race fail its audit. No test reaches a queue head that meets a
-lock held by the purge, so the check at issue is covered by reasoning only.
+makes purge_race fail its audit. The unit/match test purge_lock reaches queue
+heads that meet a header lock held by the purge and checks that none is taken
+while the lock is held.

@@ -41,7 +41,13 @@ module brg_mctl_ctx
     input  logic        [   NUM_BUSY-1:0][CTX_IDX_W-1:0] i_busy_ctx,
     output logic                                         o_done_valid,
     output logic        [  CTX_IDX_W-1:0]                o_done_ctx,
-    output purge_kind_e                                  o_done_kind
+    output purge_kind_e                                  o_done_kind,
+    // context read, in a cycle allowed here and free of sequence writes
+    input  logic                                         i_peek_valid,
+    input  logic        [  CTX_IDX_W-1:0]                i_peek_ctx,
+    input  logic                                         i_peek_allow,
+    output logic                                         o_peek_done,
+    output ctx_peek_t                                    o_peek
 );
 
   ctx_state_e [NUM_CTX-1:0] state_r;
@@ -137,15 +143,72 @@ module brg_mctl_ctx
     end
   end
 
+  // context read
+  // The state is taken in the cycle of the sequence read, so that an enable,
+  // which writes both in one cycle, is seen whole or not at all.
+  logic peek_pend_r;
+  logic [CTX_IDX_W-1:0] peek_ctx_r;
+  logic peek_read;
+  logic peek_data_r;
+  logic done_r;
+  ctx_state_e peek_state_r;
+  ctx_peek_t peek_r;
+
+  assign peek_read = peek_pend_r && i_peek_allow && !i_seq_rd_en && !i_seq_wr_en;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      peek_pend_r <= 1'b0;
+      peek_data_r <= 1'b0;
+      done_r      <= 1'b0;
+    end else begin
+      if (i_peek_valid) begin
+        peek_pend_r <= 1'b1;
+      end else if (peek_read) begin
+        peek_pend_r <= 1'b0;
+      end
+      peek_data_r <= peek_read;
+      done_r      <= peek_data_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_peek_valid) begin
+      peek_ctx_r <= i_peek_ctx;
+    end
+    if (peek_read) begin
+      peek_state_r <= state_r[peek_ctx_r];
+    end
+    if (peek_data_r) begin
+      peek_r.state    <= peek_state_r;
+      peek_r.next_seq <= o_seq;
+    end
+  end
+
+  assign o_peek_done = done_r;
+  assign o_peek = peek_r;
+
   // post sequence table
+  logic [CTX_IDX_W-1:0] seq_addr;
+
+  always_comb begin
+    if (i_seq_wr_en) begin
+      seq_addr = i_seq_wr_ctx;
+    end else if (i_seq_rd_en) begin
+      seq_addr = i_seq_rd_ctx;
+    end else begin
+      seq_addr = peek_ctx_r;
+    end
+  end
+
   brg_ram_1p #(
       .DEPTH(NUM_CTX),
       .WIDTH(SEQ_W)
   ) u_seq (
       .i_clk  (i_clk),
-      .i_en   (i_seq_rd_en || i_seq_wr_en),
+      .i_en   (i_seq_rd_en || i_seq_wr_en || peek_read),
       .i_we   (i_seq_wr_en),
-      .i_addr (i_seq_wr_en ? i_seq_wr_ctx : i_seq_rd_ctx),
+      .i_addr (seq_addr),
       .i_wdata(i_seq_wr_data),
       .o_rdata(o_seq)
   );
@@ -170,6 +233,13 @@ module brg_mctl_ctx
         mdlv_hit[s] |-> pending_r[mdlv_ctx[s]] != '0 || (i_result_en && i_result_ctx == mdlv_ctx[s]))
     else $error("brg_mctl_ctx: delivery for context %0d without a result", mdlv_ctx[s]);
   end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_peek_valid |-> !peek_pend_r)
+  else $error("brg_mctl_ctx: context read requested while one is pending");
+
+  // the read window needs its answer within 8 cycles
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_peek_valid |-> ##[1:8] o_peek_done)
+  else $error("brg_mctl_ctx: context read not answered within 8 cycles");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_state_wr_en |-> !(o_done_valid && scan_ctx_r == i_state_wr_ctx))

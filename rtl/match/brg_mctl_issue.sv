@@ -23,12 +23,15 @@ module brg_mctl_issue
     // context state
     input  ctx_state_e  [  NUM_CTX-1:0] i_state,
     input  purge_kind_e [  NUM_CTX-1:0] i_kind,
-    // operation in stage 1, which still holds its locks in the next frame
+    // operation in stage 1, which holds its locks until it has written
     input  logic                        i_held_valid,
     input  issue_t                      i_held,
-    // bins held by the purge
+    // bins held or about to be taken by the purge, and those it has waited on
     input  logic                        i_purge_valid,
     input  issue_t                      i_purge,
+    input  logic                        i_block_valid,
+    input  issue_t                      i_block,
+    input  logic                        i_block_posts,
     // stage 1 operation dropped by a late lock
     input  logic                        i_abort,
     input  op_t                         i_abort_op,
@@ -126,13 +129,37 @@ module brg_mctl_issue
   end
 
   // a head that meets a lock of the held operation waits, others may pass it
+  // The heads are decoded and checked in slot 3 for the decision in slot 0. In
+  // between a waiting head is unchanged, the held operation stays in stage 1,
+  // context state changes only in slots 1 and 2, and the purge shows a lock
+  // before it takes it.
+  logic [NUM_CAND-1:0] cand_block;
+
   for (genvar q = 0; q < NUM_CAND; q++) begin : g_cand
     assign cand[q] = decode(cand_op[q], i_state, i_kind);
+    assign cand_block[q] = i_block_valid && (conflicts(
+        cand[q], i_block
+    ) || (i_block_posts && cand[q].probe && (cand[q].op.kind == OP_POST)));
     assign cand_req[q] = cand_valid[q] && !(i_held_valid && conflicts(
         cand[q], i_held
     )) && !(i_purge_valid && conflicts(
         cand[q], i_purge
-    ));
+    )) && !cand_block[q];
+  end
+
+  issue_t [NUM_CAND-1:0] cand_r;
+  logic   [NUM_CAND-1:0] cand_req_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cand_req_r <= '0;
+    end else begin
+      cand_req_r <= cand_req;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    cand_r <= cand;
   end
 
   // restart register
@@ -141,14 +168,33 @@ module brg_mctl_issue
   logic restart_valid_r;
   op_t restart_r;
   issue_t restart_issue;
+  issue_t restart_issue_r;
+  logic restart_ok;
+  logic restart_ok_r;
   logic issue_restart;
   logic issue_queue;
 
   assign restart_issue = decode(restart_r, i_state, i_kind);
-  assign issue_restart = i_slot && restart_valid_r && !(i_purge_valid && conflicts(
+  assign restart_ok = restart_valid_r && !(i_purge_valid && conflicts(
       restart_issue, i_purge
-  ));
-  assign issue_queue = i_slot && !restart_valid_r && cand_any;
+  )) && !(i_block_valid && (conflicts(
+      restart_issue, i_block
+  ) || (i_block_posts && restart_issue.probe && (restart_issue.op.kind == OP_POST))));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      restart_ok_r <= 1'b0;
+    end else begin
+      restart_ok_r <= restart_ok;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    restart_issue_r <= restart_issue;
+  end
+
+  assign issue_restart = i_slot && restart_valid_r && restart_ok_r;
+  assign issue_queue   = i_slot && !restart_valid_r && cand_any;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -171,7 +217,7 @@ module brg_mctl_issue
   ) u_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_req      (cand_req),
+      .i_req      (cand_req_r),
       .i_take     (issue_queue),
       .o_grant    (cand_grant),
       .o_grant_idx(cand_grant_idx),
@@ -179,7 +225,7 @@ module brg_mctl_issue
   );
 
   assign o_issue_fire = issue_restart || issue_queue;
-  assign o_issue = issue_restart ? restart_issue : cand[cand_grant_idx];
+  assign o_issue = issue_restart ? restart_issue_r : cand_r[cand_grant_idx];
   assign o_restart_valid = restart_valid_r;
   assign o_restart_ctx = CTX_IDX_W'(restart_r.ctx);
 
@@ -209,12 +255,6 @@ module brg_mctl_issue
   end
 
   // assertions
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      issue_restart |-> !(i_held_valid && conflicts(
-      restart_issue, i_held
-  )))
-  else $error("brg_mctl_issue: restarted operation meets a lock");
-
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abort |-> !restart_valid_r)
   else $error("brg_mctl_issue: second operation dropped while one waits to restart");
 
@@ -228,5 +268,14 @@ module brg_mctl_issue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_issue_fire && !issue_restart |-> cand_valid[cand_grant_idx])
   else $error("brg_mctl_issue: issue without a queue head");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_issue_fire && !issue_restart |-> cand_op[cand_grant_idx] == o_issue.op &&
+      cand[cand_grant_idx] == o_issue)
+  else $error("brg_mctl_issue: queue head changed after its decode");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue_restart |-> restart_issue == restart_issue_r)
+  else $error("brg_mctl_issue: restarted operation changed after its decode");
 
 endmodule

@@ -36,6 +36,9 @@ module brg_mctl_purge
     // locks held here, and the context being purged
     output logic                                        o_lock_valid,
     output issue_t                                      o_lock,
+    output logic                                        o_block_valid,
+    output issue_t                                      o_block,
+    output logic                                        o_block_posts,
     output logic                                        o_busy,
     output logic        [ CTX_IDX_W-1:0]                o_ctx,
     // unexpected store: entry read in slot 0, bin read in slot 2
@@ -216,8 +219,43 @@ module brg_mctl_purge
   logic hdr_locked_r;
   logic row_locked_r;
 
-  assign o_lock_valid = hdr_locked_r || row_locked_r;
-  assign o_lock = hdr_locked_r ? lock_hdr : lock_row;
+  // a lock is shown to the issue logic from the slot in which it may be taken
+  logic hdr_lock_shown;
+  logic row_lock_shown;
+
+  assign hdr_lock_shown = hdr_locked_r || (state_r == ST_HDR_LOCK);
+  assign row_lock_shown = row_locked_r || (state_r == ST_ROW_LOCK);
+  assign o_lock_valid = hdr_lock_shown || row_lock_shown;
+  assign o_lock = hdr_lock_shown ? lock_hdr : lock_row;
+
+  // header lock that keeps meeting operations
+  // After HDR_WAIT_LIMIT failed attempts no operation that meets the header's bins
+  // and no post is issued until the lock is taken. Posts are held because the late
+  // bins of a post are known only in stage 2.
+  localparam int HDR_WAIT_LIMIT = 2;
+  localparam int WAIT_W = $clog2(HDR_WAIT_LIMIT + 1);
+  logic [WAIT_W-1:0] hdr_wait_r;
+  logic block_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hdr_wait_r <= '0;
+      block_r    <= 1'b0;
+    end else if (i_at_late && (state_r == ST_HDR_LOCK)) begin
+      if (!hdr_clash) begin
+        hdr_wait_r <= '0;
+        block_r    <= 1'b0;
+      end else if (32'(hdr_wait_r) < HDR_WAIT_LIMIT - 1) begin
+        hdr_wait_r <= hdr_wait_r + 1'b1;
+      end else begin
+        block_r <= 1'b1;
+      end
+    end
+  end
+
+  assign o_block_valid = block_r;
+  assign o_block = lock_hdr;
+  assign o_block_posts = block_r;
   assign o_busy = (state_r != ST_IDLE);
   assign o_ctx = ctx_r;
 
@@ -484,6 +522,10 @@ module brg_mctl_purge
       (state_r == ST_SCAN) && scan_pend_r && !scan_hit && (scan_pend_row_r == LAST_ROW) |->
       !i_has_entries[ctx_r])
   else $error("brg_mctl_purge: posted sweep ended with entries of context %0d left", ctx_r);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      block_r |-> (state_r inside {ST_HDR_READ, ST_HDR_KEY, ST_HDR_LOCK}))
+  else $error("brg_mctl_purge: issue block held outside a header lock wait");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(hdr_locked_r && row_locked_r))
   else $error("brg_mctl_purge: header and row locks held together");

@@ -321,16 +321,41 @@ module brg_mpost
     );
   end
 
-  // bank with most free entries
-  // It is taken from the counts of this cycle, because the decision that uses it
-  // can follow the allocation that emptied the previous choice.
+  // bank with most free entries, lowest index on a tie
+  // It is chosen from the counts of the next cycle, with this cycle's allocation
+  // and free applied, and registered, so that it is never behind the allocation
+  // that emptied the previous choice and the compares stay off the append path.
+  logic [NUM_INDEX-1:0][FREE_W-1:0] count_nxt;
+  logic [BANK_W-1:0] most_free_nxt;
+  logic [BANK_W-1:0] pair_low;
+  logic [BANK_W-1:0] pair_high;
+
   always_comb begin
-    most_free = '0;
+    for (int b = 0; b < NUM_INDEX; b++) begin
+      count_nxt[b] = free_count[b];
+      if (i_alloc_en && (i_alloc_ptr[PTR_W-1-:BANK_W] == BANK_W'(b))) begin
+        count_nxt[b] = free_count[b] - 1'b1;
+      end
+      if (i_free_en && (i_free_ptr[PTR_W-1-:BANK_W] == BANK_W'(b))) begin
+        count_nxt[b] = free_count[b] + 1'b1;
+      end
+    end
+    pair_low = (count_nxt[1] > count_nxt[0]) ? 2'd1 : 2'd0;
+    pair_high = (count_nxt[3] > count_nxt[2]) ? 2'd3 : 2'd2;
+    most_free_nxt = (count_nxt[pair_high] > count_nxt[pair_low]) ? pair_high : pair_low;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      most_free <= '0;
+    end else begin
+      most_free <= most_free_nxt;
+    end
+  end
+
+  always_comb begin
     free_total_nxt = '0;
     for (int b = 0; b < NUM_INDEX; b++) begin
-      if (free_count[b] > free_count[most_free]) begin
-        most_free = BANK_W'(b);
-      end
       free_total_nxt = free_total_nxt + TOTAL_FREE_W'(free_count[b]);
     end
   end
@@ -355,6 +380,11 @@ module brg_mpost
   end
 
   // assertions
+  for (genvar b = 0; b < NUM_INDEX; b++) begin : g_most_free_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) free_count[most_free] >= free_count[b])
+    else $error("brg_mpost: bank %0d has more free entries than the chosen bank", b);
+  end
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_purge_rd_en |-> walk_req == '0)
   else $error("brg_mpost: purge read while a walk reads");
 

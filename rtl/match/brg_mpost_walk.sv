@@ -144,9 +144,12 @@ module brg_mpost_walk
   assign found_nxt = cur_found || capture;
 
   // next read follows the pointer just returned
+  // The request does not wait for the compare of the entry just returned, so
+  // that the read data reaches the bank arbitration without it. The read issued
+  // in the cycle of a match is not used.
   always_comb begin
     addr_nxt = pend_r ? i_rd_next : cur_addr;
-    o_req = cur_active && i_window && (cur_remain != '0) && !found_nxt;
+    o_req = cur_active && i_window && (cur_remain != '0) && !cur_found;
     o_req_ptr = addr_nxt;
     issue = o_req && i_grant;
   end

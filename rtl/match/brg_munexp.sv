@@ -241,7 +241,8 @@ module brg_munexp
   assign capture = hit && !found_r;
   assign found_nxt = cur_found || capture;
   assign addr_nxt = pend_r ? rd_next[list_r] : cur_addr;
-  assign walk_read = cur_active && i_walk_window && (cur_remain != '0) && !found_nxt;
+  // the read does not wait for the compare, and the one issued at a match is not used
+  assign walk_read = cur_active && i_walk_window && (cur_remain != '0) && !cur_found;
   assign active_nxt = cur_active && !found_nxt;
   assign remain_nxt = walk_read ? cur_remain - 1'b1 : cur_remain;
   assign o_walk_more = active_nxt && (remain_nxt != '0);

@@ -6,5 +6,6 @@ rtl/match/brg_mctl_ctx.sv
 rtl/match/brg_mctl_issue.sv
 rtl/match/brg_mctl_write.sv
 rtl/match/brg_mctl_purge.sv
+rtl/match/brg_mctl_decide.sv
 rtl/match/brg_mctl.sv
 rtl/match/brg_match.sv

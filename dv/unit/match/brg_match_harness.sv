@@ -1,29 +1,35 @@
 module brg_match_harness
   import brg_pkg::*;
 (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
-    input  logic                          i_run,
-    input  cfg_t                          i_cfg,
-    output logic                          o_init_done,
-    input  logic    [    NUM_PORTS-1:0]   i_mreq_valid,
-    input  mreq_t   [    NUM_PORTS-1:0]   i_mreq,
-    output logic    [    NUM_PORTS-1:0]   o_mreq_ready,
-    input  logic                          i_cmd_tvalid,
-    output logic                          o_cmd_tready,
-    input  logic    [       RCMD_W-1:0]   i_cmd_tdata,
-    output logic                          o_mres_valid,
-    output mres_t                         o_mres,
-    input  logic    [  NUM_STREAMS-1:0]   i_mdlv_valid,
-    input  mdlv_t   [  NUM_STREAMS-1:0]   i_mdlv,
-    output logic                          o_flow_resume_valid,
-    output logic    [       FLOW_W-1:0]   o_flow_resume_flow,
-    output logic                          o_flow_resume_repin,
-    output logic                          o_evt_valid,
-    output evt_t                          o_evt,
-    input  logic                          i_evt_ready,
-    output logic    [             13:0]   o_posted_free,
-    output logic    [             13:0]   o_unexp_free
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_run,
+    input  cfg_t                        i_cfg,
+    output logic                        o_init_done,
+    input  logic      [  NUM_PORTS-1:0] i_mreq_valid,
+    input  mreq_t     [  NUM_PORTS-1:0] i_mreq,
+    output logic      [  NUM_PORTS-1:0] o_mreq_ready,
+    input  logic                        i_cmd_tvalid,
+    output logic                        o_cmd_tready,
+    input  logic      [     RCMD_W-1:0] i_cmd_tdata,
+    output logic                        o_mres_valid,
+    output mres_t                       o_mres,
+    input  logic      [NUM_STREAMS-1:0] i_mdlv_valid,
+    input  mdlv_t     [NUM_STREAMS-1:0] i_mdlv,
+    output logic                        o_flow_resume_valid,
+    output logic      [     FLOW_W-1:0] o_flow_resume_flow,
+    output logic                        o_flow_resume_repin,
+    output logic                        o_evt_valid,
+    output evt_t                        o_evt,
+    input  logic                        i_evt_ready,
+    output logic      [           13:0] o_posted_free,
+    output logic      [           13:0] o_unexp_free,
+    output logic                        o_ctx_cnt_valid,
+    output ctx_cnt_t                    o_ctx_cnt,
+    input  logic                        i_ctx_peek_valid,
+    input  logic      [  CTX_IDX_W-1:0] i_ctx_peek_ctx,
+    output logic                        o_ctx_peek_done,
+    output ctx_peek_t                   o_ctx_peek
 );
 
   brg_match u_match (
@@ -49,7 +55,13 @@ module brg_match_harness
       .o_evt              (o_evt),
       .i_evt_ready        (i_evt_ready),
       .o_posted_free      (o_posted_free),
-      .o_unexp_free       (o_unexp_free)
+      .o_unexp_free       (o_unexp_free),
+      .o_ctx_cnt_valid    (o_ctx_cnt_valid),
+      .o_ctx_cnt          (o_ctx_cnt),
+      .i_ctx_peek_valid   (i_ctx_peek_valid),
+      .i_ctx_peek_ctx     (i_ctx_peek_ctx),
+      .o_ctx_peek_done    (o_ctx_peek_done),
+      .o_ctx_peek         (o_ctx_peek)
   );
 
 endmodule

@@ -59,6 +59,12 @@ module tb_match;
   logic evt_ready = 1'b1;
   logic [13:0] posted_free;
   logic [13:0] unexp_free;
+  logic ctx_cnt_valid;
+  logic [16:0] ctx_cnt;
+  logic ctx_peek_valid = 1'b0;
+  logic [7:0] ctx_peek_ctx = '0;
+  logic ctx_peek_done;
+  logic [33:0] ctx_peek;
 
   brg_match_harness u_dut (
       .i_clk              (clk),
@@ -83,7 +89,13 @@ module tb_match;
       .o_evt              (evt),
       .i_evt_ready        (evt_ready),
       .o_posted_free      (posted_free),
-      .o_unexp_free       (unexp_free)
+      .o_unexp_free       (unexp_free),
+      .o_ctx_cnt_valid    (ctx_cnt_valid),
+      .o_ctx_cnt          (ctx_cnt),
+      .i_ctx_peek_valid   (ctx_peek_valid),
+      .i_ctx_peek_ctx     (ctx_peek_ctx),
+      .o_ctx_peek_done    (ctx_peek_done),
+      .o_ctx_peek         (ctx_peek)
   );
 
   // model and run state
@@ -138,6 +150,32 @@ module tb_match;
   longint result_cycles[$];
   longint last_result;
 
+  // per-context counter increments, seen and worked out from the checked outputs
+  localparam int NUM_CNT = 9;
+  localparam int CNT_POST = 0;
+  localparam int CNT_MSG = 1;
+  localparam int CNT_MSG_MATCH = 2;
+  localparam int CNT_POST_MATCH = 3;
+  localparam int CNT_UNEXP = 4;
+  localparam int CNT_HANDOFF = 6;
+  localparam int CNT_CANCEL = 7;
+  localparam int CNT_REJECT = 8;
+  int cnt_seen[int][NUM_CNT];
+  int cnt_want[int][NUM_CNT];
+  int n_cnt_sets;
+
+  // context reads, command waits and purge locks met by queue heads
+  int n_reads;
+  int read_worst;
+  bit measure_cmd;
+  int cmd_wait;
+  int cmd_waits[$];
+  longint disable_cycle[int];
+  longint done_cycle[int];
+  int n_head_blocked;
+  int n_cmd_beside_lock;
+  int n_purge_block;
+
   function automatic void fail(string reason);
     errors++;
     $display("FAIL %s (cycle %0d)", reason, cycle);
@@ -180,6 +218,7 @@ module tb_match;
         flight[p][ticket].want =
             model.message(int'(port_cur[p].ctx), port_cur[p].rank, port_cur[p].tag);
         flight[p][ticket].accepted = cycle;
+        count_want(int'(port_cur[p].ctx), CNT_MSG);
         ctx_order[int'(port_cur[p].ctx)].push_back(p * 256 + int'(ticket));
         in_flight++;
         if (first_accept < 0) first_accept = cycle;
@@ -188,6 +227,9 @@ module tb_match;
       end
     end
     if (cmd_valid && cmd_ready) begin
+      if (cmd_data[2:0] == match_model::OP_POST) count_want(int'(cmd_ctx(cmd_data)), CNT_POST);
+      if (cmd_data[2:0] == match_model::OP_CANCEL) count_want(int'(cmd_ctx(cmd_data)), CNT_CANCEL);
+      if (cmd_data[2:0] == match_model::OP_CTX_DISABLE) disable_cycle[int'(cmd_ctx(cmd_data))] = cycle;
       model.command(cmd_data);
       last_progress = cycle;
       collect();
@@ -251,6 +293,8 @@ module tb_match;
     end
     n_results++;
     n_status[status]++;
+    if (status == match_model::ST_MATCHED) count_want(ctx, CNT_MSG_MATCH);
+    if (status == match_model::ST_UNEXPECTED) count_want(ctx, CNT_UNEXP);
     if (measure) latencies.push_back(int'(cycle - flight[port][ticket].accepted));
     if (first_result < 0) first_result = cycle;
     last_result = cycle;
@@ -288,6 +332,12 @@ module tb_match;
       );
     n_events++;
     n_kind[kind]++;
+    if (kind == match_model::EV_MATCH) count_want(int'(ctx), CNT_POST_MATCH);
+    if (kind == match_model::EV_HANDOFF) count_want(int'(ctx), CNT_HANDOFF);
+    if (kind == match_model::EV_POST_REJECTED) count_want(int'(ctx), CNT_REJECT);
+    if (kind == match_model::EV_ERROR && evt[7:0] == match_model::ERR_CTX_STATE)
+      count_want(int'(evt[43:28]), CNT_REJECT);
+    if (kind == match_model::EV_DISABLE_DONE) done_cycle[int'(ctx)] = cycle;
     if (kind == match_model::EV_ERROR) begin
       if (expect_error.size() == 0) begin
         fail($sformatf("unexpected ERROR event 0x%032x", evt));
@@ -493,6 +543,94 @@ module tb_match;
       $display("due: result for port %0d ticket %0d, context %0d", p, t, flight[p][t].msg.ctx);
   endfunction
 
+  function automatic void count_want(int ctx, int bit_index);
+    if (ctx >= match_model::NUM_CTX) return;
+    cnt_want[ctx][bit_index]++;
+  endfunction
+
+  // counter lane, command waits and the purge header lock
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cnt_seen.delete();
+      cnt_want.delete();
+      cmd_wait = 0;
+    end else begin
+      if (ctx_cnt_valid) begin
+        n_cnt_sets++;
+        for (int b = 0; b < NUM_CNT; b++) if (ctx_cnt[b]) cnt_seen[int'(ctx_cnt[16:9])][b]++;
+      end
+      if (cmd_valid) begin
+        if (cmd_ready) begin
+          if (measure_cmd) cmd_waits.push_back(cmd_wait);
+          cmd_wait = 0;
+        end else begin
+          cmd_wait++;
+        end
+      end
+      watch_purge_lock();
+      if (u_dut.u_match.u_mctl.u_purge.block_r) n_purge_block++;
+    end
+  end
+
+  // A message head of an active context that meets the bins of the header the
+  // purge holds must not be taken.
+  function automatic void watch_purge_lock();
+    bit [10:0] key_bins[3];
+    if (!u_dut.u_match.u_mctl.u_purge.hdr_locked_r) return;
+    if (cmd_valid) n_cmd_beside_lock++;
+    for (int p = 0; p < PORTS; p++) begin
+      if (!mreq_valid[p] || model.state_of(int'(port_cur[p].ctx)) != match_model::CTX_ON) continue;
+      key_bins[0] = match_model::bin_exact(port_cur[p].ctx, port_cur[p].rank, port_cur[p].tag);
+      key_bins[1] = match_model::bin_any_src(port_cur[p].ctx, port_cur[p].tag);
+      key_bins[2] = match_model::bin_any_tag(port_cur[p].ctx, port_cur[p].rank);
+      for (int l = 0; l < 3; l++) begin
+        if (key_bins[l] == 11'(u_dut.u_match.u_mctl.u_purge.hdr_bin_r[l])) begin
+          n_head_blocked++;
+          if (mreq_ready[p])
+            fail($sformatf("port %0d message taken into bin 0x%03x held by the purge", p, key_bins[l]));
+          break;
+        end
+      end
+    end
+  endfunction
+
+  task automatic check_counters();
+    int ctxs[int];
+    foreach (cnt_seen[c]) ctxs[c] = 1;
+    foreach (cnt_want[c]) ctxs[c] = 1;
+    foreach (ctxs[c]) begin
+      for (int b = 0; b < NUM_CNT; b++) begin
+        int seen;
+        int want;
+        seen = cnt_seen.exists(c) ? cnt_seen[c][b] : 0;
+        want = cnt_want.exists(c) ? cnt_want[c][b] : 0;
+        if (seen != want)
+          fail($sformatf("context %0d counter bit %0d: %0d increments, expected %0d", c, b, seen,
+                         want));
+      end
+    end
+  endtask
+
+  // context read through the register window port
+  task automatic ctx_read(bit [7:0] ctx, output bit [1:0] state, output bit [31:0] seq);
+    int waited;
+    ctx_peek_valid = 1'b1;
+    ctx_peek_ctx   = ctx;
+    @(negedge clk);
+    ctx_peek_valid = 1'b0;
+    waited = 1;
+    while (!ctx_peek_done && waited < 16) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!ctx_peek_done) fail($sformatf("context read of %0d not answered", ctx));
+    else if (waited > 8) fail($sformatf("context read of %0d answered after %0d cycles", ctx, waited));
+    if (waited > read_worst) read_worst = waited;
+    state = ctx_peek[33:32];
+    seq = ctx_peek[31:0];
+    n_reads++;
+  endtask
+
   // cycle monitor
   always @(posedge clk) begin
     cycle++;
@@ -602,12 +740,14 @@ module tb_match;
     check_free();
     why = model.check_stamps();
     if (why != "") fail(why);
+    check_counters();
     need(n_results + n_events + n_flow > 0, "anything");
     $display("checked %0d results (matched %0d, unexpected %0d, handed off %0d, not matched %0d)",
              n_results, n_status[1], n_status[2], n_status[3], n_status[4]);
     $display(
         "checked %0d events (match %0d, handoff %0d, handoff done %0d, rejected %0d), %0d stamps, %0d flow resumes",
         n_events, n_kind[2], n_kind[3], n_kind[4], n_kind[7], n_stamps, n_flow);
+    $display("checked %0d counter increment sets and %0d context reads", n_cnt_sets, n_reads);
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
@@ -631,6 +771,14 @@ module tb_match;
     t = {tag[31:11], 11'h0};
     t[10:0] = bin ^ match_model::bin_any_src(ctx, t);
     return t;
+  endfunction
+
+  function automatic bit [23:0] rank_for_any_tag_bin(bit [15:0] ctx, bit [23:0] rank,
+                                                     bit [10:0] bin);
+    bit [23:0] r;
+    r = {rank[23:11], 11'h0};
+    r[10:0] = bin ^ match_model::bin_any_tag(ctx, r);
+    return r;
   endfunction
 
   function automatic int max_of(int values[$]);

@@ -322,6 +322,248 @@
     need(n_status[match_model::ST_MATCHED] == 1, "matching after the errors");
   endtask
 
+  // the next post sequence and state read back through the context read
+  task automatic check_ctx_read(int ctx);
+    bit [1:0] state;
+    bit [31:0] seq;
+    bit [1:0] want;
+    ctx_read(8'(ctx), state, seq);
+    want = (model.state_of(ctx) == match_model::CTX_ON) ? 2'd1 : 2'd0;
+    if (state != want) fail($sformatf("context %0d read back in state %0d, expected %0d", ctx,
+                                      state, want));
+    if (want == 2'd1 && seq != model.seq_next[ctx])
+      fail($sformatf("context %0d next post sequence 0x%08x, expected 0x%08x", ctx, seq,
+                     model.seq_next[ctx]));
+  endtask
+
+  task automatic test_ctx_read();
+    int ctxs[$];
+    bit [23:0] rank[int];
+    bit [31:0] tag[int];
+    bit stop;
+    int reads_before;
+    int stored[int];
+    check_done = 1'b1;
+    pick_contexts(12, ctxs);
+    foreach (ctxs[i]) begin
+      rank[ctxs[i]] = 24'($urandom);
+      tag[ctxs[i]] = $urandom;
+      enable(16'(ctxs[i]), (i == 0) ? 32'hffff_fffd : $urandom);
+    end
+    wait_idle();
+    foreach (ctxs[i]) check_ctx_read(ctxs[i]);
+
+    // stored posts advance the sequence, posts that take a header do not; the
+    // balance of posts and messages per context stays far from a hand-off
+    foreach (ctxs[i]) stored[ctxs[i]] = 0;
+    for (int round = 0; round < 6; round++) begin
+      foreach (ctxs[i]) begin
+        int c;
+        int n_send;
+        int n_post;
+        c = ctxs[i];
+        n_send = (stored[c] <= -6) ? 0 : $urandom_range(2);
+        n_post = (stored[c] >= 6) ? 0 : $urandom_range(3);
+        for (int n = 0; n < n_send; n++) send(i % PORTS, 16'(c), rank[c], tag[c]);
+        for (int n = 0; n < n_post; n++) post(16'(c), rank[c], tag[c], new_cookie());
+        stored[c] += n_post - n_send;
+      end
+      wait_idle();
+      foreach (ctxs[i]) check_ctx_read(ctxs[i]);
+    end
+
+    // reads under traffic are answered in time and leave matching alone
+    stop = 1'b0;
+    reads_before = n_reads;
+    fork
+      begin
+        bit [1:0] state;
+        bit [31:0] seq;
+        while (!stop) begin
+          ctx_read(8'(ctxs[$urandom_range(ctxs.size() - 1)]), state, seq);
+          if (state != 2'd1) fail($sformatf("active context read back in state %0d", state));
+          repeat ($urandom_range(3)) @(negedge clk);
+        end
+      end
+      begin
+        for (int n = 0; n < 600; n++) begin
+          int c;
+          c = ctxs[$urandom_range(ctxs.size() - 1)];
+          if (stored[c] <= -4 || (stored[c] < 4 && $urandom_range(1) == 0)) begin
+            post(16'(c), rank[c], tag[c], new_cookie());
+            stored[c]++;
+          end else begin
+            send(c % PORTS, 16'(c), rank[c], tag[c]);
+            stored[c]--;
+          end
+          if (n % 16 == 15) wait_queued_below(8);
+        end
+        wait_idle();
+        stop = 1'b1;
+      end
+    join
+    foreach (ctxs[i]) check_ctx_read(ctxs[i]);
+
+    // disabled and never enabled contexts
+    command(match_model::encode(match_model::OP_CTX_DISABLE, 16'(ctxs[1])));
+    wait_idle();
+    check_ctx_read(ctxs[1]);
+    enable(16'(ctxs[1]), 32'h8000_0000);
+    wait_idle();
+    check_ctx_read(ctxs[1]);
+    post(16'(ctxs[1]), 24'h1, 32'h1, new_cookie());
+    wait_idle();
+    check_ctx_read(ctxs[1]);
+    for (int c = 0; c < 256; c += 37) if (model.state_of(c) == match_model::CTX_OFF) check_ctx_read(c);
+    $display("MEASURE ctx_read worst %0d cycles over %0d reads, bound 8", read_worst, n_reads);
+    need(n_reads - reads_before >= 50, "context reads under traffic");
+    need(n_kind[match_model::EV_DISABLE_DONE] == 1, "a disabled context");
+  endtask
+
+  // a purge completes in bounded time under steady traffic on every bin of the
+  // purged context: its headers' three bins and its posted row
+  task automatic test_purge_bound();
+    bit [15:0] d;
+    bit [15:0] c[3];
+    bit [23:0] rank_d;
+    bit [31:0] tag_d;
+    bit [23:0] rank_p;
+    bit [10:0] key_bins[3];
+    bit [23:0] krank[3];
+    bit [31:0] ktag[3];
+    longint bound;
+    longint deadline;
+    longint took;
+    int frames;
+    int headers;
+    int posts;
+    check_done = 1'b1;
+    headers = 8;
+    posts = 8;
+    d = 16'(120 + $urandom_range(3));
+    for (int i = 0; i < 3; i++) c[i] = 16'(130 + 4 * i + $urandom_range(3));
+    enable(d, $urandom);
+    for (int i = 0; i < 3; i++) enable(c[i], $urandom);
+    wait_commands();
+    rank_d = 24'($urandom);
+    tag_d = $urandom;
+    key_bins[0] = match_model::bin_exact(d, rank_d, tag_d);
+    key_bins[1] = match_model::bin_any_src(d, tag_d);
+    key_bins[2] = match_model::bin_any_tag(d, rank_d);
+    for (int i = 0; i < headers; i++) send(0, d, rank_d, tag_d);
+    rank_p = rank_d + 24'd1;
+    for (int i = 0; i < posts; i++)
+      post(d, rank_p, tag_for_exact_bin(d, rank_p, $urandom, key_bins[0]), new_cookie());
+    wait_idle();
+
+    // traffic keys: exact on the exact bin, ANY_SOURCE on the (context, tag) bin and
+    // ANY_TAG on the (context, rank) bin, so that every operation holds one of them
+    krank[0] = 24'($urandom);
+    ktag[0] = tag_for_exact_bin(c[0], krank[0], $urandom, key_bins[0]);
+    krank[1] = 24'($urandom);
+    ktag[1] = tag_for_any_src_bin(c[1], $urandom, key_bins[1]);
+    krank[2] = rank_for_any_tag_bin(c[2], 24'($urandom), key_bins[2]);
+    ktag[2] = $urandom;
+
+    // bound of the interface specification, in frames of at most 18 cycles here
+    // (no chain beyond the limit and no bank overflow), with r = 3 rows and
+    // e = posts + 2 entries per traffic key
+    frames = 700 + 6 * headers + 4 * 3 + (posts + 6) + posts;
+    bound = 18 * (longint'(frames) + 2 + 256) + 256 + 64;
+    command(match_model::encode(match_model::OP_CTX_DISABLE, d));
+    wait_commands();
+    deadline = cycle + bound + 2000;
+    while (!done_cycle.exists(int'(d)) && cycle < deadline) begin
+      post(c[0], krank[0], ktag[0], new_cookie());
+      post(c[1], krank[1], ktag[1], new_cookie(), 1'b1, 1'b0);
+      post(c[2], krank[2], ktag[2], new_cookie(), 1'b0, 1'b1);
+      for (int i = 0; i < 3; i++) send(i, c[i], krank[i], ktag[i]);
+      wait_queued_below(6);
+    end
+    wait_idle();
+    if (!done_cycle.exists(int'(d))) begin
+      fail($sformatf("purge of context %0d not done %0d cycles after the disable", d,
+                     cycle - disable_cycle[int'(d)]));
+    end else begin
+      took = done_cycle[int'(d)] - disable_cycle[int'(d)];
+      $display("MEASURE purge_bound %0d cycles from disable to DISABLE_DONE, bound %0d, %0d cycles with operations held back",
+               took, bound, n_purge_block);
+      if (took > bound) fail($sformatf("purge took %0d cycles, bound %0d", took, bound));
+    end
+    need(n_status[match_model::ST_MATCHED] + n_kind[match_model::EV_MATCH] >= 60,
+         "traffic during the purge");
+    need(n_purge_block > 0, "a purge holding operations back");
+    check_free();
+  endtask
+
+  // purge header locks: operations that meet only the posted bins of the header
+  // pass at once, messages that meet its unexpected bins wait
+  task automatic test_purge_lock();
+    bit [15:0] d[2];
+    bit [15:0] c[4];
+    bit [23:0] rank_d;
+    bit [31:0] tag_d;
+    bit [10:0] key_bins[3];
+    bit [23:0] crank[3];
+    bit [31:0] ctag[3];
+    int worst;
+    check_done = 1'b1;
+    d[0] = 16'(140 + $urandom_range(3));
+    d[1] = 16'(144 + $urandom_range(3));
+    for (int i = 0; i < 4; i++) c[i] = 16'(150 + 4 * i + $urandom_range(3));
+    for (int i = 0; i < 2; i++) enable(d[i], $urandom);
+    for (int i = 0; i < 4; i++) enable(c[i], $urandom);
+    wait_commands();
+
+    // cancels on the header's bins as posted bins, one index each, which meet
+    // neither each other nor any lock of the purge
+    rank_d = 24'($urandom);
+    tag_d = $urandom;
+    key_bins[0] = match_model::bin_exact(d[0], rank_d, tag_d);
+    key_bins[1] = match_model::bin_any_src(d[0], tag_d);
+    key_bins[2] = match_model::bin_any_tag(d[0], rank_d);
+    for (int i = 0; i < 12; i++) send(0, d[0], rank_d, tag_d);
+    wait_idle();
+    crank[0] = 24'($urandom);
+    ctag[0] = tag_for_exact_bin(c[0], crank[0], $urandom, key_bins[0]);
+    crank[1] = 24'($urandom);
+    ctag[1] = tag_for_any_src_bin(c[1], $urandom, key_bins[1]);
+    crank[2] = rank_for_any_tag_bin(c[2], 24'($urandom), key_bins[2]);
+    ctag[2] = $urandom;
+    measure_cmd = 1'b1;
+    n_cmd_beside_lock = 0;
+    command(match_model::encode(match_model::OP_CTX_DISABLE, d[0]));
+    for (int n = 0; n < 240; n++)
+      cancel(c[n%3], crank[n%3], ctag[n%3], new_cookie(), n % 3 == 1, n % 3 == 2);
+    wait_idle();
+    measure_cmd = 1'b0;
+    worst = max_of(cmd_waits);
+    $display("MEASURE purge_lock command wait %0d cycles at most over %0d commands, %0d cycles beside a header lock",
+             worst, cmd_waits.size(), n_cmd_beside_lock);
+    if (worst > 4) fail($sformatf("a command waited %0d cycles beside the purge locks", worst));
+    need(n_cmd_beside_lock >= 8, "cancels presented while the purge held a header lock");
+
+    // messages on the unexpected bins of a purged header wait for the unlink
+    rank_d = 24'($urandom);
+    tag_d = $urandom;
+    for (int i = 0; i < 12; i++) send(1, d[1], rank_d, tag_d);
+    wait_idle();
+    crank[0] = 24'($urandom);
+    ctag[0] = tag_for_exact_bin(c[3], crank[0], $urandom, match_model::bin_exact(d[1], rank_d,
+                                                                                 tag_d));
+    command(match_model::encode(match_model::OP_CTX_DISABLE, d[1]));
+    for (int n = 0; n < 150; n++) begin
+      send(2, c[3], crank[0], ctag[0]);
+      post(c[3], crank[0], ctag[0], new_cookie());
+      if (n % 8 == 7) wait_queued_below(4);
+    end
+    wait_idle();
+    $display("MEASURE purge_lock %0d head cycles blocked by a purge header lock", n_head_blocked);
+    need(n_head_blocked > 0, "a queue head blocked by a purge lock");
+    need(n_kind[match_model::EV_DISABLE_DONE] == 2, "both purges");
+    check_free();
+  endtask
+
   task automatic run_test_later(string name);
     case (name)
       "wild_smoke": test_wild_smoke();
@@ -333,6 +575,9 @@
       "resume_ctx": test_resume_ctx();
       "resume_flow": test_resume_flow();
       "bad_command": test_bad_command();
+      "ctx_read": test_ctx_read();
+      "purge_bound": test_purge_bound();
+      "purge_lock": test_purge_lock();
       default: $fatal(1, "FAIL unknown test %s", name);
     endcase
   endtask

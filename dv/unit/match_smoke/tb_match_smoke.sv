@@ -44,6 +44,12 @@ module tb_match_smoke;
   logic evt_ready = 1'b1;
   logic [13:0] posted_free;
   logic [13:0] unexp_free;
+  logic ctx_cnt_valid;
+  ctx_cnt_t ctx_cnt;
+  logic ctx_peek_valid = 1'b0;
+  logic [CTX_IDX_W-1:0] ctx_peek_ctx = '0;
+  logic ctx_peek_done;
+  ctx_peek_t ctx_peek;
 
   brg_match u_dut (
       .i_clk              (clk),
@@ -68,7 +74,13 @@ module tb_match_smoke;
       .o_evt              (evt),
       .i_evt_ready        (evt_ready),
       .o_posted_free      (posted_free),
-      .o_unexp_free       (unexp_free)
+      .o_unexp_free       (unexp_free),
+      .o_ctx_cnt_valid    (ctx_cnt_valid),
+      .o_ctx_cnt          (ctx_cnt),
+      .i_ctx_peek_valid   (ctx_peek_valid),
+      .i_ctx_peek_ctx     (ctx_peek_ctx),
+      .o_ctx_peek_done    (ctx_peek_done),
+      .o_ctx_peek         (ctx_peek)
   );
 
   // bookkeeping
