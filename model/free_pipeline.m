@@ -3,7 +3,10 @@
 -- the inputs of that cycle. Two flows alias to one flow table entry, so every
 -- access meets on the same entry. RAMs return the data of the cycle before
 -- a write to the same address (read-old). Only the stalls and forwarding
--- paths of the RTL are modelled.
+-- paths of the RTL are modelled. The frozen and kept flags are the XOR of
+-- three banks, one per writer, each with a read copy per reader; liveness of
+-- an ID is its record generation against the freed-generation table, whose
+-- one word holds both IDs.
 --
 -- Checked in both parts together the state space takes hours, so model.mk
 -- runs the file twice. With TABLE defined the flow table runs against
@@ -24,11 +27,12 @@ const
   CNT : 4;          -- sent and returned counts wrap at CNT (2^13 in the RTL)
   ACKB : 1;         -- cookies per ACK event (seven in the RTL)
   CQ : 1;           -- timeout candidate queue (four in the RTL)
-  -- false removes the forwarding of an allocation into reads that missed
-  -- its write; the model also passes without it, because the live bit is
-  -- read in stage 0
-  FWD_ALLOC : true;
   PORTS : 2;
+  -- flag writers in their order within a cycle, and the lookup reader
+  WR_RES : 0;
+  WR_FRZ : 1;
+  WR_TMO : 2;
+  RD_LK : 3;
 
 type
   id_t : 0..IDS-1;
@@ -36,6 +40,11 @@ type
   cnt_t : 0..CNT-1;
   port_t : 0..PORTS-1;
   kind_t : enum { K_ACK, K_TMO };
+  wr_t : 0..2;
+  rd_t : 0..3;
+  flags_t : record f : boolean; k : boolean; end;
+  flagev_t : record v : boolean; sf : boolean; sk : boolean; cf : boolean; ck : boolean; end;
+  fgword_t : array [0..IDS-1] of gen_t;  -- both IDs share one word of the freed-generation table
   ramw_t : record
     v : boolean;
     val : cnt_t;
@@ -54,8 +63,11 @@ var
   du_sent : cnt_t;  du_port : port_t;    -- dispatch table, update copy
   ad_ret : cnt_t;                        -- returned count, decrement copy
   al_ret : cnt_t;                        -- returned count, lookup copy
-  frozen : boolean;
-  kept : boolean;
+  -- frozen and kept flags: one bank per writer, the flags are their XOR
+  bank : array [wr_t] of flags_t;
+  bank_rd : array [wr_t] of array [rd_t] of flags_t;  -- read data of every copy
+  w1 : array [wr_t] of flagev_t;         -- writer stage 1
+  pw : array [wr_t] of record v : boolean; val : flags_t; end;  -- last write
   -- update and decrement read-modify-write stages
   u1 : record v : boolean; send : boolean; port : port_t; end;
   du_rd_sent : cnt_t; du_rd_port : port_t;
@@ -77,20 +89,26 @@ var
   hupd : record v : boolean; send : boolean; port : port_t; end;
 
   -- tracker
-  valid : array [id_t] of boolean;
+  fg : fgword_t;                         -- freed-generation table, zero after the sweep
   rgen : array [id_t] of gen_t;          -- record table (free pipeline reader)
   sgen : array [id_t] of gen_t;          -- scan table
   fresh : 0..IDS;
   fifo : array [0..IDS-1] of record id : id_t; gen : gen_t; end;
   fcnt : 0..IDS;
+  -- allocations of the last two cycles; the record and scan tables are
+  -- written from the first, a cycle after the allocation
   aprev : record v : boolean; id : id_t; gen : gen_t; end;
+  aprev2 : record v : boolean; id : id_t; gen : gen_t; end;
   rd_gen : gen_t;                        -- record table read data
   f1 : op_t;
-  f1_live : boolean;                     -- live bit read in stage 0
+  rd_fg : fgword_t;                      -- freed-generation read data (free pipeline copy)
+  f1_hold_fg : fgword_t;                 -- freed-generation word latched during a stall
+  fw : record v : boolean; word : fgword_t; end;  -- last freed-generation write
   f1_hold : boolean;                     -- f1 data latched during a stall
   f1_gen : gen_t;
   sp : id_t;
-  s1 : record v : boolean; id : id_t; live : boolean; end;
+  s1 : record v : boolean; id : id_t; end;
+  sd_fg : fgword_t;                      -- freed-generation read data (scanner copy)
   sd_gen : gen_t;                        -- scan table read data
   cq : array [0..CQ-1] of op_t;         -- timeout candidates, head first
   cqn : 0..CQ;
@@ -117,12 +135,90 @@ begin
   return (a + CNT - b) % CNT;
 end;
 
+function flags_xor(a : flags_t; b : flags_t) : flags_t;
+var r : flags_t;
+begin
+  r.f := a.f != b.f;
+  r.k := a.k != b.k;
+  return r;
+end;
+
+function flags_apply(a : flags_t; e : flagev_t) : flags_t;
+var r : flags_t;
+begin
+  r.f := (a.f & !e.cf) | e.sf;
+  r.k := (a.k & !e.ck) | e.sk;
+  return r;
+end;
+
+-- Complementing one flag bit in two banks, with their read data and last
+-- writes, changes no flags and no later behavior, because every reader and
+-- writer uses only XORs of the banks. States that differ so are merged by
+-- clearing the bit in the resume and freeze banks after every cycle.
+procedure flip_bank(b : wr_t; kept_bit : boolean);
+begin
+  if kept_bit then
+    bank[b].k := !bank[b].k;
+    for r : rd_t do
+      if !isundefined(bank_rd[b][r].k) then bank_rd[b][r].k := !bank_rd[b][r].k; endif;
+    end;
+    if pw[b].v then pw[b].val.k := !pw[b].val.k; endif;
+  else
+    bank[b].f := !bank[b].f;
+    for r : rd_t do
+      if !isundefined(bank_rd[b][r].f) then bank_rd[b][r].f := !bank_rd[b][r].f; endif;
+    end;
+    if pw[b].v then pw[b].val.f := !pw[b].val.f; endif;
+  endif;
+end;
+
+procedure normalize_banks();
+begin
+  if bank[WR_RES].f then flip_bank(WR_RES, false); flip_bank(WR_TMO, false); endif;
+  if bank[WR_FRZ].f then flip_bank(WR_FRZ, false); flip_bank(WR_TMO, false); endif;
+  if bank[WR_RES].k then flip_bank(WR_RES, true); flip_bank(WR_TMO, true); endif;
+  if bank[WR_FRZ].k then flip_bank(WR_FRZ, true); flip_bank(WR_TMO, true); endif;
+end;
+
+-- an ID is live once handed out while its record holds the generation it
+-- was last freed with
+function rtl_live(i : id_t) : boolean;
+begin
+  if i >= fresh then return false; endif;
+  if aprev.v then
+    if aprev.id = i then return aprev.gen = fg[i]; endif;
+  endif;
+  return rgen[i] = fg[i];
+end;
+
+-- scanner stage 1: the generation in the scan table against the freed
+-- generation, with the free of the cycle of the read applied
+function s1_live() : boolean;
+var word : fgword_t;
+begin
+  if !s1.v then return false; endif;
+  if aprev.v then
+    if aprev.id = s1.id then return false; endif;
+  endif;
+  if aprev2.v then
+    if aprev2.id = s1.id then return false; endif;
+  endif;
+  if s1.id >= fresh then return false; endif;
+  if fw.v then word := fw.word; else word := sd_fg; endif;
+  return sd_gen = word[s1.id];
+end;
+
 startstate
 begin
   -- after the init sweep both counts are zero; the port is arbitrary
   dl_sent := 0; dl_port := 0; du_sent := 0; du_port := 0;
   ad_ret := 0; al_ret := 0;
-  frozen := false; kept := false;
+  for b : wr_t do
+    bank[b].f := false; bank[b].k := false;
+    for r : rd_t do undefine bank_rd[b][r]; end;
+    w1[b].v := false; undefine w1[b].sf; undefine w1[b].sk; undefine w1[b].cf; undefine w1[b].ck;
+    pw[b].v := false; undefine pw[b].val;
+  end;
   u1.v := false; undefine u1.send; undefine u1.port;
   undefine du_rd_sent; undefine du_rd_port;
   uw.v := false; undefine uw.val; undefine uw.port;
@@ -132,7 +228,7 @@ begin
   l2.v := false; undefine l2.diff; undefine l2.port; undefine l2.frozen; undefine l2.kept;
   hupd.v := false; undefine hupd.send; undefine hupd.port;
   for i : id_t do
-    valid[i] := false;
+    fg[i] := 0;
     undefine rgen[i];
     undefine sgen[i];
     g_live[i] := false;
@@ -142,12 +238,16 @@ begin
   undefine fifo;
   fcnt := 0;
   aprev.v := false; undefine aprev.id; undefine aprev.gen;
+  aprev2.v := false; undefine aprev2.id; undefine aprev2.gen;
   undefine rd_gen;
   f1.v := false; undefine f1.kind; undefine f1.id; undefine f1.gen;
-  undefine f1_live;
+  undefine rd_fg;
+  undefine f1_hold_fg;
+  fw.v := false; undefine fw.word;
   f1_hold := false; undefine f1_gen;
   sp := 0;
-  s1.v := false; undefine s1.id; undefine s1.live;
+  s1.v := false; undefine s1.id;
+  undefine sd_fg;
   undefine sd_gen;
   undefine cq;
   cqn := 0;
@@ -175,14 +275,14 @@ ruleset lk : boolean; choice : port_t; pindown : boolean; res : 0..2;
 rule "cycle"
   -- inputs that cannot matter this cycle are held at one value
   (choice = 0 | l2.v) & (!pindown | l2.v) & (!evrdy | evt_full)
-  & (!expired | (s1.v & s1.live)) & (ackin_sel = 0 | !ackin.v)
+  & (!expired | s1_live()) & (ackin_sel = 0 | !ackin.v)
   & (MODE_TABLE ->
        (ackin_sel = 0 & !expired & !evrdy & !tk
         & (dsel = 0 | g_out + (hupd.v & hupd.send ? 1 : 0) > (dec.v ? 1 : 0))))
   & (!MODE_TABLE -> (!lk & choice = 0 & !pindown & res = 0 & dsel = 0))
   -- a resume of an entry that is neither frozen nor kept, with no freeze in
   -- this cycle, changes nothing
-  & (res = 0 | frozen | kept | (hupd.v & !hupd.send) | (dec.v & dec.timeout))
+  & (res = 0 | g_frozen | g_kept | (hupd.v & !hupd.send) | (dec.v & dec.timeout))
 ==>
 var
   -- combinational values of this cycle
@@ -195,19 +295,28 @@ var
   base_sent : cnt_t; base_port : port_t; base_ret : cnt_t;
   n_sent : cnt_t; n_port : port_t; n_ret : cnt_t;
   frz_set : boolean; frz_clr : boolean; kept_set : boolean; kept_clr : boolean;
-  frozen_nxt : boolean; kept_nxt : boolean;
+  ev : array [wr_t] of flagev_t;
+  wbit : flags_t; wcur : flags_t; wothers : flags_t;
+  wnew : array [wr_t] of flags_t;
+  lk_flags : flags_t;
+  fg_word : fgword_t;
+  fg_new : fgword_t;
+  -- RAM contents before the writes of this cycle, for the reads of this cycle
+  fg_before : fgword_t;
+  rgen_before : array [id_t] of gen_t;
+  sgen_before : array [id_t] of gen_t;
   eff_gen : gen_t; match : boolean; can_push : boolean;
   complete : boolean; f1_free : boolean; f1_accept : boolean; sel : op_t;
   push_evt : boolean; flush_ack : boolean; free_now : boolean;
   scan_gen : gen_t; cand : boolean;
   fifo_pop : boolean;
   ack : boolean; aid : id_t; agen : gen_t;
-  f1_id_prev : id_t;
-  valid_before : array [id_t] of boolean;
   cqn_before : 0..CQ;
 begin
-  valid_before := valid;
   cqn_before := cqn;
+  fg_before := fg;
+  rgen_before := rgen;
+  sgen_before := sgen;
   ack := ackin_sel > 0;
   if ack then
     aid := (ackin_sel - 1) / GENS;
@@ -251,13 +360,36 @@ begin
   endif;
   if g_out = 0 & !g_kept then undefine g_pin; endif;
 
-  -- status flops
+  -- flag events of this cycle, one per writer
   frz_set := (upd_v & !upd_send) | (dec_v & dec_to);
   frz_clr := res > 0;
   kept_set := dec_v & dec_to;
   kept_clr := res = 2;
-  if frz_set then frozen_nxt := true; elsif frz_clr then frozen_nxt := false; else frozen_nxt := frozen; endif;
-  if kept_set then kept_nxt := true; elsif kept_clr then kept_nxt := false; else kept_nxt := kept; endif;
+  for w : wr_t do
+    ev[w].v := false; ev[w].sf := false; ev[w].sk := false; ev[w].cf := false; ev[w].ck := false;
+  end;
+  if res > 0 then ev[WR_RES].v := true; ev[WR_RES].cf := true; ev[WR_RES].ck := res = 2; endif;
+  if upd_v & !upd_send then ev[WR_FRZ].v := true; ev[WR_FRZ].sf := true; endif;
+  if dec_v & dec_to then ev[WR_TMO].v := true; ev[WR_TMO].sf := true; ev[WR_TMO].sk := true; endif;
+
+  -- flag writers, stage 1: each bank with its last write, and the lanes
+  -- written by earlier writers of this cycle
+  for w : wr_t do
+    undefine wnew[w];
+    if w1[w].v then
+      wcur.f := false; wcur.k := false;
+      wothers.f := false; wothers.k := false;
+      for b : wr_t do
+        if pw[b].v then wbit := pw[b].val; else wbit := bank_rd[b][w]; endif;
+        if b < w then
+          if w1[b].v then wbit := wnew[b]; endif;
+        endif;
+        wcur := flags_xor(wcur, wbit);
+        if b != w then wothers := flags_xor(wothers, wbit); endif;
+      end;
+      wnew[w] := flags_xor(flags_apply(wcur, w1[w]), wothers);
+    endif;
+  end;
 
   -- lookup result (stage 2): apply what is presented this cycle
   if l2.v then
@@ -312,20 +444,21 @@ begin
   flush_ack := false;
   free_now := false;
   if f1.v then
-    -- the generation of a free ID is garbage and never read
-    match := f1_live;
-    if FWD_ALLOC & !f1_hold & aprev.v then
-      if aprev.id = f1.id then match := true; endif;
-    endif;
+    -- live: handed out, and the record holds the freed generation; the
+    -- record of an ID not yet handed out is garbage and never read
+    if f1_hold then fg_word := f1_hold_fg; elsif fw.v then fg_word := fw.word; else fg_word := rd_fg; endif;
+    match := f1.id < fresh;
     if match then
       if f1_hold then
         eff_gen := f1_gen;
-      elsif FWD_ALLOC & aprev.v & aprev.id = f1.id then
+      elsif aprev.v & aprev.id = f1.id then
         eff_gen := aprev.gen;
+      elsif aprev2.v & aprev2.id = f1.id then
+        eff_gen := aprev2.gen;
       else
         eff_gen := rd_gen;
       endif;
-      match := eff_gen = f1.gen;
+      match := eff_gen = fg_word[f1.id] & eff_gen = f1.gen;
     endif;
     can_push := !evt_full | evrdy;
     if !match then
@@ -374,16 +507,12 @@ begin
   ---------------- scanner stage 1
   cand := false;
   if s1.v then
-    if s1.live & expired then
+    if s1_live() & expired then
       cand := true;
-      if FWD_ALLOC & aprev.v then
-        if aprev.id = s1.id then cand := false; endif;
-      endif;
     endif;
     if cand then scan_gen := sd_gen; endif;
   endif;
 
-  if f1.v then f1_id_prev := f1.id; else f1_id_prev := 0; endif;
 
   ---------------- state updates at the clock edge
   -- flow table RMW stages: write and forward
@@ -409,8 +538,18 @@ begin
     if upd_v & upd_send then l2.diff := cnt_add(l2.diff, 1); l2.port := upd_port; endif;
     if d1 then l2.diff := cnt_sub(l2.diff, 1); endif;
     if dec_v then l2.diff := cnt_sub(l2.diff, 1); endif;
-    l2.frozen := frozen_nxt;
-    l2.kept := kept_nxt;
+    -- flags: the banks with their last writes, the writes of this cycle in
+    -- writer order, then the events presented this cycle
+    lk_flags.f := false; lk_flags.k := false;
+    for b : wr_t do
+      if pw[b].v then wbit := pw[b].val; else wbit := bank_rd[b][RD_LK]; endif;
+      lk_flags := flags_xor(lk_flags, wbit);
+    end;
+    for w : wr_t do
+      if w1[w].v then lk_flags := flags_apply(lk_flags, w1[w]); endif;
+    end;
+    if frz_set then l2.frozen := true; elsif frz_clr then l2.frozen := false; else l2.frozen := lk_flags.f; endif;
+    if kept_set then l2.kept := true; elsif kept_clr then l2.kept := false; else l2.kept := lk_flags.k; endif;
     l2.v := true;
   else
     l2.v := false;
@@ -418,15 +557,31 @@ begin
   endif;
 
   -- RAM reads issued this cycle see the old contents
+  -- read data that no stage uses next cycle is dropped from the state
   if lk then
     dl_rd_sent := dl_sent; dl_rd_port := dl_port; al_rd := al_ret;
+  else
+    undefine dl_rd_sent; undefine dl_rd_port; undefine al_rd;
   endif;
+  for b : wr_t do
+    for r : rd_t do
+      if r = RD_LK then
+        if lk then bank_rd[b][r] := bank[b]; else undefine bank_rd[b][r]; endif;
+      else
+        if ev[r].v then bank_rd[b][r] := bank[b]; else undefine bank_rd[b][r]; endif;
+      endif;
+    end;
+  end;
   l1 := lk;
   if upd_v & upd_send then
     du_rd_sent := du_sent; du_rd_port := du_port;
+  else
+    undefine du_rd_sent; undefine du_rd_port;
   endif;
   if dec_v then
     ad_rd := ad_ret;
+  else
+    undefine ad_rd;
   endif;
 
   -- RAM writes and the forwarding registers
@@ -449,8 +604,16 @@ begin
     if upd_send then u1.port := upd_port; endif;
   endif;
   d1 := dec_v;
-  frozen := frozen_nxt;
-  kept := kept_nxt;
+  for w : wr_t do
+    if w1[w].v then
+      bank[w] := wnew[w];
+      pw[w].v := true; pw[w].val := wnew[w];
+    else
+      pw[w].v := false; undefine pw[w].val;
+    endif;
+    w1[w] := ev[w];
+    if !ev[w].v then undefine w1[w].sf; undefine w1[w].sk; undefine w1[w].cf; undefine w1[w].ck; endif;
+  end;
 
   -- dispatch registers its update
   hupd.v := send_now | freeze_now;
@@ -458,15 +621,18 @@ begin
   elsif freeze_now then hupd.send := false; undefine hupd.port;
   else undefine hupd.send; undefine hupd.port; endif;
 
-  -- tracker: allocation
+  -- tracker: the record and scan writes of the last allocation, then the
+  -- allocation of this cycle
+  if aprev.v then
+    rgen[aprev.id] := aprev.gen;
+    sgen[aprev.id] := aprev.gen;
+  endif;
+  aprev2 := aprev;
   fifo_pop := false;
   if take & !MODE_TABLE then
     assert !g_live[id_next] "ID handed out while live";
     g_live[id_next] := true;
     g_gen[id_next] := gen_next;
-    valid[id_next] := true;
-    rgen[id_next] := gen_next;
-    sgen[id_next] := gen_next;
     if fresh < IDS then fresh := fresh + 1; else fifo_pop := true; endif;
     aprev.v := true; aprev.id := id_next; aprev.gen := gen_next;
   else
@@ -489,7 +655,9 @@ begin
   endif;
   if f1.v & complete then
     if free_now then
-      valid[f1.id] := false;
+      fg_new := fg_word;
+      fg_new[f1.id] := (f1.gen + 1) % GENS;
+      fg := fg_new;
       g_live[f1.id] := false;
       g_gen[f1.id] := (f1.gen + 1) % GENS;
       if fifo_pop then
@@ -517,22 +685,26 @@ begin
     -- only a matching op stalls
     f1_hold := true;
     f1_gen := eff_gen;
-    f1_live := true;
+    f1_hold_fg := fg_word;
   else
     f1_hold := false;
     undefine f1_gen;
+    undefine f1_hold_fg;
     if sel.v then
       f1 := sel;
-      -- live bit read with the free of this cycle applied
-      f1_live := valid_before[sel.id] & !(free_now & f1_id_prev = sel.id);
-      if isundefined(rgen[sel.id]) then undefine rd_gen; else rd_gen := rgen[sel.id]; endif;
+      rd_fg := fg_before;
+      if isundefined(rgen_before[sel.id]) then undefine rd_gen; else rd_gen := rgen_before[sel.id]; endif;
     else
       f1.v := false;
       undefine f1.kind; undefine f1.id; undefine f1.gen;
-      undefine f1_live;
     endif;
   endif;
-  if !f1.v then undefine rd_gen; endif;
+  if !f1.v then undefine rd_gen; undefine rd_fg; endif;
+  if free_now then
+    fw.v := true; fw.word := fg_new;
+  else
+    fw.v := false; undefine fw.word;
+  endif;
 
   -- ack intake: the pair waits until selected
   if ackin.v & !(sel.v & sel.kind = K_ACK) then
@@ -559,23 +731,35 @@ begin
   if !MODE_TABLE & cqn_before + (s1.v ? 1 : 0) < CQ then
     s1.v := true;
     s1.id := sp;
-    s1.live := valid_before[sp];
-    if isundefined(sgen[sp]) then undefine sd_gen; else sd_gen := sgen[sp]; endif;
+    sd_fg := fg_before;
+    if isundefined(sgen_before[sp]) then undefine sd_gen; else sd_gen := sgen_before[sp]; endif;
     sp := (sp + 1) % IDS;
   else
     s1.v := false;
     undefine s1.id;
-    undefine s1.live;
+    undefine sd_fg;
     undefine sd_gen;
   endif;
 
   if g_out = 0 & !g_kept then undefine g_pin; endif;
+  -- read data of a bank written at this edge is never used, the last write
+  -- is forwarded instead; with no flag reader in stage 1 next cycle the
+  -- last writes are not used either
+  for b : wr_t do
+    if pw[b].v then
+      for r : rd_t do undefine bank_rd[b][r]; end;
+    endif;
+  end;
+  if !lk & !ev[WR_RES].v & !ev[WR_FRZ].v & !ev[WR_TMO].v then
+    for b : wr_t do pw[b].v := false; undefine pw[b].val; end;
+  endif;
+  normalize_banks();
 end;
 endruleset;
 
 invariant "free IDs and live IDs partition the pool"
   forall i : id_t do
-    valid[i] = g_live[i]
+    rtl_live(i) = g_live[i]
   end;
 
 function live_ids() : 0..IDS;

@@ -35,6 +35,7 @@ Ports added to the common contract
 ============  =========  =====================================================
 Port          Direction  Meaning
 ============  =========  =====================================================
+o_init_done   output     the init sweep of the freed-generation table is over
 o_stale_ack   output     one-cycle pulse for every ack pair that found its ID
                          not live or with another generation, for the stale
                          ack counter
@@ -66,25 +67,37 @@ while the quiet time is over and the pool is not empty, and ``o_ids_free`` is
 registered.
 
 At allocation the record table gets the flow, ordered bit, cookie,
-destination and generation, the scan table gets the timestamp and generation,
-and the live bit is set.
+destination and generation, and the scan table gets the timestamp and
+generation. Both are written in the cycle after the allocation, from
+registers, because the write address and data go to every macro of the two
+tables.
 
 Tracker tables
 --------------
 
-===========  ===============  ================================================
-Table        Size             Writer and reader
-===========  ===============  ================================================
-record       4,096 x 53       allocation writes, free pipeline reads
-scan         4,096 x 21       allocation writes, scanner reads
-live bits    4,096 flops      allocation sets, free pipeline clears; free
-                              pipeline and scanner read
-recycled     4,096 x 16       free pipeline pushes, allocation pops
-===========  ===============  ================================================
+================  ===========  ================================================
+Table             Size         Writer and reader
+================  ===========  ================================================
+record            4,096 x 53   allocation writes, free pipeline reads
+scan              4,096 x 21   allocation writes, scanner reads
+freed generation  256 x 64     two copies; free pipeline writes, free pipeline
+                               and scanner read
+recycled          4,096 x 16   free pipeline pushes, allocation pops
+================  ===========  ================================================
 
-The generation is held twice, once per reader. The live bits are a flop array
-because one bit is set and another cleared in the same cycle and both readers
-need it every cycle.
+All four are RAM. The generation is held twice, once per reader. There is no
+live bit. An ID is live when it has been handed out (it is below the fresh-ID
+counter) and its record holds the generation it was last freed with, which
+the free writes into the freed-generation table. An allocation and a free
+therefore write different tables, each with one write port. A word of the
+freed-generation table holds the generations of 16 IDs, so a free writes back
+the word it read with its own lane changed.
+
+After reset an init sweep writes zero into the 256 words of the
+freed-generation table, and ``o_init_done`` rises after 256 cycles. Until then
+no ID is offered, no ack is taken and the scanner waits. The record and scan
+tables need no sweep, because a fresh ID has generation 0, which equals its
+swept freed generation, and an ID not yet handed out is never read as live.
 
 Free pipeline
 -------------
@@ -96,23 +109,26 @@ where an ID is freed.
 Stage  Action
 =====  ====================================================================
 F0     pick a timeout candidate, else an ack pair; read the record table and
-       the live bit, with the free of this cycle applied
-F1     the ID is freed if it is live and its generation equals the op's:
-       clear the live bit, push the ID with its generation advanced, send
-       the flow decrement of an ordered packet, report the cookie
+       the free pipeline copy of the freed-generation table
+F1     forward the free of the previous cycle into the freed-generation word;
+       the ID is freed if it is live and its generation equals the op's:
+       write its freed generation, push the ID with its generation advanced,
+       send the flow decrement of an ordered packet, report the cookie
 =====  ====================================================================
 
 A free needs event space (see Events). Only an op that frees can stall in F1,
-and its ID cannot be allocated while it is live, so the record it holds stays
-valid. An ack pair or timeout candidate that finds its ID free or with another
-generation completes at once. For an ack this is a stale ack: it is counted
-with ``o_stale_ack`` and ignored.
+and its ID cannot be allocated while it is live, so the record and the
+freed-generation word it holds stay valid. An ack pair or timeout candidate
+that finds its ID free or with another generation completes at once. For an
+ack this is a stale ack: it is counted with ``o_stale_ack`` and ignored.
 
-An allocation in the cycle of the F0 read is applied in F1 (live bit and
-record), because the RAM returns the old data. Two ops for one ID in
-consecutive cycles see each other through the live bit: the second one reads
-it with the free of the first applied. An ack and a timeout that meet on one ID
-therefore free it once, and the other is ignored.
+An allocation in the cycle of the F0 read or in the cycle before is applied
+in F1 (its record), because that write comes after the read. The address
+compares for this forwarding and for the freed-generation forwarding are made
+in F0 and registered. Two ops for one ID in consecutive cycles see each other
+through the freed generation: the second one takes the word written by the
+first from the forwarding register. An ack and a timeout that
+meet on one ID therefore free it once, and the other is ignored.
 
 The flow decrement (``o_flow_dec_*``) is registered and comes the cycle after
 F1, with ``o_flow_dec_timeout`` set for a timeout.
@@ -120,11 +136,13 @@ F1, with ``o_flow_dec_timeout`` set for a timeout.
 Scanner
 -------
 
-The scanner reads one entry of the scan table per cycle and visits every ID
-once per 4,096 cycles. An ID that is live, was not allocated in the cycle of
-the read, and whose age in ticks is above TIMEOUT becomes a timeout candidate
-in a four-entry queue. The compare is done against a limit (now minus TIMEOUT
-minus one) computed a cycle ahead, so stage S1 has one subtraction.
+The scanner reads one entry of the scan table and its copy of the
+freed-generation table per cycle and visits every ID once per 4,096 cycles.
+An ID that is live (with the free of the cycle of the read forwarded), was not
+allocated in the cycle of the read or the cycle before, and whose age in ticks
+is above TIMEOUT becomes a timeout candidate in a four-entry queue. The
+compare is done against a limit (now minus TIMEOUT minus one) computed a cycle
+ahead, so stage S1 has one subtraction.
 Candidates go ahead of acks in F0. The scanner waits only while its queue
 could overflow, which happens only while the event output holds the free
 pipeline back. A candidate's ID can be freed while it waits only through F1,
@@ -137,11 +155,14 @@ is not held back.
 Ack intake
 ----------
 
-Ack flits from the four ingress queues are taken round-robin, one flit at a
-time. Its pairs go to F0 one per cycle, and the next flit is taken in the
-cycle the last pair is taken, so intake runs at one ID per cycle. A count
-above eight is taken as eight, and a flit with count zero is taken and
-ignored. An ack pair whose ID is outside the pool is stale.
+Ack flits from the four ingress queues are taken round-robin into a
+two-entry flit queue, one flit per cycle while the queue has room. The head
+flit is loaded into the pair register, whose pairs go to F0 one per cycle, and
+the next flit is loaded in the cycle the last pair is taken, so intake runs at
+one ID per cycle. The queue decouples ``o_ack_ready`` from the F1 stall,
+which otherwise reached the output in the same cycle. A count above eight is
+taken as eight, and a flit with count zero is taken and ignored. An ack pair
+whose ID is outside the pool is stale.
 
 Events
 ------
@@ -192,13 +213,37 @@ Decisions
   version dropped a candidate that found F0 busy and found it again on the
   next pass, which broke the 4,096-cycle detection bound (the race test saw
   timeouts up to 900 cycles late).
-- The allocation forwarding into F1 is kept although the pipeline model shows
-  it is not needed for safety once the live bit is read in F0: without it an
-  allocation in the cycle of the F0 read makes the op stale, with it the op
-  sees the new allocation's record and generation.
+- The allocation forwarding into F1 stays. Without it, an op that reads the
+  record of a fresh ID in the cycle of its allocation or the cycle before
+  reads unwritten RAM, whose generation decides liveness.
+- Liveness is a generation check, not a live bit (see Tracker tables and
+  Timing).
 - One delivery per cycle: two-flit packets on both streams give at most one
   delivery per cycle. Header-only packets on both streams are held back by
   ``o_dlv_ready``.
+
+Timing
+------
+
+The 4,096 live bits were a flop array with a set and a clear per cycle and
+two 4,096-way read multiplexers, one in F0 and one in the scanner. They were
+replaced by the freed-generation table (see Tracker tables), four macros that
+return a word of 16 generations about 220 ps after the clock edge. F1 and S1
+each select a lane and compare it with the record or scan generation, and no
+stage was added.
+
+Synthesis then showed two more paths. The allocation ID reached the write
+address of the 64 record and scan macros in the cycle of ``i_id_take``, so
+those writes now come a cycle later from registers (see Allocation). The F1
+stall reached ``o_ack_ready`` through the record compare and the ack intake,
+so the flit queue now sits between the ports and the pair register (see Ack
+intake), and the F1 forwarding compares are made in F0.
+
+``make synth UNIT=brg_e2e`` gives 23,613 cells (57,517 before these changes),
+30,560 um2 and 100 fakeregfile_128x64 macros. The worst slack after fanout
+repair is 77 ps, on the path from ``i_dlv_valid`` through the coalescing slot
+choice to ``o_dlv_ready``. The worst path ending at a register runs from the
+same input to the record queue and has 211 ps.
 
 Murphi models
 -------------
@@ -221,15 +266,17 @@ order      ordered flows: one entry shared by two aliasing        31,826
            three packets, acks in any order, timeouts of packets
            still in the fabric, port down, resume with and
            without re-pin
-table      brg_ord_tbl cycle by cycle, one entry hit by every     133,444
-           access, counts wrapping at 4
-tracker    brg_e2e free pipeline cycle by cycle: two IDs, two     618,752
-           generations, allocation, ack intake, scanner with its
-           candidate queue, event stall, flow count
+table      brg_ord_tbl cycle by cycle, one entry hit by every      90,288
+           access, counts wrapping at 4, flags in three XOR
+           banks with their copies and forwarding
+tracker    brg_e2e free pipeline cycle by cycle: two IDs in one   299,237
+           freed-generation word, two generations, allocation
+           with delayed record writes, ack intake, scanner with
+           its candidate queue, event stall, flow count
 =========  =====================================================  ===========
 
 Every run explores its whole state space without an error. On a loaded
-eight-core machine with two threads the runs took 61, 1, 52 and 251 seconds.
+eight-core machine with two threads the runs took 55, 1, 64 and 158 seconds.
 
 Checks: credits never negative (every range is checked) and conserved once a
 direction is initialized, no data accepted under a stale credit view, framing
@@ -251,9 +298,18 @@ What the models leave out:
   while packets are outstanding, and the tracker part takes allocations chosen
   freely; the tracker part checks that decrements never exceed the packets
   outstanding, which the table part assumes. The tracker part has one cookie
-  per ACK event and a one-entry candidate queue (seven and four in the RTL) so
-  that it finishes within five minutes. An ack pair arrives only when the
-  intake register is empty.
+  per ACK event and a one-entry candidate queue (seven and four in the RTL) to
+  keep the run short. An ack pair arrives only when the intake register is
+  empty, and the flit queue ahead of it is not modelled.
+- The table part has one flow table entry, so the other 31 lanes of a flag
+  word are not exercised. That a flag write keeps them rests on the word
+  forwarding, which the unit tests ord_alias (flows 0 and 7) and
+  ord_flag_word (four flows of one word) reach.
+- In the table part, states that differ only by one flag bit complemented in
+  two banks (with their read data) are merged, because every reader and
+  writer uses only XORs of the banks. In both parts, read data and
+  forwarding registers that no stage uses in the next cycle are dropped from
+  the state.
 
 Findings and the rules decided from them:
 
@@ -282,8 +338,8 @@ Findings and the rules decided from them:
    in the fabric moves at count zero after a plain resume and overtakes that
    packet (ordered delivery fails). With the kept pin the order run passes.
    Re-pin is safe only once nothing of the entry is left in the fabric.
-#. The pipeline model found no fault in the final design. It showed that the
-   allocation forwarding into F1 is not needed for safety (see Decisions).
+#. The pipeline model found no fault in the final design, before and after
+   the flags and the live bits moved into RAM.
 
 Each finding is a directed test. The first four belong to the top-level link
 tests: staggered link-up with INIT repeats, reset of one instance twice in a

@@ -8,6 +8,7 @@ module brg_e2e
 ) (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
+    output logic                       o_init_done,
     input  logic                       i_run,
     /* verilator lint_off UNUSEDSIGNAL */
     // the whole configuration is passed to every unit, this one reads four fields
@@ -49,28 +50,46 @@ module brg_e2e
   localparam int TICK_W = $clog2(TIME_TICK_CYCLES);
   localparam int PORT_IDX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
   localparam int PAIR_CNT_W = $clog2(ACK_PAIRS + 1);
+  localparam int FLIT_QUEUE = 2;
+
+  typedef struct packed {
+    logic [PAIR_CNT_W-1:0]     count;
+    ack_pair_t [ACK_PAIRS-1:0] pairs;
+  } ack_flit_t;
 
   // time base
-  logic      [    TICK_W-1:0] tick_cnt_r;
-  logic                       tick;
-  logic      [      TS_W-1:0] now_r;
+  logic      [              TICK_W-1:0] tick_cnt_r;
+  logic                                 tick;
+  logic      [                TS_W-1:0] now_r;
 
   // quiet time after reset
-  logic      [   TIMER_W-1:0] quiet_ticks_r;
-  logic                       quiet_done_r;
-  logic                       accept;
+  logic      [             TIMER_W-1:0] quiet_ticks_r;
+  logic                                 quiet_done_r;
+  logic                                 init_done;
+  logic                                 accept;
 
   // ack intake
-  logic      [ NUM_PORTS-1:0] ack_grant;
-  logic      [PORT_IDX_W-1:0] ack_grant_idx;
-  logic                       ack_any;
-  logic                       ack_load;
-  logic                       cur_valid_r;
-  logic      [PAIR_CNT_W-1:0] cur_left_r;
-  ack_pair_t [ ACK_PAIRS-1:0] cur_pairs_r;
-  logic                       pair_ready;
-  logic                       pair_last;
-  logic      [PAIR_CNT_W-1:0] load_count;
+  logic      [           NUM_PORTS-1:0] ack_grant;
+  logic      [          PORT_IDX_W-1:0] ack_grant_idx;
+  logic                                 ack_any;
+  logic                                 ack_load;
+  logic                                 flit_push;
+  logic                                 flit_push_ready;
+  ack_flit_t                            flit_push_data;
+  logic                                 flit_valid;
+  logic                                 flit_pop;
+  ack_flit_t                            flit_head;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // occupancy is not needed, push ready says enough
+  logic      [$clog2(FLIT_QUEUE+1)-1:0] flit_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                 cur_load;
+  logic                                 cur_valid_r;
+  logic      [          PAIR_CNT_W-1:0] cur_left_r;
+  ack_pair_t [           ACK_PAIRS-1:0] cur_pairs_r;
+  logic                                 pair_ready;
+  logic                                 pair_last;
+  logic      [          PAIR_CNT_W-1:0] load_count;
 
   // time base: ticks of TIME_TICK_CYCLES from the end of the init sweep
   assign tick = i_run && (tick_cnt_r == TICK_W'(TIME_TICK_CYCLES - 1));
@@ -106,10 +125,12 @@ module brg_e2e
     end
   end
 
-  assign accept = i_run && quiet_done_r;
+  assign accept = i_run && quiet_done_r && init_done;
+  assign o_init_done = init_done;
 
-  // ack intake: one flit at a time, one pair per cycle; during the quiet
-  // time every flit is dropped whole
+  // ack intake: flits go through a two-entry queue and then one pair per
+  // cycle to the free pipeline; during the quiet time every flit is dropped
+  // whole. The queue keeps the tracker's stall off the ready outputs.
   brg_rr_arb #(
       .N(NUM_PORTS)
   ) u_ack_arb (
@@ -122,11 +143,10 @@ module brg_e2e
       .o_valid    (ack_any)
   );
 
-  assign pair_last = cur_valid_r && pair_ready && cur_left_r == PAIR_CNT_W'(1);
-  assign ack_load = ack_any && (!accept || !cur_valid_r || pair_last);
+  assign ack_load = ack_any && (!accept || flit_push_ready);
   assign o_ack_ready = ack_grant & {NUM_PORTS{ack_load}};
 
-  // a count above eight is taken as eight
+  // a count above eight is taken as eight, a flit with count zero is dropped
   always_comb begin
     load_count = PAIR_CNT_W'(i_ack[ack_grant_idx].count);
     if (i_ack[ack_grant_idx].count > 4'(ACK_PAIRS)) begin
@@ -134,20 +154,45 @@ module brg_e2e
     end
   end
 
+  assign flit_push = ack_load && accept && load_count != '0;
+  assign flit_push_data.count = load_count;
+  assign flit_push_data.pairs = i_ack[ack_grant_idx].pairs;
+
+  brg_fifo #(
+      .WIDTH($bits(ack_flit_t)),
+      .DEPTH(FLIT_QUEUE)
+  ) u_flits (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(flit_push),
+      .o_push_ready(flit_push_ready),
+      .i_push_data (flit_push_data),
+      .o_pop_valid (flit_valid),
+      .i_pop_ready (flit_pop),
+      .o_pop_data  (flit_head),
+      .o_count     (flit_count)
+  );
+
+  assign pair_last = cur_valid_r && pair_ready && cur_left_r == PAIR_CNT_W'(1);
+  assign cur_load  = accept && flit_valid && (!cur_valid_r || pair_last);
+  assign flit_pop  = cur_load || (!accept && flit_valid);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cur_valid_r <= 1'b0;
-    end else if (ack_load && accept) begin
-      cur_valid_r <= (load_count != '0);
-    end else if (pair_last || !accept) begin
+    end else if (!accept) begin
+      cur_valid_r <= 1'b0;
+    end else if (cur_load) begin
+      cur_valid_r <= 1'b1;
+    end else if (pair_last) begin
       cur_valid_r <= 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (ack_load) begin
-      cur_left_r  <= load_count;
-      cur_pairs_r <= i_ack[ack_grant_idx].pairs;
+    if (cur_load) begin
+      cur_left_r  <= flit_head.count;
+      cur_pairs_r <= flit_head.pairs;
     end else if (cur_valid_r && pair_ready) begin
       cur_left_r  <= cur_left_r - 1'b1;
       cur_pairs_r <= cur_pairs_r >> $bits(ack_pair_t);
@@ -162,6 +207,7 @@ module brg_e2e
   ) u_track (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
+      .o_init_done       (init_done),
       .i_run             (i_run),
       .i_alloc_enable    (accept),
       .i_timeout         (i_cfg.timeout),

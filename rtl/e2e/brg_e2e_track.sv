@@ -8,6 +8,7 @@ module brg_e2e_track
 ) (
     input  logic                     i_clk,
     input  logic                     i_rst_n,
+    output logic                     o_init_done,
     input  logic                     i_run,
     input  logic                     i_alloc_enable,
     input  logic      [ TIMER_W-1:0] i_timeout,
@@ -38,6 +39,10 @@ module brg_e2e_track
   localparam int COOKIE_CNT_W = $clog2(ACK_EVT_COOKIES + 1);
   localparam int EVT_QUEUE = 2;
   localparam int CAND_QUEUE = 4;
+  localparam int FREE_LANES = 64 / GEN_W;
+  localparam int FREE_LANE_W = $clog2(FREE_LANES);
+  localparam int FREE_WORDS = NUM_IDS / FREE_LANES;
+  localparam int FREE_WORD_W = ID_W - FREE_LANE_W;
 
   typedef struct packed {
     trk_rec_t         rec;
@@ -53,6 +58,12 @@ module brg_e2e_track
     logic [ID_W-1:0]  id;
     logic [GEN_W-1:0] gen;
   } free_entry_t;
+
+  typedef logic [FREE_LANES-1:0][GEN_W-1:0] free_word_t;
+
+  // init sweep
+  logic                                                  init_busy_r;
+  logic         [         FREE_WORD_W-1:0]               init_word_r;
 
   // allocation
   logic         [                  ID_W:0]               fresh_r;
@@ -70,15 +81,28 @@ module brg_e2e_track
   rec_entry_t                                            rec_wr_data;
   scan_entry_t                                           scan_wr_data;
 
-  // live bits
-  // A 4,096-bit flop array: an allocation sets one bit and a free clears
-  // another in the same cycle, and both readers need it every cycle.
-  logic         [             NUM_IDS-1:0]               valid_r;
+  // freed-generation table
+  // An ID is live when it has been handed out and its record holds the
+  // generation it was last freed with. Only a free writes this table, so
+  // the allocation and the free of one cycle need no shared write port.
+  logic                                                  free_wr_en;
+  logic         [         FREE_WORD_W-1:0]               free_wr_addr;
+  free_word_t                                            free_wr_data;
+  free_word_t                                            free_f1_rdata;
+  free_word_t                                            free_scan_rdata;
+  logic                                                  fw_valid_r;
+  logic         [         FREE_WORD_W-1:0]               fw_addr_r;
+  free_word_t                                            fw_data_r;
 
-  // allocation of the previous cycle, for reads that missed its write
+  // allocations of the last two cycles: the first is written now, and
+  // reads of the cycle before missed both
   logic                                                  aprev_valid_r;
   logic         [                ID_W-1:0]               aprev_id_r;
   rec_entry_t                                            aprev_entry_r;
+  scan_entry_t                                           aprev_scan_r;
+  logic                                                  aprev2_valid_r;
+  logic         [                ID_W-1:0]               aprev2_id_r;
+  rec_entry_t                                            aprev2_entry_r;
 
   // free pipeline
   logic                                                  f1_accept;
@@ -88,17 +112,23 @@ module brg_e2e_track
   logic         [                ID_W-1:0]               sel_id;
   logic         [               GEN_W-1:0]               sel_gen;
   rec_entry_t                                            rec_rdata;
-  logic                                                  sel_live;
   logic                                                  sel_in_pool;
   logic                                                  f1_in_pool_r;
   logic                                                  f1_valid_r;
-  logic                                                  f1_live_r;
   logic                                                  f1_timeout_r;
   logic         [                ID_W-1:0]               f1_id_r;
   logic         [               GEN_W-1:0]               f1_gen_r;
   logic                                                  f1_hold_r;
+  logic                                                  f1_alloc1_r;
+  logic                                                  f1_alloc2_r;
+  logic                                                  f1_same_word_r;
   rec_entry_t                                            f1_hold_entry_r;
   rec_entry_t                                            f1_entry;
+  free_word_t                                            f1_hold_word_r;
+  free_word_t                                            f1_word;
+  free_word_t                                            f1_word_new;
+  logic                                                  f1_handed_out;
+  logic                                                  f1_live;
   logic                                                  f1_match;
   logic                                                  f1_complete;
   logic                                                  f1_free;
@@ -106,7 +136,8 @@ module brg_e2e_track
   // scanner
   logic         [                ID_W-1:0]               scan_ptr_r;
   logic                                                  s1_valid_r;
-  logic                                                  s1_live_r;
+  logic                                                  s1_live;
+  free_word_t                                            s1_word;
   logic         [                ID_W-1:0]               s1_id_r;
   scan_entry_t                                           scan_rdata;
   logic         [                TS_W-1:0]               limit_r;
@@ -140,6 +171,21 @@ module brg_e2e_track
   logic         [              FLOW_W-1:0]               dec_flow_r;
   logic                                                  dec_timeout_r;
   logic                                                  stale_r;
+
+  // init sweep of the freed-generation table
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_busy_r <= 1'b1;
+      init_word_r <= '0;
+    end else if (init_busy_r) begin
+      init_word_r <= init_word_r + 1'b1;
+      if (init_word_r == FREE_WORD_W'(FREE_WORDS - 1)) begin
+        init_busy_r <= 1'b0;
+      end
+    end
+  end
+
+  assign o_init_done = !init_busy_r;
 
   // allocation: fresh IDs first, then recycled ones with their generation
   assign fresh_valid = (fresh_r != (ID_W + 1)'(NUM_IDS));
@@ -181,6 +227,8 @@ module brg_e2e_track
   assign o_ids_free = ids_free_r;
 
   // record table (free pipeline reader) and scan table (scanner reader)
+  // Both are written a cycle after the allocation, from registers, because
+  // the write address and data fan out to every macro of the tables.
   assign rec_wr_data.rec = i_id_rec;
   assign rec_wr_data.gen = take_gen;
   assign scan_wr_data.stamp = i_now;
@@ -191,9 +239,9 @@ module brg_e2e_track
       .WIDTH($bits(rec_entry_t))
   ) u_rec (
       .i_clk    (i_clk),
-      .i_wr_en  (take),
-      .i_wr_addr(take_id),
-      .i_wr_data(rec_wr_data),
+      .i_wr_en  (aprev_valid_r),
+      .i_wr_addr(aprev_id_r),
+      .i_wr_data(aprev_entry_r),
       .i_rd_en  (sel_valid),
       .i_rd_addr(sel_id),
       .o_rd_data(rec_rdata)
@@ -204,39 +252,76 @@ module brg_e2e_track
       .WIDTH($bits(scan_entry_t))
   ) u_scan (
       .i_clk    (i_clk),
-      .i_wr_en  (take),
-      .i_wr_addr(take_id),
-      .i_wr_data(scan_wr_data),
+      .i_wr_en  (aprev_valid_r),
+      .i_wr_addr(aprev_id_r),
+      .i_wr_data(aprev_scan_r),
       .i_rd_en  (scan_step),
       .i_rd_addr(scan_ptr_r),
       .o_rd_data(scan_rdata)
   );
 
-  // live bits
+  // freed-generation table, one copy for the free pipeline and one for the
+  // scanner; a free writes the generation it pushes
+  assign free_wr_en   = init_busy_r || f1_free;
+  assign free_wr_addr = init_busy_r ? init_word_r : f1_id_r[ID_W-1:FREE_LANE_W];
+  assign free_wr_data = init_busy_r ? '0 : f1_word_new;
+
+  brg_ram_2p #(
+      .DEPTH(FREE_WORDS),
+      .WIDTH($bits(free_word_t))
+  ) u_free_f1 (
+      .i_clk    (i_clk),
+      .i_wr_en  (free_wr_en),
+      .i_wr_addr(free_wr_addr),
+      .i_wr_data(free_wr_data),
+      .i_rd_en  (sel_valid),
+      .i_rd_addr(sel_id[ID_W-1:FREE_LANE_W]),
+      .o_rd_data(free_f1_rdata)
+  );
+
+  brg_ram_2p #(
+      .DEPTH(FREE_WORDS),
+      .WIDTH($bits(free_word_t))
+  ) u_free_scan (
+      .i_clk    (i_clk),
+      .i_wr_en  (free_wr_en),
+      .i_wr_addr(free_wr_addr),
+      .i_wr_data(free_wr_data),
+      .i_rd_en  (scan_step),
+      .i_rd_addr(scan_ptr_r[ID_W-1:FREE_LANE_W]),
+      .o_rd_data(free_scan_rdata)
+  );
+
+  // the reads of a cycle miss the free written in that cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_r <= '0;
+      fw_valid_r <= 1'b0;
     end else begin
-      if (take) begin
-        valid_r[take_id] <= 1'b1;
-      end
-      if (f1_free) begin
-        valid_r[f1_id_r] <= 1'b0;
-      end
+      fw_valid_r <= f1_free;
     end
   end
 
   always_ff @(posedge i_clk) begin
+    fw_addr_r <= f1_id_r[ID_W-1:FREE_LANE_W];
+    fw_data_r <= f1_word_new;
+  end
+
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      aprev_valid_r <= 1'b0;
+      aprev_valid_r  <= 1'b0;
+      aprev2_valid_r <= 1'b0;
     end else begin
-      aprev_valid_r <= take;
+      aprev_valid_r  <= take;
+      aprev2_valid_r <= aprev_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    aprev_id_r    <= take_id;
-    aprev_entry_r <= rec_wr_data;
+    aprev_id_r     <= take_id;
+    aprev_entry_r  <= rec_wr_data;
+    aprev_scan_r   <= scan_wr_data;
+    aprev2_id_r    <= aprev_id_r;
+    aprev2_entry_r <= aprev_entry_r;
   end
 
   // free pipeline stage 0: a timeout candidate goes first
@@ -247,29 +332,42 @@ module brg_e2e_track
   assign sel_gen = cand_valid ? cand_head.gen : i_ack_pair.gen;
   assign o_ack_ready = sel_ack;
 
-  // The live bit is read here, a cycle ahead of its use, with the free of
-  // this cycle applied; an allocation of this cycle is applied in stage 1.
-  // An ID outside the pool is never live.
-  assign sel_live = valid_r[sel_id] && !(f1_free && f1_id_r == sel_id);
+  // an ID outside the pool is never live
   assign sel_in_pool = cand_valid || 32'(i_ack_pair.pkt_id) < NUM_IDS;
 
   // free pipeline stage 1
   // The record read missed an allocation of the same ID in the cycle of the
-  // read, and a stalled op keeps its record in a register.
+  // read and in the cycle before, and a stalled op keeps its record in a
+  // register.
   always_comb begin
     if (f1_hold_r) begin
       f1_entry = f1_hold_entry_r;
-    end else if (aprev_valid_r && aprev_id_r == f1_id_r) begin
+    end else if (f1_alloc1_r) begin
       f1_entry = aprev_entry_r;
+    end else if (f1_alloc2_r) begin
+      f1_entry = aprev2_entry_r;
     end else begin
       f1_entry = rec_rdata;
     end
   end
 
+  // The freed generation misses the free of the cycle of the read, and a
+  // stalled op keeps its word. An ID not yet handed out has no record.
+  always_comb begin
+    if (f1_hold_r) begin
+      f1_word = f1_hold_word_r;
+    end else if (fw_valid_r && f1_same_word_r) begin
+      f1_word = fw_data_r;
+    end else begin
+      f1_word = free_f1_rdata;
+    end
+  end
+
+  assign f1_handed_out = (ID_W + 1)'(f1_id_r) < fresh_r;
+  assign f1_live = f1_handed_out && f1_entry.gen == f1_word[f1_id_r[FREE_LANE_W-1:0]];
+
   // only an op that frees stalls, and its ID cannot be allocated meanwhile
-  assign f1_match = f1_valid_r && f1_in_pool_r
-      && (f1_live_r || (!f1_hold_r && aprev_valid_r && aprev_id_r == f1_id_r))
-      && (f1_entry.gen == f1_gen_r);
+  assign f1_match = f1_valid_r && f1_in_pool_r && f1_live && (f1_entry.gen == f1_gen_r);
   assign evt_can_push = evt_push_ready;
 
   // completion and event needs
@@ -317,23 +415,30 @@ module brg_e2e_track
     end
   end
 
+  // the address compares for the forwarding in stage 1 are made here
   always_ff @(posedge i_clk) begin
     if (f1_accept) begin
-      f1_live_r    <= sel_live;
-      f1_in_pool_r <= sel_in_pool;
-      f1_timeout_r <= sel_timeout;
-      f1_id_r      <= sel_id;
-      f1_gen_r     <= sel_gen;
-    end else begin
-      f1_live_r <= 1'b1;
+      f1_in_pool_r   <= sel_in_pool;
+      f1_timeout_r   <= sel_timeout;
+      f1_id_r        <= sel_id;
+      f1_gen_r       <= sel_gen;
+      f1_alloc1_r    <= take && take_id == sel_id;
+      f1_alloc2_r    <= aprev_valid_r && aprev_id_r == sel_id;
+      f1_same_word_r <= f1_id_r[ID_W-1:FREE_LANE_W] == sel_id[ID_W-1:FREE_LANE_W];
     end
     f1_hold_entry_r <= f1_entry;
+    f1_hold_word_r  <= f1_word;
   end
 
   // free: the ID goes back with its generation advanced
   assign recycled_push = f1_free;
   assign recycled_entry.id = f1_id_r;
   assign recycled_entry.gen = f1_gen_r + 1'b1;
+
+  always_comb begin
+    f1_word_new = f1_word;
+    f1_word_new[f1_id_r[FREE_LANE_W-1:0]] = f1_gen_r + 1'b1;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -358,7 +463,7 @@ module brg_e2e_track
   // scanner: one ID per cycle into a small candidate queue
   // The scanner waits only while the queue could overflow, which happens
   // only while the event output holds the free pipeline back.
-  assign scan_step = i_run && (32'(cand_count) + 32'(s1_valid_r) < CAND_QUEUE);
+  assign scan_step = i_run && !init_busy_r && (32'(cand_count) + 32'(s1_valid_r) < CAND_QUEUE);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -374,14 +479,23 @@ module brg_e2e_track
 
   // limit is the newest stamp that has timed out
   always_ff @(posedge i_clk) begin
-    s1_id_r   <= scan_ptr_r;
-    s1_live_r <= valid_r[scan_ptr_r];
-    limit_r   <= i_now - TS_W'(i_timeout) - 1'b1;
+    s1_id_r <= scan_ptr_r;
+    limit_r <= i_now - TS_W'(i_timeout) - 1'b1;
   end
 
+  always_comb begin
+    s1_word = free_scan_rdata;
+    if (fw_valid_r && fw_addr_r == s1_id_r[ID_W-1:FREE_LANE_W]) begin
+      s1_word = fw_data_r;
+    end
+  end
+
+  assign s1_live = (ID_W + 1)'(s1_id_r) < fresh_r
+      && scan_rdata.gen == s1_word[s1_id_r[FREE_LANE_W-1:0]];
+
   assign scan_age = limit_r - scan_rdata.stamp;
-  assign scan_cand = s1_valid_r && s1_live_r && !scan_age[TS_W-1]
-      && !(aprev_valid_r && aprev_id_r == s1_id_r);
+  assign scan_cand = s1_valid_r && s1_live && !scan_age[TS_W-1]
+      && !(aprev_valid_r && aprev_id_r == s1_id_r) && !(aprev2_valid_r && aprev2_id_r == s1_id_r);
   assign cand_push_data.id = s1_id_r;
   assign cand_push_data.gen = scan_rdata.gen;
 
@@ -463,11 +577,9 @@ module brg_e2e_track
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_id_take |-> o_id_valid)
   else $error("brg_e2e_track: ID taken while none is offered");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_id_take |-> !valid_r[take_id])
-  else $error("brg_e2e_track: ID %0d handed out while live", take_id);
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) f1_free |-> valid_r[f1_id_r])
-  else $error("brg_e2e_track: ID %0d freed while not live", f1_id_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      init_busy_r |-> !o_id_valid && !sel_valid && !scan_step)
+  else $error("brg_e2e_track: activity during the init sweep");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) recycled_push |-> recycled_ready)
   else $error("brg_e2e_track: recycled ID queue overflow");
@@ -481,12 +593,6 @@ module brg_e2e_track
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       f1_valid_r && !f1_complete |=> !(aprev_valid_r && aprev_id_r == f1_id_r))
   else $error("brg_e2e_track: stalled ID allocated");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(fresh_r) - 32'(recycled_count) == 32'($countones(
-      valid_r
-  )))
-  else $error("brg_e2e_track: live IDs do not match the IDs handed out");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) scan_cand |-> cand_push_ready)
   else $error("brg_e2e_track: timeout candidate queue overflow");

@@ -40,77 +40,71 @@ module brg_ord_tbl
   } disp_t;
 
   // init sweep
-  logic                  init_busy_r;
-  logic  [   FLOW_W-1:0] init_idx_r;
+  logic                init_busy_r;
+  logic  [ FLOW_W-1:0] init_idx_r;
 
   // dispatch tables, one copy per reader
-  logic                  disp_wr_en;
-  logic  [   FLOW_W-1:0] disp_wr_addr;
-  disp_t                 disp_wr_data;
-  disp_t                 disp_lk_rdata;
-  logic  [  COUNT_W-1:0] sent_upd_rdata;
+  logic                disp_wr_en;
+  logic  [ FLOW_W-1:0] disp_wr_addr;
+  disp_t               disp_wr_data;
+  disp_t               disp_lk_rdata;
+  logic  [COUNT_W-1:0] sent_upd_rdata;
 
   // returned count tables, one copy per reader
-  logic                  ret_wr_en;
-  logic  [   FLOW_W-1:0] ret_wr_addr;
-  logic  [  COUNT_W-1:0] ret_wr_data;
-  logic  [  COUNT_W-1:0] ret_lk_rdata;
-  logic  [  COUNT_W-1:0] ret_dec_rdata;
+  logic                ret_wr_en;
+  logic  [ FLOW_W-1:0] ret_wr_addr;
+  logic  [COUNT_W-1:0] ret_wr_data;
+  logic  [COUNT_W-1:0] ret_lk_rdata;
+  logic  [COUNT_W-1:0] ret_dec_rdata;
 
-  // frozen and kept bits
-  // These are flop arrays because an update, a timeout and a resume can each
-  // write a different entry in one cycle; a RAM would need three write ports.
-  logic  [NUM_FLOWS-1:0] frozen_r;
-  logic  [NUM_FLOWS-1:0] kept_r;
-  logic  [NUM_FLOWS-1:0] frozen_set;
-  logic  [NUM_FLOWS-1:0] frozen_clr;
-  logic  [NUM_FLOWS-1:0] kept_set;
-  logic  [NUM_FLOWS-1:0] kept_clr;
+  // frozen and kept flags, read for the lookup in L1
+  logic                flags_frozen;
+  logic                flags_kept;
 
   // update read-modify-write
-  logic                  upd_inc;
-  logic                  u1_valid_r;
-  logic  [   FLOW_W-1:0] u1_flow_r;
-  logic  [   PORT_W-1:0] u1_port_r;
-  logic  [  COUNT_W-1:0] u1_base;
-  disp_t                 u1_new;
-  logic                  uw_valid_r;
-  logic  [   FLOW_W-1:0] uw_flow_r;
-  disp_t                 uw_data_r;
+  logic                upd_inc;
+  logic                u1_valid_r;
+  logic  [ FLOW_W-1:0] u1_flow_r;
+  logic  [ PORT_W-1:0] u1_port_r;
+  logic  [COUNT_W-1:0] u1_base;
+  disp_t               u1_new;
+  logic                uw_valid_r;
+  logic  [ FLOW_W-1:0] uw_flow_r;
+  disp_t               uw_data_r;
 
   // decrement read-modify-write
-  logic                  d1_valid_r;
-  logic  [   FLOW_W-1:0] d1_flow_r;
-  logic  [  COUNT_W-1:0] d1_base;
-  logic  [  COUNT_W-1:0] d1_new;
-  logic                  dw_valid_r;
-  logic  [   FLOW_W-1:0] dw_flow_r;
-  logic  [  COUNT_W-1:0] dw_data_r;
+  logic                d1_valid_r;
+  logic  [ FLOW_W-1:0] d1_flow_r;
+  logic  [COUNT_W-1:0] d1_base;
+  logic  [COUNT_W-1:0] d1_new;
+  logic                dw_valid_r;
+  logic  [ FLOW_W-1:0] dw_flow_r;
+  logic  [COUNT_W-1:0] dw_data_r;
 
   // lookup
-  logic                  l1_valid_r;
-  logic  [   FLOW_W-1:0] l1_flow_r;
-  disp_t                 l1_base;
-  logic  [  COUNT_W-1:0] l1_ret;
-  logic  [          1:0] l1_inc;
-  logic  [          1:0] l1_dec;
-  logic  [  COUNT_W-1:0] l1_diff;
-  logic  [   PORT_W-1:0] l1_port;
-  logic                  l1_frozen;
-  logic                  l1_kept;
-  logic                  l2_valid_r;
-  logic  [   FLOW_W-1:0] l2_flow_r;
-  logic  [  COUNT_W-1:0] l2_diff_r;
-  logic  [   PORT_W-1:0] l2_port_r;
-  logic                  l2_frozen_r;
-  logic                  l2_kept_r;
-  logic  [  COUNT_W-1:0] l2_diff;
+  logic                l1_valid_r;
+  logic  [ FLOW_W-1:0] l1_flow_r;
+  disp_t               l1_base;
+  logic  [COUNT_W-1:0] l1_ret;
+  logic  [        1:0] l1_inc;
+  logic  [        1:0] l1_dec;
+  logic  [COUNT_W-1:0] l1_diff;
+  logic  [ PORT_W-1:0] l1_port;
+  logic                l1_frozen;
+  logic                l1_kept;
+  logic                l2_valid_r;
+  logic  [ FLOW_W-1:0] l2_flow_r;
+  logic  [COUNT_W-1:0] l2_diff_r;
+  logic  [ PORT_W-1:0] l2_port_r;
+  logic                l2_frozen_r;
+  logic                l2_kept_r;
+  logic  [COUNT_W-1:0] l2_diff;
 
   // events on one flow this cycle
-  logic                  ev_freeze;
-  logic                  ev_timeout;
-  logic                  ev_resume;
-  logic                  ev_repin;
+  logic                ev_freeze;
+  logic                ev_timeout;
+  logic                ev_resume;
+  logic                ev_repin;
 
   assign upd_inc = i_upd_valid && i_upd_send;
 
@@ -231,36 +225,26 @@ module brg_ord_tbl
       .o_rd_data(ret_dec_rdata)
   );
 
-  // frozen and kept bits
-  // A freeze or timeout in the same cycle as a resume of the same flow wins,
-  // because software has not seen it yet.
-  always_comb begin
-    frozen_set = '0;
-    frozen_clr = '0;
-    kept_set   = '0;
-    kept_clr   = '0;
-    if (i_upd_valid && i_upd_freeze) begin
-      frozen_set[i_upd_flow] = 1'b1;
-    end
-    if (i_dec_valid && i_dec_timeout) begin
-      frozen_set[i_dec_flow] = 1'b1;
-      kept_set[i_dec_flow]   = 1'b1;
-    end
-    if (i_resume_valid) begin
-      frozen_clr[i_resume_flow] = 1'b1;
-      kept_clr[i_resume_flow]   = i_resume_repin;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      frozen_r <= '0;
-      kept_r   <= '0;
-    end else begin
-      frozen_r <= frozen_set | (frozen_r & ~frozen_clr);
-      kept_r   <= kept_set | (kept_r & ~kept_clr);
-    end
-  end
+  // frozen and kept flags
+  brg_ord_tbl_flags #(
+      .NUM_FLOWS(NUM_FLOWS),
+      .FLOW_W   (FLOW_W)
+  ) u_flags (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_init         (init_busy_r),
+      .i_resume_valid (i_resume_valid),
+      .i_resume_flow  (i_resume_flow),
+      .i_resume_repin (i_resume_repin),
+      .i_freeze_valid (i_upd_valid && i_upd_freeze),
+      .i_freeze_flow  (i_upd_flow),
+      .i_timeout_valid(i_dec_valid && i_dec_timeout),
+      .i_timeout_flow (i_dec_flow),
+      .i_lk_valid     (i_lk_valid),
+      .i_lk_flow      (i_lk_flow),
+      .o_lk_frozen    (flags_frozen),
+      .o_lk_kept      (flags_kept)
+  );
 
   // lookup stage 1: RAM data misses the writes of the previous cycle and
   // every update or decrement presented since the read
@@ -286,8 +270,8 @@ module brg_ord_tbl
   assign ev_timeout = i_dec_valid && i_dec_timeout && i_dec_flow == l1_flow_r;
   assign ev_resume = i_resume_valid && i_resume_flow == l1_flow_r;
   assign ev_repin = ev_resume && i_resume_repin;
-  assign l1_frozen = ev_freeze || (frozen_r[l1_flow_r] && !ev_resume);
-  assign l1_kept = ev_timeout || (kept_r[l1_flow_r] && !ev_repin);
+  assign l1_frozen = ev_freeze || (flags_frozen && !ev_resume);
+  assign l1_kept = ev_timeout || (flags_kept && !ev_repin);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -8,6 +8,7 @@ module tb_e2e_check;
 
   logic                       clk;
   logic                       rst_n;
+  logic                       init_done;
   logic                       run;
   cfg_t                       cfg;
 
@@ -39,6 +40,7 @@ module tb_e2e_check;
   brg_e2e u_dut (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
+      .o_init_done       (init_done),
       .i_run             (run),
       .i_cfg             (cfg),
       .o_id_valid        (id_valid),
@@ -419,11 +421,21 @@ module tb_e2e_check;
   endtask
 
   task automatic reset_dut(int quiet);
+    int waited;
     rst_n = 1'b0;
     run = 1'b0;
     cfg.quiet = 16'(quiet);
     repeat (5) @(negedge clk);
-    rst_n = 1'b1;
+    rst_n  = 1'b1;
+    waited = 0;
+    while (!init_done) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 5000) begin
+        fail("init sweep longer than 5,000 cycles");
+        break;
+      end
+    end
     repeat (20) @(negedge clk);
     run = 1'b1;
     run_cycle = 0;
@@ -979,6 +991,8 @@ module tb_e2e_check;
     take_enable = 1'b0;
   end
 
+  `include "tests_cov.svh"
+
   task automatic run_test(string test, int unsigned seed);
     void'($urandom(seed));
     errors = 0;
@@ -997,6 +1011,7 @@ module tb_e2e_check;
       "e2e_quiet": quiet_after_reset();
       "e2e_coalesce": coalesce();
       "e2e_coal_race": coal_race();
+      "e2e_ack_events_off": ack_events_off();
       default: fail($sformatf("unknown test %s", test));
     endcase
   endtask

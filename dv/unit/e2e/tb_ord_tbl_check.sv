@@ -180,7 +180,9 @@ module tb_ord_tbl_check;
 
   // random traffic over a few flows; every kind of access may meet every
   // other on one entry in any cycle
-  task automatic random_traffic(int unsigned seed, int flows_used, int cycles);
+  // With one_word set, the four flows share one word of the flag banks
+  // (32 flows a word), so writes to different lanes of one word meet.
+  task automatic random_traffic(int unsigned seed, int flows_used, int cycles, bit one_word = 0);
     int flow_set[4];
     int f;
     void'($urandom(seed));
@@ -188,6 +190,12 @@ module tb_ord_tbl_check;
     flow_set[1] = FLOWS - 1;
     flow_set[2] = 0;
     flow_set[3] = 1234 % FLOWS;
+    if (one_word) begin
+      flow_set[0] = 5 * 32;
+      flow_set[1] = 5 * 32 + 1;
+      flow_set[2] = 5 * 32 + 17;
+      flow_set[3] = 5 * 32 + 31;
+    end
     for (int c = 0; c < cycles; c++) begin
       if ($urandom_range(99) < 70) begin
         lk_valid = 1'b1;
@@ -371,6 +379,7 @@ module tb_ord_tbl_check;
     case (test)
       "ord_hazard": random_traffic(seed, 1, 30000);
       "ord_alias": random_traffic(seed, 4, 30000);
+      "ord_flag_word": random_traffic(seed, 4, 30000, 1);
       "ord_timeout_keep": begin
         timeout_keep();
         alias_reorder();
