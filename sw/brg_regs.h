@@ -23,6 +23,10 @@
 #define BRG_PORT_CNT(p, c)    (0x0100u + 0x40u * (p) + 4u * (c))
 #define BRG_ERR_COUNT         0x0200u
 #define BRG_ERR_LAST(w)       (0x0210u + 4u * (w))
+#define BRG_CTX_SELECT        0x0300u
+#define BRG_CTX_STATE         0x0304u
+#define BRG_CTX_NEXT_SEQ      0x0308u
+#define BRG_CTX_CNT(c)        (0x0320u + 4u * (c))
 
 #define BRG_ID_VALUE          0x42524754u
 #define BRG_VERSION_VALUE     0x00010000u
@@ -46,6 +50,27 @@
 #define BRG_CNT_TX_ACK        7u
 #define BRG_CNT_TX_CTRL       8u
 #define BRG_CNT_DISCARD       9u
+#define BRG_CNT_EVT_LOST      10u
+
+/* CTX_SELECT: context in bits 7:0; a write with CLEAR zeroes its counters */
+#define BRG_CTX_SELECT_CLEAR  (1u << 31)
+
+/* context counters, index c of BRG_CTX_CNT */
+#define BRG_CTX_CNT_POST         0u
+#define BRG_CTX_CNT_MSG          1u
+#define BRG_CTX_CNT_MSG_MATCH    2u
+#define BRG_CTX_CNT_POST_MATCH   3u
+#define BRG_CTX_CNT_UNEXP        4u
+#define BRG_CTX_CNT_NOT_MATCHED  5u
+#define BRG_CTX_CNT_HANDOFF      6u
+#define BRG_CTX_CNT_CANCEL       7u
+#define BRG_CTX_CNT_REJECT       8u
+
+/* CTX_STATE */
+#define BRG_CTX_DISABLED      0u
+#define BRG_CTX_ACTIVE        1u
+#define BRG_CTX_PURGING       2u
+#define BRG_CTX_SOFTWARE      3u
 
 /* event types, bits 127:124 of an event record and bits of EVENT_ENABLE,
    IRQ_CAUSE and IRQ_ENABLE */
@@ -62,6 +87,9 @@
 #define BRG_EVT_PORT_DOWN     10u
 #define BRG_EVT_PORT_UP       11u
 #define BRG_EVT_ERROR         12u
+
+/* IRQ_CAUSE and IRQ_ENABLE bit without an event type: a port lost an event */
+#define BRG_IRQ_EVT_LOST      15u
 
 /* error codes, bits 7:0 of an ERROR event body */
 #define BRG_ERR_HDR_CRC       1u

@@ -27,6 +27,9 @@ module tb_csr;
   logic          evt_tvalid, evt_tready, irq;
   logic [127:0] evt_tdata;
   logic [PORTS-1:0] link_up;
+  logic         cmd_tvalid = 1'b0;
+  logic         cmd_tready;
+  logic [127:0] cmd_tdata = '0;
 
   int errors = 0;
   int checks = 0;
@@ -50,9 +53,9 @@ module tb_csr;
       .o_ej_tkeep    (),
       .o_ej_tlast    (),
       .o_ej_tuser    (),
-      .i_cmd_tvalid  (1'b0),
-      .o_cmd_tready  (),
-      .i_cmd_tdata   ('0),
+      .i_cmd_tvalid  (cmd_tvalid),
+      .o_cmd_tready  (cmd_tready),
+      .i_cmd_tdata   (cmd_tdata),
       .o_evt_tvalid  (evt_tvalid),
       .i_evt_tready  (evt_tready),
       .o_evt_tdata   (evt_tdata),
@@ -184,7 +187,19 @@ module tb_csr;
     read(16'h0124, data, resp);
     check(resp == 2'b00 && data == 0, "port 0 DISCARD counter readable and zero");
     read(16'h0128, data, resp);
+    check(resp == 2'b00 && data == 0, "port 0 EVT_LOST counter readable and zero");
+    read(16'h012C, data, resp);
     check(resp == 2'b10, "past the last port counter is unlisted");
+    // context window after reset: context 0 disabled, counters zero
+    write(16'h0300, 32'h0, 4'hF, resp);
+    for (int k = 0; k < 9; k++) begin
+      read(16'h0320 + 16'(4 * k), data, resp);
+      check(resp == 2'b00 && data == 0, $sformatf("context 0 counter %0d read %h/%0d", k, data, resp));
+    end
+    read(16'h0344, data, resp);
+    check(resp == 2'b10, "past the last context counter is unlisted");
+    read(16'h0304, data, resp);
+    check(resp == 2'b00 && data == 0, $sformatf("context 0 state %h/%0d, expected DISABLED", data, resp));
     read(16'h021C, data, resp);
     check(resp == 2'b00 && data == 0, "ERR_LAST3 readable and zero");
     read(16'h0200, data, resp);
@@ -272,6 +287,58 @@ module tb_csr;
     check(evt_tvalid && evt_tdata[127:124] == 4'd10 && evt_tdata[1:0] == 2'd0, "PORT_DOWN of port 0");
   endtask
 
+  // receive command: any_src 108, any_tag 107, ctx 106:91, rank 90:67, tag 66:35,
+  // cookie 34:3, op 2:0
+  task automatic send_cmd(input logic [2:0] op, input logic [15:0] ctx, input logic [23:0] rank,
+                          input logic [31:0] tag, input logic [31:0] cookie);
+    cmd_tvalid <= 1'b1;
+    cmd_tdata  <= {19'b0, 2'b00, ctx, rank, tag, cookie, op};
+    do @(posedge clk); while (!cmd_tready);
+    cmd_tvalid <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  task automatic expect_ctx(input int ctx, input int k, input int want);
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    write(16'h0300, 32'(ctx), 4'hF, resp);
+    read(16'h0320 + 16'(4 * k), data, resp);
+    check(resp == 2'b00 && data == 32'(want),
+          $sformatf("context %0d counter %0d read %0d/%0d, expected %0d", ctx, k, data, resp, want));
+  endtask
+
+  // context counters and state fed by the matching engine through the top level
+  task automatic test_ctx();
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    logic [31:0] first_seq;
+    first_seq = 32'hFFFF_FFFE;
+    reset_block();
+    evt_tready <= 1'b1;
+    send_cmd(3'd2, 16'd5, '0, '0, first_seq);
+    for (int n = 0; n < 3; n++) send_cmd(3'd0, 16'd5, 24'd7, 32'(100 + n), 32'(n));
+    send_cmd(3'd1, 16'd5, 24'd7, 32'd101, 32'd1);
+    send_cmd(3'd2, 16'd5, '0, '0, '0);
+    send_cmd(3'd0, 16'd6, 24'd7, 32'd100, 32'd9);
+    repeat (300) @(posedge clk);
+    expect_ctx(5, 0, 3);
+    expect_ctx(5, 1, 0);
+    expect_ctx(5, 5, 0);
+    expect_ctx(5, 7, 1);
+    expect_ctx(5, 8, 1);
+    expect_ctx(6, 8, 1);
+    write(16'h0300, 32'd5, 4'hF, resp);
+    read(16'h0304, data, resp);
+    check(resp == 2'b00 && data == 32'd1, $sformatf("context 5 state %0d, expected ACTIVE", data));
+    read(16'h0308, data, resp);
+    check(resp == 2'b00 && data == first_seq + 3,
+          $sformatf("context 5 next sequence %h, expected %h", data, first_seq + 3));
+    write(16'h0300, 32'h8000_0005, 4'hF, resp);
+    for (int k = 0; k < 9; k++) expect_ctx(5, k, 0);
+    read(16'h0304, data, resp);
+    check(data == 32'd1, "context 5 still ACTIVE after its counters were cleared");
+  endtask
+
   initial begin
     string test;
     regs = '{
@@ -287,10 +354,11 @@ module tb_csr;
         '{16'h0024, 32'h800, 32'hFFFF, "QUIET"},
         '{16'h0028, 32'h40, 32'hFFFF, "ACK_TIMER"},
         '{16'h002C, 32'h1FFF, 32'h1FFF, "EVENT_ENABLE"},
-        '{16'h0034, 32'h0, 32'h1FFF, "IRQ_ENABLE"},
+        '{16'h0034, 32'h0, 32'h9FFF, "IRQ_ENABLE"},
         '{16'h0038, 32'h1000, 32'h0, "ID_STATUS"},
         '{16'h003C, 32'h2000_2000, 32'h0, "STORE_STATUS"},
-        '{16'h0040, 32'h0, 32'h0, "STALE_ACK"}
+        '{16'h0040, 32'h0, 32'h0, "STALE_ACK"},
+        '{16'h0300, 32'h0, 32'hFF, "CTX_SELECT"}
     };
     link_up = '0;
     evt_tready = 1'b1;
@@ -304,6 +372,7 @@ module tb_csr;
             test_same_cycle();
           end
           "csr_events": test_events();
+          "csr_ctx_top": test_ctx();
           default: check(0, {"unknown test ", test});
         endcase
       end

@@ -2,6 +2,7 @@ module brg_csr
   import brg_pkg::*;
 #(
     parameter int NUM_PORTS   = brg_pkg::NUM_PORTS,
+    parameter int NUM_STREAMS = brg_pkg::NUM_STREAMS,
     parameter int NUM_EVT_SRC = 3 + brg_pkg::NUM_PORTS,
     parameter int NUM_INIT    = 4,
     parameter int EVT_DEPTH   = 16
@@ -47,14 +48,27 @@ module brg_csr
     input  logic [                    13:0] i_posted_free,
     input  logic [                    13:0] i_unexp_free,
     input  ing_cnt_t [       NUM_PORTS-1:0] i_ing_cnt,
-    input  egr_cnt_t [       NUM_PORTS-1:0] i_egr_cnt
+    input  egr_cnt_t [       NUM_PORTS-1:0] i_egr_cnt,
+    // per-context counters and context read
+    input  logic                            i_ctx_cnt_valid,
+    input  ctx_cnt_t                        i_ctx_cnt,
+    input  logic [         NUM_STREAMS-1:0] i_mdlv_valid,
+    input  mdlv_t [        NUM_STREAMS-1:0] i_mdlv,
+    output logic                            o_ctx_peek_valid,
+    output logic [           CTX_IDX_W-1:0] o_ctx_peek_ctx,
+    input  logic                            i_ctx_peek_done,
+    input  ctx_peek_t                       i_ctx_peek
 );
 
   localparam logic [31:0] ID_VALUE = 32'h4252_4754;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
-  localparam int NUM_CNT = 10;
+  localparam int NUM_CNT = 11;
   localparam int NUM_EVT_TYPES = 13;
   localparam logic [15:0] EVT_MASK = 16'((1 << NUM_EVT_TYPES) - 1);
+  localparam int IRQ_EVT_LOST = 15;
+  localparam logic [15:0] IRQ_MASK = EVT_MASK | (16'd1 << IRQ_EVT_LOST);
+  localparam int CNT_IDX_W = $clog2(NUM_CTX_CNT);
+  localparam int CTX_CLEAR_BIT = 31;
   localparam int NUM_ARB = NUM_EVT_SRC + 1;
   localparam int ARB_W = (NUM_ARB > 1) ? $clog2(NUM_ARB) : 1;
   localparam logic [1:0] RESP_OKAY = 2'b00;
@@ -81,6 +95,10 @@ module brg_csr
   localparam logic [15:0] A_PORT_BASE = 16'h0100;
   localparam logic [15:0] A_ERR_COUNT = 16'h0200;
   localparam logic [15:0] A_ERR_LAST = 16'h0210;
+  localparam logic [15:0] A_CTX_SELECT = 16'h0300;
+  localparam logic [15:0] A_CTX_STATE = 16'h0304;
+  localparam logic [15:0] A_CTX_NEXT_SEQ = 16'h0308;
+  localparam logic [15:0] A_CTX_CNT = 16'h0320;
 
   // reset values
   localparam logic [31:0] R_CLASS_VC = 32'h0000_00F0;
@@ -92,10 +110,11 @@ module brg_csr
 
   // run after every init sweep
   logic run_r;
+  logic ctx_init_done;
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       run_r <= 1'b0;
-    end else if (&i_init_done) begin
+    end else if (&i_init_done && ctx_init_done) begin
       run_r <= 1'b1;
     end
   end
@@ -116,6 +135,7 @@ module brg_csr
   logic [15:0]            irq_enable_r;
   logic [31:0]            err_count_r;
   logic [EVT_W-1:0]       err_last_r;
+  logic [CTX_IDX_W-1:0]   ctx_sel_r;
 
   // write channel: address and data taken together
   logic        wr_fire;
@@ -153,9 +173,10 @@ module brg_csr
     case (wr_addr)
       A_ID, A_VERSION, A_CONTROL, A_LOCAL_NID, A_CLASS_VC, A_ADAPT_WEIGHT, A_PORT_ENABLE,
       A_PORT_STATUS, A_TIMEOUT, A_QUIET, A_ACK_TIMER, A_EVENT_ENABLE, A_IRQ_CAUSE,
-      A_IRQ_ENABLE, A_ID_STATUS, A_STORE_STATUS, A_STALE_ACK, A_ERR_COUNT:
+      A_IRQ_ENABLE, A_ID_STATUS, A_STORE_STATUS, A_STALE_ACK, A_ERR_COUNT, A_CTX_SELECT,
+      A_CTX_STATE, A_CTX_NEXT_SEQ:
       wr_hit = 1'b1;
-      default: wr_hit = port_space(wr_addr) || err_last_space(wr_addr);
+      default: wr_hit = port_space(wr_addr) || err_last_space(wr_addr) || ctx_cnt_space(wr_addr);
     endcase
   end
 
@@ -166,6 +187,10 @@ module brg_csr
 
   function automatic logic err_last_space(input logic [15:0] addr);
     err_last_space = (addr >= A_ERR_LAST) && (addr < A_ERR_LAST + 16'd16);
+  endfunction
+
+  function automatic logic ctx_cnt_space(input logic [15:0] addr);
+    ctx_cnt_space = (addr >= A_CTX_CNT) && (addr < A_CTX_CNT + 16'(NUM_CTX_CNT * 4));
   endfunction
 
   always_ff @(posedge i_clk) begin
@@ -180,6 +205,7 @@ module brg_csr
       ack_timer_r   <= R_ACK_TIMER[TIMER_W-1:0];
       evt_enable_r  <= R_EVENT_ENABLE[15:0];
       irq_enable_r  <= '0;
+      ctx_sel_r     <= '0;
     end else if (wr_fire) begin
       case (wr_addr)
         A_CONTROL: enable_r <= merge({31'b0, enable_r}, wr_mask, wr_data)[0];
@@ -191,7 +217,8 @@ module brg_csr
         A_QUIET: quiet_r <= merge(32'(quiet_r), wr_mask, wr_data)[TIMER_W-1:0];
         A_ACK_TIMER: ack_timer_r <= merge(32'(ack_timer_r), wr_mask, wr_data)[TIMER_W-1:0];
         A_EVENT_ENABLE: evt_enable_r <= merge(32'(evt_enable_r), wr_mask, wr_data)[15:0] & EVT_MASK;
-        A_IRQ_ENABLE: irq_enable_r <= merge(32'(irq_enable_r), wr_mask, wr_data)[15:0] & EVT_MASK;
+        A_IRQ_ENABLE: irq_enable_r <= merge(32'(irq_enable_r), wr_mask, wr_data)[15:0] & IRQ_MASK;
+        A_CTX_SELECT: ctx_sel_r <= merge(32'(ctx_sel_r), wr_mask, wr_data)[CTX_IDX_W-1:0];
         default: ;
       endcase
     end
@@ -340,6 +367,11 @@ module brg_csr
     if (fifo_push) begin
       irq_cause_nxt[arb_evt.kind] = 1'b1;
     end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (i_ing_cnt[p].evt_lost) begin
+        irq_cause_nxt[IRQ_EVT_LOST] = 1'b1;
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -388,6 +420,7 @@ module brg_csr
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       cnt_inc[p] = {
+        i_ing_cnt[p].evt_lost,
         i_egr_cnt[p].discard,
         i_egr_cnt[p].tx_ctrl,
         i_egr_cnt[p].tx_ack,
@@ -416,27 +449,68 @@ module brg_csr
     end
   end
 
-  // read channel; a write in the same cycle goes first
-  logic        rd_fire;
-  logic [15:0] rd_addr;
-  logic        rvalid_r;
-  logic [31:0] rdata_r;
-  logic [1:0]  rresp_r;
-  logic [31:0] rd_value;
-  logic        rd_hit;
-  logic [PORT_W-1:0] rd_port;
-  logic [3:0]  rd_cnt;
+  // The clear reaches the counter pipeline a cycle after the write, between
+  // the increments presented before the write cycle and those from it on.
+  logic                 ctx_clear_r;
+  logic [CTX_IDX_W-1:0] ctx_clear_ctx_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctx_clear_r <= 1'b0;
+    end else begin
+      ctx_clear_r <= wr_fire && wr_addr == A_CTX_SELECT && wr_mask[CTX_CLEAR_BIT] &&
+          wr_data[CTX_CLEAR_BIT];
+    end
+  end
 
-  assign rd_fire = run_r && i_axil_arvalid && !rvalid_r && !wr_fire;
+  always_ff @(posedge i_clk) begin
+    ctx_clear_ctx_r <= merge(32'(ctx_sel_r), wr_mask, wr_data)[CTX_IDX_W-1:0];
+  end
+
+  // read channel; a write in the same cycle goes first
+  logic                 rd_fire;
+  logic [15:0]          rd_addr;
+  logic                 rd_busy_r;
+  logic                 rd_dec_r;
+  logic [15:0]          rd_addr_r;
+  logic [CTX_IDX_W-1:0] rd_ctx_r;
+  logic                 rd_cnt_wait_r;
+  logic                 rd_peek_wait_r;
+  logic                 rd_peek_seq_r;
+  logic                 rvalid_r;
+  logic [31:0]          rdata_r;
+  logic [1:0]           rresp_r;
+  logic [31:0]          rd_value;
+  logic                 rd_hit;
+  logic                 rd_window;
+  logic                 rd_peek;
+  logic [PORT_W-1:0]    rd_port;
+  logic [3:0]           rd_cnt;
+  logic                 ctx_rd_valid;
+  logic [CNT_IDX_W-1:0] ctx_rd_cnt;
+  logic                 ctx_rd_done;
+  logic [31:0]          ctx_rd_data;
+
+  assign rd_fire = run_r && i_axil_arvalid && !rd_busy_r && !wr_fire;
   assign o_axil_arready = rd_fire;
   assign rd_addr = {i_axil_araddr[15:2], 2'b00};
-  assign rd_port = PORT_W'((rd_addr - A_PORT_BASE) >> 6);
-  assign rd_cnt = 4'(rd_addr[5:2]);
+
+  // the address and the context selection are taken at the handshake
+  always_ff @(posedge i_clk) begin
+    if (rd_fire) begin
+      rd_addr_r <= rd_addr;
+      rd_ctx_r  <= ctx_sel_r;
+    end
+  end
+
+  assign rd_port = PORT_W'((rd_addr_r - A_PORT_BASE) >> 6);
+  assign rd_cnt = 4'(rd_addr_r[5:2]);
+  assign rd_window = ctx_cnt_space(rd_addr_r);
+  assign rd_peek = (rd_addr_r == A_CTX_STATE) || (rd_addr_r == A_CTX_NEXT_SEQ);
 
   always_comb begin
     rd_hit   = 1'b1;
     rd_value = '0;
-    case (rd_addr)
+    case (rd_addr_r)
       A_ID: rd_value = ID_VALUE;
       A_VERSION: rd_value = VERSION_VALUE;
       A_CONTROL: rd_value = 32'(enable_r);
@@ -455,11 +529,12 @@ module brg_csr
       A_STORE_STATUS: rd_value = {2'b0, i_unexp_free, 2'b0, i_posted_free};
       A_STALE_ACK: rd_value = stale_ack_r;
       A_ERR_COUNT: rd_value = err_count_r;
+      A_CTX_SELECT: rd_value = 32'(ctx_sel_r);
       default: begin
-        if (port_space(rd_addr)) begin
+        if (port_space(rd_addr_r)) begin
           rd_value = cnt_r[rd_port][rd_cnt];
-        end else if (err_last_space(rd_addr)) begin
-          rd_value = err_last_r[32*rd_addr[3:2]+:32];
+        end else if (err_last_space(rd_addr_r)) begin
+          rd_value = err_last_r[32*rd_addr_r[3:2]+:32];
         end else begin
           rd_hit = 1'b0;
         end
@@ -467,22 +542,83 @@ module brg_csr
     endcase
   end
 
+  // window reads wait for the counter pipeline or the context table
+  assign ctx_rd_valid = rd_dec_r && rd_window;
+  assign ctx_rd_cnt = CNT_IDX_W'((rd_addr_r - A_CTX_CNT) >> 2);
+  assign o_ctx_peek_valid = rd_dec_r && rd_peek;
+  assign o_ctx_peek_ctx = rd_ctx_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rvalid_r <= 1'b0;
-      rdata_r  <= '0;
-      rresp_r  <= RESP_OKAY;
-    end else if (rd_fire) begin
-      rvalid_r <= 1'b1;
-      rdata_r  <= rd_value;
-      rresp_r  <= rd_hit ? RESP_OKAY : RESP_SLVERR;
-    end else if (i_axil_rready) begin
-      rvalid_r <= 1'b0;
+      rd_busy_r      <= 1'b0;
+      rd_dec_r       <= 1'b0;
+      rd_cnt_wait_r  <= 1'b0;
+      rd_peek_wait_r <= 1'b0;
+      rd_peek_seq_r  <= 1'b0;
+      rvalid_r       <= 1'b0;
+      rdata_r        <= '0;
+      rresp_r        <= RESP_OKAY;
+    end else begin
+      rd_dec_r <= rd_fire;
+      if (rd_fire) begin
+        rd_busy_r <= 1'b1;
+      end else if (rvalid_r && i_axil_rready) begin
+        rd_busy_r <= 1'b0;
+      end
+
+      if (ctx_rd_valid) begin
+        rd_cnt_wait_r <= 1'b1;
+      end else if (ctx_rd_done) begin
+        rd_cnt_wait_r <= 1'b0;
+      end
+      if (o_ctx_peek_valid) begin
+        rd_peek_wait_r <= 1'b1;
+        rd_peek_seq_r  <= (rd_addr_r == A_CTX_NEXT_SEQ);
+      end else if (i_ctx_peek_done) begin
+        rd_peek_wait_r <= 1'b0;
+      end
+
+      if (rd_dec_r && !rd_window && !rd_peek) begin
+        rvalid_r <= 1'b1;
+        rdata_r  <= rd_value;
+        rresp_r  <= rd_hit ? RESP_OKAY : RESP_SLVERR;
+      end else if (rd_cnt_wait_r && ctx_rd_done) begin
+        rvalid_r <= 1'b1;
+        rdata_r  <= ctx_rd_data;
+        rresp_r  <= RESP_OKAY;
+      end else if (rd_peek_wait_r && i_ctx_peek_done) begin
+        rvalid_r <= 1'b1;
+        rdata_r  <= rd_peek_seq_r ? i_ctx_peek.next_seq : 32'(i_ctx_peek.state);
+        rresp_r  <= RESP_OKAY;
+      end else if (i_axil_rready) begin
+        rvalid_r <= 1'b0;
+      end
     end
   end
   assign o_axil_rvalid = rvalid_r;
   assign o_axil_rdata  = rdata_r;
   assign o_axil_rresp  = rresp_r;
+
+  // per-context counters
+  brg_csr_ctx #(
+      .NUM_CTX    (NUM_CTX),
+      .NUM_STREAMS(NUM_STREAMS)
+  ) u_ctx (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .o_init_done    (ctx_init_done),
+      .i_ctx_cnt_valid(i_ctx_cnt_valid),
+      .i_ctx_cnt      (i_ctx_cnt),
+      .i_mdlv_valid   (i_mdlv_valid),
+      .i_mdlv         (i_mdlv),
+      .i_clear_valid  (ctx_clear_r),
+      .i_clear_ctx    (ctx_clear_ctx_r),
+      .i_rd_valid     (ctx_rd_valid),
+      .i_rd_ctx       (rd_ctx_r),
+      .i_rd_cnt       (ctx_rd_cnt),
+      .o_rd_done      (ctx_rd_done),
+      .o_rd_data      (ctx_rd_data)
+  );
 
   // assertions
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_axil_bvalid && !i_axil_bready |=>
@@ -499,5 +635,18 @@ module brg_csr
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_evt_ready))
   else $error("brg_csr: two event sources taken in one cycle");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ctx_peek_valid |->
+                   ##[1:8] i_ctx_peek_done)
+  else $error("brg_csr: context read not answered within 8 cycles");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ctx_peek_done |-> rd_peek_wait_r)
+  else $error("brg_csr: context read answer without a request");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ctx_rd_done |-> rd_cnt_wait_r)
+  else $error("brg_csr: counter read data without a request");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_fire |-> !rd_busy_r && !rvalid_r)
+  else $error("brg_csr: read taken while another is open");
 
 endmodule

@@ -1,0 +1,173 @@
+brg_csr: registers, counters and events
+=======================================
+
+brg_csr holds the register file behind the AXI4-Lite port, the per-port and
+per-context counters, the error log, and the merge of the event sources into
+the event stream and the interrupt. It keeps ``o_run`` low until every init
+sweep has ended, its own included.
+
+The files are in ``rtl/csr``. ``brg_csr`` holds the register file, the AXI4-Lite
+channels, the port counters and the event merge. ``brg_csr_ctx`` holds the
+context counters with their init sweep and read combine, and instantiates one
+``brg_csr_lane`` for each increment lane.
+
+Parameters
+----------
+
+============  =======  ========================================================
+Name          Default  Meaning
+============  =======  ========================================================
+NUM_PORTS     4        fabric ports, one set of port counters each
+NUM_STREAMS   2        ejection streams, one NOT_MATCHED lane each
+NUM_EVT_SRC   7        event sources merged into the event stream
+NUM_INIT      4        init sweeps of other units that ``o_run`` waits for
+EVT_DEPTH     16       event queue entries
+============  =======  ========================================================
+
+Register access
+---------------
+
+A write is taken when its address and data are both valid and no write
+response is pending. A read is taken when no other read is open and no write
+is taken in the same cycle, so a write and a read presented together are
+performed write first. The read address and the context selection are
+registered at the handshake. In the next cycle an ordinary register is
+selected from the registered address into the read data register, and a
+window register starts its request instead.
+
+================  =============================================================
+Read              Data ready
+================  =============================================================
+ordinary          2 cycles after the address handshake
+context counter   4 cycles, through the counter read path below
+CTX_STATE,        when ``i_ctx_peek_done`` answers the request that
+CTX_NEXT_SEQ      ``o_ctx_peek_valid`` made one cycle after the handshake
+================  =============================================================
+
+The port counters are flops, eleven per port, incremented by the pulses of
+``i_ing_cnt`` and ``i_egr_cnt``. EVT_LOST is the eleventh. Any ``evt_lost``
+pulse also sets IRQ_CAUSE bit 15.
+
+Context counters
+----------------
+
+Three lanes bring increments. Lane 0 is ``i_ctx_cnt`` from the matching engine,
+with any of the eight counters other than NOT_MATCHED of one context. Lanes 1
+and 2 are the delivery reports ``i_mdlv`` of the two ejection streams, and a
+delivery with status NOT_MATCHED to a context below 256 increments that
+context's NOT_MATCHED. Every lane may carry a set in every cycle, and nothing
+stalls.
+
+Each lane owns its storage, so each storage array sees one read-modify-write
+per cycle. Lane 0 keeps a 256-bit word per context (eight 32-bit counters),
+and lanes 1 and 2 keep one 32-bit NOT_MATCHED count each. A software read of
+NOT_MATCHED returns the sum of the two delivery lanes.
+
+==========  ==================================================================
+Stage       Action
+==========  ==================================================================
+0           The lane's increment set is presented at the port.
+1           The set is registered and the counter copy is read at its context.
+            A forward bit is registered when stage 2 holds the same context.
+2           The old word is zero if the context has a pending clear, the
+            last-write register if the forward bit is set, and the RAM data
+            otherwise. Each counter with its bit set gets one added, and the
+            word is written to both copies and to the last-write register.
+==========  ==================================================================
+
+The RAM read in stage 1 misses only the write of stage 2 in the same cycle,
+because the RAM returns old data for a same-cycle write. That word is the one
+in the last-write register one cycle later, so a single forward covers every
+run of one context, back to back or not.
+
+Each lane keeps two ``brg_ram_2p`` copies of 256 words, written with the same
+data in the same cycle. The counter copy's read port belongs to stage 1. The
+read copy's read port belongs to software, so a software read never waits for
+a free cycle, whatever the increment rate.
+
+A read of the read copy issued in cycle r returns, one cycle later, the RAM
+word with the same two corrections as stage 2. The word written in cycle r is
+taken from the last-write register when the read names the context of stage
+2 in cycle r, and a pending clear reads as zero. The read path then registers
+the selected counter of lane 0 and both NOT_MATCHED words, and in the next
+cycle adds the two NOT_MATCHED words when that counter is read. The read is issued one cycle after the address handshake, so it returns
+every increment presented before the handshake cycle.
+
+Clear
+~~~~~
+
+A write of CTX_SELECT with bit 31 (byte 3 written) clears the context that
+the write selects. A clear cannot take a write port, since an increment may
+use every one in every cycle. Each lane therefore keeps a 256-bit pending-clear
+vector in flops. The clear sets the context's bit in all three lanes, one cycle
+after the write handshake, so that the increments presented in the handshake
+cycle reach stage 2 after it and those presented before reach it earlier.
+Stage 2 takes a set bit as a zero word and clears it when it writes the
+context. A set and a rewrite of the same context in one cycle leave the bit
+set, because the set is the later of the two.
+
+The init sweep writes zero to every word of the six RAMs, one context per
+cycle for 256 cycles after reset, with the pending-clear bits reset. ``o_run``
+stays low until the sweep has ended and ``i_init_done`` is all ones.
+
+Assertions
+----------
+
+=============================================================  ================
+Assertion                                                      Module
+=============================================================  ================
+every increment set is written two cycles after it arrives     brg_csr_lane
+no increment set during the init sweep                         brg_csr_lane
+no increment, clear or read during the init sweep              brg_csr_ctx
+lane 0 never sets NOT_MATCHED                                  brg_csr_ctx
+every context read is answered within 8 cycles                 brg_csr
+no context read answer and no counter data without a request   brg_csr
+no read taken while another is open                            brg_csr
+=============================================================  ================
+
+Verification
+------------
+
+``dv/csr/unit`` drives brg_csr alone. Its reference counts are kept in the
+testbench from the lane inputs and the register writes, in the order of the
+specification (a read taken in a cycle sees the counts from before that
+cycle's increments, and a clear in a cycle removes them). Every window read is
+checked against them.
+
+=================  ============================================================
+Test               Content
+=================  ============================================================
+csr_ctx_random     all three lanes valid in every cycle on random and hot
+                   contexts, with window reads, selects and clears, then every
+                   counter of every context read back
+csr_ctx_directed   the sweep, a read taken in the cycle of an increment, before
+                   it and after it for every counter, clears between two
+                   increments with a read taken in the cycle before or after
+                   the clear, clear strobes, a long run on one context, and a
+                   reset with every counter read back as zero
+csr_evt_lost       EVT_LOST counts, IRQ_CAUSE bit 15 with its enable and clear
+csr_ctx_state      CTX_STATE and CTX_NEXT_SEQ against a context table model
+                   that answers after 1 to 8 cycles
+=================  ============================================================
+
+``dv/csr`` runs the register block inside ``brg_top``. Its test csr_ctx_top
+enables a context, posts, cancels and sends a command of each rejected kind
+through the receive command channel, and checks the counters, CTX_STATE and
+CTX_NEXT_SEQ against the values the specification gives for those commands,
+then the clear.
+
+Counter wrap at 2^32 is not tested.
+
+Timing
+------
+
+``make synth UNIT=brg_csr`` gives 35,493 cells, 24 fakeregfile_128x64 macros
+and a worst slack of 521 ps after fanout repair, on the path from
+``i_evt_valid`` through the event arbiter to the error log. The lane 0
+read-modify-write path, from the counter RAM output through the row select,
+the forward and clear select and the 32-bit increment to the RAM write data,
+has 522 ps of slack. Two registers were added on the way. The lane inputs are
+registered before the RAM read, because they come from other units late in
+the cycle, and the read data register of the register map is fed from a
+registered address, because the select over the whole map followed the input
+address before.
