@@ -5,8 +5,9 @@ The plan was reviewed before design work by reviewers who had no part in it,
 working concrete cases through it. Each fault they could show is listed with
 its failing case, its severity, the fix taken (or the reason for none) and the
 test or run that covers it. Rows 18 to 21 come from a second review of the
-plan, and rows 22 to 25 from the Murphi models of the link and the flow
-table. The last column names the tests by their folder below ``dv`` and their name
+plan, rows 22 to 25 from the Murphi models of the link and the flow
+table, row 26 from a top-level run, and row 27 from the progress rule of the
+matching engine's purge. The last column names the tests by their folder below ``dv`` and their name
 (``top`` is the two-instance top-level testbench); ``make test`` runs them.
 
 .. list-table::
@@ -88,7 +89,7 @@ table. The last column names the tests by their folder below ``dv`` and their na
        write the unexpected store before it has them. The purge unlinks one
        entry at a time under its bin locks.
      - unit/match collide_exact, collide_race; unit/match_smoke late_lock;
-       the formal configuration is not yet run
+       formal match (make formal, bounded to 40 cycles, no purge)
    * - 8
      - Ordered packet A on stream 0, then B of the same flow on stream 1.
        Stream 0's engine is busy with a long packet, so B is dispatched first.
@@ -114,10 +115,13 @@ table. The last column names the tests by their folder below ``dv`` and their na
      - The flow table needs a dispatch and an ack read-modify-write every
        cycle, two reads and two writes on a 1R1W table.
      - major
-     - The dispatch side owns pin, frozen bit and a sent count; the ack side
-       owns a returned count with a copy for dispatch; outstanding is their
-       difference modulo 2^13.
-     - Murphi pipeline model (make model); unit/e2e ord_hazard, ord_alias
+     - The dispatch side owns pin and a sent count; the ack side owns a
+       returned count with a copy for dispatch; outstanding is their
+       difference modulo 2^13. The frozen and kept flags are three XOR banks,
+       one per writer.
+     - Murphi pipeline model (make model); unit/e2e ord_hazard, ord_alias,
+       ord_flag_word; formal order (make formal,
+       bounded to 75 cycles)
    * - 12
      - A post that takes a header from the middle of its context's age list
        needs five accesses on a one-port store when prev and next share a
@@ -182,7 +186,8 @@ table. The last column names the tests by their folder below ``dv`` and their na
      - When an older post needs a bin held by a younger operation, the
        younger one releases its locks and restarts from its bin reads after
        the unlink.
-     - unit/match_smoke late_lock; unit/match collide_race
+     - unit/match_smoke late_lock; unit/match collide_race; formal match
+       (make formal, bounded to 40 cycles)
    * - 20
      - Host stream 1 is stalled and its requests hold all but one of port 0's
        request credits. A request for stream 0 starts cut-through and takes
@@ -203,7 +208,7 @@ table. The last column names the tests by their folder below ``dv`` and their na
        the pin, set by software only after the destination confirms earlier
        packets were delivered or lost.
      - Murphi order model (make model); unit/e2e ord_timeout_keep; top
-       ack_timeout
+       ack_timeout; formal order (make formal, bounded to 75 cycles)
    * - 22
      - Every INIT that reaches an initialized egress is taken as a peer
        restart, so the two ends answer each other's INITs with fresh INITs
@@ -237,3 +242,30 @@ table. The last column names the tests by their folder below ``dv`` and their na
      - An INIT with sequence 0 triggers a fresh INIT whatever the egress
        state.
      - Murphi link model (make model); top init_drop
+   * - 26
+     - Every packet goes to one node. Its ingress buffers are full of packets
+       waiting for ejection and the links toward it wait for credits, yet a
+       host stream with tready high is idle in about one cycle of ten. The two
+       ejection engines shared one read port per buffer, so two packets read
+       from the same port ran at half rate each, and a response still arriving
+       was read at link pace ahead of complete requests.
+     - major
+     - Each ingress buffer has one read port per host stream, with a copy of
+       the flit RAM and of the result table for each, and one slot free queue
+       per port. The ack queue takes the two ports in turn, and the grant comes
+       from registers. An engine takes complete packets before packets still
+       arriving. An assertion in brg_eject_engine checks that a stream does not
+       idle while a complete packet for it waits on a free read port.
+     - unit/ingress eject_rate, throughput, ack_prio, rsp_pass; formal
+       ingress and eject (make formal, bounded to 11 and 16 cycles)
+   * - 27
+     - Operations on the bins of a disabled context arrive in every frame, so
+       stage 1 or stage 2 always holds one of the bins of its next header. The
+       purge takes a bin only in a frame in which no operation holds it, so it
+       never ends and DISABLE_DONE never comes.
+     - major
+     - The purge shows the lock it may take to the issue logic before it takes
+       it, and after two failed attempts on one header it holds back posts and
+       every operation on the header's bins. The specification bounds a purge
+       in frames (Receive commands).
+     - unit/match purge_bound, purge_lock

@@ -512,6 +512,17 @@ the host. A post to a context that is disabled, out of range, or handed off is
 reported POST_REJECTED. Arrival stamps count from zero after reset, one for
 each header stored as unexpected.
 
+The purge of a context (after CTX_DISABLE, or RESUME_CTX below) removes its
+entries within 700 + 6h + 4r + e + p frames of its start, whatever operations
+arrive meanwhile. Here h and p are the unexpected headers and posted entries
+of the context, r is the number of posted bin rows that hold entries when the
+purge reaches them and e the number of entries on those rows. A frame is four
+cycles plus one for each chain read beyond the second that the operation in
+it needs. Purges run one at a time, and each starts within 256 cycles
+of the previous one ending. DISABLE_DONE or RESUME_DONE follows within 256
+frames of the later of the end of the purge and the last delivery, while the
+event queue has room.
+
 CANCEL names a post by its full key as posted (ctx, rank, tag, any_src and
 any_tag) and its cookie. It removes the oldest post of that key and cookie and
 raises CANCEL_DONE, or raises CANCEL_MISS when there is none. A cancel for a
@@ -609,8 +620,10 @@ Offset   Name            Access  Reset       Fields
 0x0024   QUIET           RW      0x800       15:0 ticks of 1,024 cycles
 0x0028   ACK_TIMER       RW      0x40        15:0 cycles
 0x002C   EVENT_ENABLE    RW      0x1FFF      bit t: events of type t are sent
-0x0030   IRQ_CAUSE       W1C     0           bit t: an event of type t was queued
-0x0034   IRQ_ENABLE      RW      0           bit t: cause t drives o_irq
+0x0030   IRQ_CAUSE       W1C     0           bit t: an event of type t was queued,
+                                             15: EVT_LOST
+0x0034   IRQ_ENABLE      RW      0           bit t: cause t drives o_irq (bits
+                                             12:0 and 15)
 0x0038   ID_STATUS       RO      0x1000      12:0 free packet IDs
 0x003C   STORE_STATUS    RO      0x20002000  13:0 free posted, 29:16 free unexpected
 0x0040   STALE_ACK       RO      0           acks ignored for a stale generation
@@ -618,6 +631,13 @@ Offset   Name            Access  Reset       Fields
 0x0200   ERR_COUNT       RO      0           ERROR events raised
 0x0210   ERR_LAST0..3    RO      0           last ERROR record, bits 31:0 at 0x0210
                                              up to 127:96 at 0x021C
+0x0300   CTX_SELECT      RW      0           7:0 context of the window, 31: CLEAR
+                                             (write only, reads as zero)
+0x0304   CTX_STATE       RO      0           1:0 state of the selected context
+0x0308   CTX_NEXT_SEQ    RO      0           next post sequence of the selected
+                                             context
+0x0320   CTX_CNT0..8     RO      0           context counter c at 0x0320 + 4 c,
+                                             below
 =======  ==============  ======  ==========  ==================================
 
 Port counters, at 0x0100 + 0x40 p plus:
@@ -635,6 +655,8 @@ Offset   Name        Counts
 0x1C     TX_ACK      ack flits sent
 0x20     TX_CTRL     control flits sent
 0x24     DISCARD     packets discarded on link down or peer restart
+0x28     EVT_LOST    ERROR events not raised because the port's event queue
+                     was full
 =======  ==========  =========================================================
 
 CONTROL.ENABLE gates the host injection streams and the ports: while it is 0,
@@ -642,9 +664,60 @@ the injection streams accept nothing and every port is held as if its link
 were down. The receive command channel, the ejection streams and the registers
 work regardless. LOCAL_NID must be set before ENABLE.
 
-IRQ_CAUSE bit t is set when an event of type t is queued for the event stream. A
-write of one clears a bit; an event of the same type in the same cycle leaves
-it set. ``o_irq`` is high while ``IRQ_CAUSE & IRQ_ENABLE`` is not zero.
+IRQ_CAUSE bit t is set when an event of type t is queued for the event stream.
+Bit 15 (EVT_LOST) is set when any port counts an EVT_LOST, and does not depend
+on EVENT_ENABLE. A write of one clears a bit, but a setting condition in the
+same cycle leaves it set. ``o_irq`` is high while ``IRQ_CAUSE & IRQ_ENABLE`` is
+not zero.
+
+Context counters
+~~~~~~~~~~~~~~~~
+
+Each of the 256 matching contexts has nine counters. Software reads them
+through a window. CTX_SELECT names the context, and the counter registers,
+CTX_STATE and CTX_NEXT_SEQ then read that context. A window read completes once
+its data is available. Read data follows the address handshake by four cycles
+for a counter, by at most ten for CTX_STATE and CTX_NEXT_SEQ, and by two for
+every other register.
+
+=======  ============  ========================================================
+Offset   Name          Counts
+=======  ============  ========================================================
+0x0320   POST          posts taken
+0x0324   MSG           messages taken
+0x0328   MSG_MATCH     messages that matched a post
+0x032C   POST_MATCH    posts that took an unexpected header
+0x0330   UNEXP         unexpected headers stored
+0x0334   NOT_MATCHED   messages delivered with status NOT_MATCHED
+0x0338   HANDOFF       hand-offs (HANDOFF events)
+0x033C   CANCEL        cancels taken
+0x0340   REJECT        rejected commands (POST_REJECTED events and ERROR
+                       CTX_STATE of the context)
+=======  ============  ========================================================
+
+CTX_STATE reads 0 DISABLED, 1 ACTIVE, 2 PURGING or 3 SOFTWARE (handed off).
+CTX_NEXT_SEQ reads the post sequence that the context's next post would take.
+Both are read from the context table when the read is made.
+
+Every counted operation has one counting cycle, in which the register block
+receives its increment. For a NOT_MATCHED delivery this is the cycle after the
+host takes the packet's last beat. The block takes up to three increment sets in every cycle, without
+back-pressure and without losing one. They are one set from the matching
+engine (any counters of one context other than NOT_MATCHED) and one
+NOT_MATCHED delivery from each ejection stream, and all three may name the
+same context.
+
+A window counter read whose address handshake is in cycle a returns the count
+of every operation counted before cycle a. An operation counted in cycle a or
+later is not included. An increment is therefore visible to a read taken in
+the cycle after its counting cycle. The context selection of the read is the
+one in CTX_SELECT in cycle a.
+
+The counters are zeroed by the init sweep after reset, and the counters of one
+context by a write to CTX_SELECT with CLEAR set, which also selects that
+context. A clear whose write handshake is in cycle w removes the counts of the
+operations counted before cycle w, and operations counted in cycle w or later
+count from zero. CLEAR is honoured only when byte 3 is written.
 
 Reset
 -----

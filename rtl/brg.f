@@ -13,5 +13,7 @@ rtl/lib/brg_free_list.sv
 -f rtl/e2e/e2e.f
 -f rtl/eject/eject.f
 -f rtl/match/match.f
+rtl/csr/brg_csr_lane.sv
+rtl/csr/brg_csr_ctx.sv
 rtl/csr/brg_csr.sv
 rtl/top/brg_top.sv

@@ -62,7 +62,7 @@ module brg_top
   localparam int EVT_SRC_E2E = 1;
   localparam int EVT_SRC_MATCH = 2;
   localparam int EVT_SRC_INGRESS = 3;
-  localparam int NUM_INIT = 2;
+  localparam int NUM_INIT = 3;
 
   // configuration and run
   cfg_t                 cfg;
@@ -154,10 +154,9 @@ module brg_top
   logic [NUM_PORTS-1:0][NUM_STREAMS-1:0]                       ej_rd_req;
   logic [NUM_PORTS-1:0][NUM_STREAMS-1:0][DVC_W-1:0]            ej_rd_vc;
   logic [NUM_PORTS-1:0][NUM_STREAMS-1:0]                       ej_rd_grant;
-  logic [NUM_PORTS-1:0]                                        ej_rd_valid;
-  logic [NUM_PORTS-1:0][STREAM_W-1:0]                          ej_rd_stream;
-  rx_meta_t [NUM_PORTS-1:0]                                    ej_rd_meta;
-  logic [NUM_PORTS-1:0][FLIT_W-1:0]                            ej_rd_data;
+  logic [NUM_PORTS-1:0][NUM_STREAMS-1:0]                       ej_rd_valid;
+  rx_meta_t [NUM_PORTS-1:0][NUM_STREAMS-1:0]                   ej_rd_meta;
+  logic [NUM_PORTS-1:0][NUM_STREAMS-1:0][FLIT_W-1:0]           ej_rd_data;
 
   // matching results and deliveries
   logic                           mres_valid;
@@ -169,6 +168,14 @@ module brg_top
   logic [NUM_STREAMS-1:0]         dlv_ready;
   logic [13:0]                    posted_free;
   logic [13:0]                    unexp_free;
+
+  // per-context counters and context read
+  logic                           ctx_cnt_valid;
+  ctx_cnt_t                       ctx_cnt;
+  logic                           ctx_peek_valid;
+  logic [CTX_IDX_W-1:0]           ctx_peek_ctx;
+  logic                           ctx_peek_done;
+  ctx_peek_t                      ctx_peek;
 
   // host injection
   brg_host_tx u_host_tx (
@@ -267,6 +274,7 @@ module brg_top
   brg_e2e u_e2e (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
+      .o_init_done       (init_done[2]),
       .i_run             (run),
       .i_cfg             (cfg),
       .o_id_valid        (id_valid),
@@ -361,7 +369,6 @@ module brg_top
         .i_ej_rd_vc     (ej_rd_vc[p]),
         .o_ej_rd_grant  (ej_rd_grant[p]),
         .o_ej_rd_valid  (ej_rd_valid[p]),
-        .o_ej_rd_stream (ej_rd_stream[p]),
         .o_ej_rd_meta   (ej_rd_meta[p]),
         .o_ej_rd_data   (ej_rd_data[p]),
         .o_evt_valid    (evt_valid[EVT_SRC_INGRESS+p]),
@@ -384,7 +391,6 @@ module brg_top
       .o_rd_vc     (ej_rd_vc),
       .i_rd_grant  (ej_rd_grant),
       .i_rd_valid  (ej_rd_valid),
-      .i_rd_stream (ej_rd_stream),
       .i_rd_meta   (ej_rd_meta),
       .i_rd_data   (ej_rd_data),
       .o_ej_tvalid (o_ej_tvalid),
@@ -426,7 +432,13 @@ module brg_top
       .o_evt              (evt[EVT_SRC_MATCH]),
       .i_evt_ready        (evt_ready[EVT_SRC_MATCH]),
       .o_posted_free      (posted_free),
-      .o_unexp_free       (unexp_free)
+      .o_unexp_free       (unexp_free),
+      .o_ctx_cnt_valid    (ctx_cnt_valid),
+      .o_ctx_cnt          (ctx_cnt),
+      .i_ctx_peek_valid   (ctx_peek_valid),
+      .i_ctx_peek_ctx     (ctx_peek_ctx),
+      .o_ctx_peek_done    (ctx_peek_done),
+      .o_ctx_peek         (ctx_peek)
   );
 
   // registers, event merge and interrupt
@@ -435,44 +447,52 @@ module brg_top
       .NUM_EVT_SRC(NUM_EVT_SRC),
       .NUM_INIT   (NUM_INIT)
   ) u_csr (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_axil_awvalid(i_axil_awvalid),
-      .o_axil_awready(o_axil_awready),
-      .i_axil_awaddr (i_axil_awaddr),
-      .i_axil_wvalid (i_axil_wvalid),
-      .o_axil_wready (o_axil_wready),
-      .i_axil_wdata  (i_axil_wdata),
-      .i_axil_wstrb  (i_axil_wstrb),
-      .o_axil_bvalid (o_axil_bvalid),
-      .i_axil_bready (i_axil_bready),
-      .o_axil_bresp  (o_axil_bresp),
-      .i_axil_arvalid(i_axil_arvalid),
-      .o_axil_arready(o_axil_arready),
-      .i_axil_araddr (i_axil_araddr),
-      .o_axil_rvalid (o_axil_rvalid),
-      .i_axil_rready (i_axil_rready),
-      .o_axil_rdata  (o_axil_rdata),
-      .o_axil_rresp  (o_axil_rresp),
-      .o_cfg         (cfg),
-      .i_init_done   (init_done),
-      .o_run         (run),
-      .o_port_live   (port_live),
-      .i_evt_valid   (evt_valid),
-      .i_evt         (evt),
-      .o_evt_ready   (evt_ready),
-      .o_evt_tvalid  (o_evt_tvalid),
-      .i_evt_tready  (i_evt_tready),
-      .o_evt_tdata   (o_evt_tdata),
-      .o_irq         (o_irq),
-      .i_link_up     (i_link_up),
-      .i_cr_ready    (egr_cr_ready),
-      .i_ids_free    (ids_free),
-      .i_stale_ack   (stale_ack),
-      .i_posted_free (posted_free),
-      .i_unexp_free  (unexp_free),
-      .i_ing_cnt     (ing_cnt),
-      .i_egr_cnt     (egr_cnt)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_axil_awvalid  (i_axil_awvalid),
+      .o_axil_awready  (o_axil_awready),
+      .i_axil_awaddr   (i_axil_awaddr),
+      .i_axil_wvalid   (i_axil_wvalid),
+      .o_axil_wready   (o_axil_wready),
+      .i_axil_wdata    (i_axil_wdata),
+      .i_axil_wstrb    (i_axil_wstrb),
+      .o_axil_bvalid   (o_axil_bvalid),
+      .i_axil_bready   (i_axil_bready),
+      .o_axil_bresp    (o_axil_bresp),
+      .i_axil_arvalid  (i_axil_arvalid),
+      .o_axil_arready  (o_axil_arready),
+      .i_axil_araddr   (i_axil_araddr),
+      .o_axil_rvalid   (o_axil_rvalid),
+      .i_axil_rready   (i_axil_rready),
+      .o_axil_rdata    (o_axil_rdata),
+      .o_axil_rresp    (o_axil_rresp),
+      .o_cfg           (cfg),
+      .i_init_done     (init_done),
+      .o_run           (run),
+      .o_port_live     (port_live),
+      .i_evt_valid     (evt_valid),
+      .i_evt           (evt),
+      .o_evt_ready     (evt_ready),
+      .o_evt_tvalid    (o_evt_tvalid),
+      .i_evt_tready    (i_evt_tready),
+      .o_evt_tdata     (o_evt_tdata),
+      .o_irq           (o_irq),
+      .i_link_up       (i_link_up),
+      .i_cr_ready      (egr_cr_ready),
+      .i_ids_free      (ids_free),
+      .i_stale_ack     (stale_ack),
+      .i_posted_free   (posted_free),
+      .i_unexp_free    (unexp_free),
+      .i_ing_cnt       (ing_cnt),
+      .i_egr_cnt       (egr_cnt),
+      .i_ctx_cnt_valid (ctx_cnt_valid),
+      .i_ctx_cnt       (ctx_cnt),
+      .i_mdlv_valid    (mdlv_valid),
+      .i_mdlv          (mdlv),
+      .o_ctx_peek_valid(ctx_peek_valid),
+      .o_ctx_peek_ctx  (ctx_peek_ctx),
+      .i_ctx_peek_done (ctx_peek_done),
+      .i_ctx_peek      (ctx_peek)
   );
 
 endmodule
