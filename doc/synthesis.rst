@@ -204,11 +204,11 @@ Each figure below was measured by the target named in its row, on the RTL
 present when it was run. Slack is the worst setup slack at the slow corner
 against the 1,739 ps period.
 
-The rows for brg_egress, brg_ingress and brg_syn_hdr_crc were measured with a
-bit-serial header CRC function. The function is now written as one constant
-XOR mask per CRC bit (the same CRC, checked equal on random inputs), and those
-units have not been synthesized again. brg_host_tx and brg_eject have changed
-since their rows were measured and have not been synthesized again either.
+The rows for brg_ingress and brg_syn_hdr_crc were measured with a bit-serial
+header CRC function. The function is now written as one constant XOR mask per
+CRC bit (the same CRC, checked equal on random inputs), and those units have
+not been synthesized again. brg_eject has changed since its row was measured
+and has not been synthesized again either.
 The full design (``make synth`` with the default top) did not finish.
 
 .. list-table:: ``make synth UNIT=<top>``
@@ -233,17 +233,17 @@ The full design (``make synth`` with the default top) did not finish.
      - 633
      - ``i_evt_valid[0]`` to ``u_evt_fifo.data_r[1121]``
    * - brg_e2e
-     - 57,060
-     - 33,356
-     - 96 fakeregfile_128x64
-     - 110
-     - ``u_track.f1_id_r[5]`` to ``o_ack_ready[0]``
+     - 23,613
+     - 30,560
+     - 100 fakeregfile_128x64
+     - 77
+     - ``i_dlv_valid[0]`` to ``o_dlv_ready[1]``
    * - brg_egress
-     - 45,189
-     - 10,408
+     - 48,434
+     - 10,932
      - 16 fakeregfile_128x64
-     - -2,574
-     - ``u_buf`` read data through ``hdr_crc`` to ``u_out.data_r[1301]``
+     - 430
+     - ``i_rst_n`` to ``u_buf.o_room[7]``
    * - brg_eject
      - 75,222
      - 13,201
@@ -251,11 +251,11 @@ The full design (``make synth`` with the default top) did not finish.
      - 239
      - ``i_q_meta[108]`` to ``g_engine[1].u_engine.u_order.wr_ptr_r[3]``
    * - brg_host_tx
-     - 102,868
-     - 26,082
+     - 103,879
+     - 26,185
      - 44 fakeregfile_128x64
-     - -358
-     - ``i_id_valid`` through the dispatch choice to ``g_stream[1].u_queue.next_hdr_r[6]``
+     - 119
+     - ``i_port_down[0]`` to ``u_dispatch.room_hint_r[5]``
    * - brg_ingress
      - 58,150
      - 13,634
@@ -269,11 +269,11 @@ The full design (``make synth`` with the default top) did not finish.
      - 243
      - ``i_mreq[66]`` to ``o_cmd_tready``
    * - brg_ord_tbl
-     - 62,149
-     - 43,096
-     - 128 fakeregfile_128x64
-     - 330
-     - ``init_busy_r`` to the write address of ``u_disp_lk``
+     - 8,760
+     - 39,408
+     - 140 fakeregfile_128x64
+     - 319
+     - ``i_upd_flow[8]`` to ``o_lk_busy``
    * - brg_syn_fifo_ram
      - 8,944
      - 5,481
@@ -291,9 +291,9 @@ The full design (``make synth`` with the default top) did not finish.
 ``hdr_crc`` of ``brg_pkg`` between two registers. Both tops are in
 ``syn/test``. The header CRC alone takes about 3.9 ns, because its bit-serial
 loop is mapped as a chain of about 35 XOR levels, and it is the whole of the
-egress and ingress failures. Before repair, the worst paths of ``brg_ord_tbl``
-(-681 ps) and ``brg_e2e`` (-1,783 ps) were unbuffered nets with fanouts of 64
-and 70. The worst path of ``brg_match`` runs from an input to an output through
+ingress failure. Before repair, the worst paths of ``brg_ord_tbl``
+(-681 ps) and ``brg_e2e`` (-243 ps) were unbuffered nets with fanouts of 64
+and 36. The worst path of ``brg_match`` runs from an input to an output through
 the unit, so it takes both port budgets.
 
 .. list-table:: ``make pnr UNIT=<top>``
@@ -319,8 +319,8 @@ What was run and what was not
 
 ``make ram_equiv`` passed with seeds 1 and 7. ``make synth`` was run on every
 unit in the tables and on the two tops in ``syn/test``, one unit at a time and
-each on the RTL present when it was run. The units ``brg_e2e``, ``brg_egress``,
-``brg_ingress``, ``brg_match`` and ``brg_ord_tbl`` were synthesized before the
+each on the RTL present when it was run. The units ``brg_egress``,
+``brg_ingress`` and ``brg_match`` were synthesized before the
 target took the second timing figure, and for them ``syn/synth_timing.tcl`` was
 run afterwards on the same netlist. ``make synth`` with ``PARAMS`` was run once,
 on a 1,024 by 64 ``brg_syn_fifo_ram``. ``make pnr`` passed on ``brg_adapt``,

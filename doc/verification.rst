@@ -48,10 +48,9 @@ link models            Part of the fabric model. ``i_tx_ready`` of every port
                        the fabric sends toward a port at the same rate. Either
                        can be set to every cycle.
 fabric                 Below.
-third node C           A fabric endpoint with NID 0x01B23, chosen so that the
-                       flow (C, class 0) aliases the flow (B, class 0) in the
-                       flow table of A. It absorbs packets, checks them like a
-                       host, and answers each with an ack flit of one ID.
+remote nodes           Part of the fabric model, below. Sixteen endpoints
+                       besides the two instances, node 0 being the third
+                       node C.
 watchdog               Fails the test when its cycle limit is reached
                        (``+watchdog=<cycles>``, 400,000 by default).
 =====================  ========================================================
@@ -103,6 +102,28 @@ Routing uses the destination NID. An ordered packet leaves on the port of the
 same index as the one it arrived on, after a fixed 24 cycles, so its flow keeps
 one path. Unordered packets and ack flits take a random port after a random
 delay of 8 to 120 cycles. Packets for a port whose link is down wait for it.
+Packets for a remote node take the same delays and then queue at the node.
+
+The remote nodes stand for the rest of the network. Each has its own NID and a
+link of the same line rate as the instance links (200/294.4 flits per cycle
+unless a test sets it), and it takes the flits queued for it at that rate
+without holding any back. Once it has taken the last flit of a packet it
+checks the header CRC and dst_nid and hands the packet to the scoreboard,
+which checks the header fields, the payload and that the packet is delivered
+exactly once. It then acks the packet to its sender in ack flits of the
+specified format on the ack VC. One record per sender collects up to eight ID
+and generation pairs and is sent when it is full or 64 cycles after its first
+pair, and the ack flit reaches the sender's ports 345 cycles later, the link
+round trip. The ack delay is set per test.
+
+=======  =========  ===========================================================
+Node     NID        Use
+=======  =========  ===========================================================
+0 (C)    0x01B23    the flow (C, class 0) aliases the flow (B, class 0) in the
+                    flow table of A
+1 to 15  0x02000 +  uniform destinations of ``adaptive``
+         0x135 k
+=======  =========  ===========================================================
 
 Faults are injected on request: a header CRC bit flipped or the destination
 NID changed (with a correct CRC) on the next header toward an instance, flits
@@ -112,7 +133,7 @@ INIT from the instance arrives (so that its INIT_ACK never leaves) or after the
 fabric sends INIT_ACK, a congestion hint changed at random, the return of one
 port cut to a quarter, and a restart of the fabric end of a link. Unordered
 data packets toward one instance can be forced onto one port, and the
-fabric's delays and the third node's ack delay are set per test.
+fabric's delays and the nodes' line rate and ack delay are set per test.
 
 Checks made by the fabric on every flit an instance sends:
 
@@ -149,13 +170,17 @@ padded with zeros or cut at the declared length, the number of beats on both
 streams, and whether the packet must be dropped (BAD_OPCODE, BAD_LENGTH) or
 raise LEN_MISMATCH.
 
-Matching is reached through an adapter class. The adapter now uses the model's
-own matcher, which handles exact keys and both wildcards in delivery order with
-posts kept oldest first, and the chain limit: an append that would make a chain
-of its bin (over every context) longer than 16 hands the context off, after
-which its messages are HANDED_OFF and its posts rejected. It does not model the
-hand-off on a full store. A fuller matching reference can replace it behind the
-same calls.
+Matching is reached through an adapter class around the matching reference of
+the unit testbench (``match_model``). Receive commands are applied when the
+channel accepts them and messages when their last beat is delivered, so a test
+leaves time between a command and the messages it must see. The reference keeps
+posts by their 32-bit post sequence and stored headers by arrival, handles both
+wildcards, cancel, enable, disable with its purge, hand-off on the chain limit
+and on a full store, RESUME_CTX and the command errors. The adapter also keeps
+the nine per-context counters of the Registers section for contexts 0 to 255,
+counted from the same operations: posts and cancels as the channel takes them,
+messages with their delivered status, and MATCH, HANDOFF, POST_REJECTED and
+ERROR CTX_STATE as the reference raises them.
 
 The scoreboard checks:
 
@@ -201,10 +226,18 @@ timeouts                 A TIMEOUT event carries the destination, ID and
                          must not be held by a packet in flight.
 errors                   LEN_MISMATCH, BAD_OPCODE, BAD_LENGTH, FROZEN_DROP and
                          PIN_DOWN_DROP name the cookie and stream of a matching
-                         packet. POST_REJECTED and HANDOFF must be expected by
-                         the matcher, with their context, cookie and reason. HDR_CRC, DST_NID and OVERRUN must match a fault
+                         packet. HDR_CRC, DST_NID and OVERRUN must match a fault
                          the fabric injected, on the right port. Any other
                          error fails unless the test allows it.
+matching events         HANDOFF, HANDOFF_DONE, DISABLE_DONE, RESUME_DONE,
+                         POST_REJECTED, CANCEL_DONE, CANCEL_MISS and the
+                         ERROR events of the receive command channel are paired
+                         one to one with those the reference raises, by type
+                         and context, and must carry its cookie, reason, code
+                         and command op. Their order against deliveries is not
+                         checked here. At the end of a test the testbench
+                         waits up to 10,000 cycles for events still expected,
+                         and one never raised then fails.
 outcome                  At the end every packet offered is acked, timed out
                          or dropped with an error (or lost with a reset of its
                          sender), and without allowed losses every valid packet
@@ -276,6 +309,9 @@ stall_response     B holds stream 0 low in the middle of a 4 KiB request.
                    own packets are acked during the stall. Stream 0 responses
                    follow once it is released.
 adaptive           Adaptive injection, below.
+eject_rate         Ejection rate, below.
+lat_match_short    Matched ejection latency at chains of 2, below.
+lat_match_long     Matched ejection latency at chains of 16, below.
 match_exact        Exact matching at B: a post then its message (MATCHED with
                    the post cookie), a message then its post (UNEXPECTED, then
                    MATCH with the delivered stamp), and a message to a disabled
@@ -313,7 +349,123 @@ ack_burst          Sixty bursts of 6 to 10 short DATA packets from A to B on
                    fills ack records of eight IDs as well as records flushed
                    by ACK_TIMER. Every packet must be delivered and acked,
                    with each ack pair sent once.
+seq_wrap           Contexts 30 and 31 of B are enabled with first post
+                   sequences 0xFFFFFFF9 and 0x7FFFFFF9, and each takes twelve
+                   posts that rotate over the four indexes (exact, ANY_SOURCE,
+                   ANY_TAG, both), so the sequence wraps while older posts are
+                   live, and CTX_NEXT_SEQ must read the model's next
+                   sequence. Twenty-four messages on one ordered flow, each
+                   eligible for every live post or for the wildcard ones,
+                   must all be MATCHED with the cookie of the oldest.
+wild_older         Context 32 of B. ANY_SOURCE, ANY_TAG and both-wildcard
+                   posts ahead of exact posts of the same key, and an exact
+                   post ahead of an ANY_SOURCE one: each message takes the
+                   older. Then three stored headers and three wildcard posts,
+                   each of which must take the oldest eligible header.
+handoff_inflight   Context 40 of B, with stream 1 ejection of B held low.
+                   Twenty messages on one ordered flow (sixteen stored with
+                   one key, four that match posts), then a seventeenth of the
+                   key that cuts at the chain limit and six more. Once they
+                   are at B the stream is released. The sixteen must be
+                   UNEXPECTED and the four MATCHED, the rest HANDED_OFF, one
+                   HANDOFF event is raised, and HANDOFF_DONE is taken after the
+                   last of the twenty results was delivered. Then context 41
+                   gets seventeen messages of one key and nothing after them:
+                   it must be handed off and raise HANDOFF_DONE within 5,000
+                   cycles of the last delivery.
+alias_timeout      Timeout 4 ticks. Ordered packets of A on flows (B, 0) and
+                   (C, 0), which share a flow table entry, interleaved and all
+                   acked. Then C holds its acks for 14,000 cycles: its three
+                   packets time out, packets to B on the alias are dropped
+                   FROZEN_DROP, and the three late acks raise STALE_ACK to 3
+                   without an ACK event. After RESUME_FLOW of (C, 0) without
+                   re-pin, packets of both flows are acked and leave on the
+                   kept port.
+reset_channels     As reset_traffic, and in the first cycle after B's reset
+                   ends, an ID_STATUS read, the first beat of a packet on
+                   stream 0 of B (room bits ignored), a CANCEL for the
+                   disabled context 5, and a one-flit DATA packet for B on
+                   port 2 with a correct CRC are presented. None may be taken
+                   at the edge at which ``i_rst_n`` is first sampled high or
+                   at the next one, and the log gives the cycle each was
+                   taken in. The read must return the swept
+                   value 0x1000, the command must raise CANCEL_MISS, the packet
+                   must be delivered and acked, and the flit must be ignored
+                   (never delivered, no credit returned for it).
+ctx_counters       Contexts 50 to 52 of B enabled, 53 left disabled. Posts,
+                   wildcard posts, matched, stored and NOT_MATCHED messages,
+                   posts that take stored headers, cancels that hit and
+                   miss, seventeen posts to context 52 that hand it off, a
+                   message and a post while it is handed off, RESUME_CTX,
+                   CTX_ENABLE of an enabled and RESUME_CTX of a running
+                   context (CTX_STATE), and CTX_DISABLE of context 51 followed
+                   by a message and a post. Every counter, the state and the
+                   next post sequence of the four contexts are compared with
+                   the model. Then nine NOT_MATCHED messages of context 53
+                   are each held at the head of their ejection stream, and a
+                   window read of the NOT_MATCHED counter is presented from
+                   four cycles before the release of the beat to four cycles
+                   after it. A read taken in cycle a must include exactly the
+                   deliveries counted before a (the cycle after their last
+                   beat), and at least one read must be taken in the counting
+                   cycle itself. Then 24 NOT_MATCHED messages of context 53
+                   wait on both ejection streams of B, which are released in
+                   one cycle while six posts to context 53 are rejected, so
+                   that both streams count a delivery of one context in the
+                   same cycle. The counters of context 53 must match the
+                   model. Nine CLEAR writes of context 53 are then presented
+                   from four cycles before to four cycles after the release
+                   of a NOT_MATCHED beat: the delivery must be kept exactly
+                   when its counting cycle is not before the write handshake,
+                   and one write must meet the counting cycle. A CLEAR
+                   without byte 3 must leave the counters, and a window read
+                   presented with a CTX_SELECT write must read the context
+                   selected in the cycle of its address handshake. Last,
+                   CTX_SELECT with CLEAR zeroes context 50, whose counters
+                   must then match the model after one post. Every window
+                   read must return its data four cycles after the address
+                   handshake for a counter, one to ten for CTX_STATE and
+                   CTX_NEXT_SEQ, and two for ID.
+evt_lost           B's event tready is held low while 48 header-only packets
+                   from A reach port 1 of B with a corrupted header CRC, back
+                   to back. IRQ_CAUSE bit 15 (EVT_LOST) must be set and drive
+                   ``o_irq``. After the stream is released, the ERROR
+                   events taken plus EVT_LOST of port 1 must equal 48, with at
+                   least one lost, CRC_ERR of port 1 must be 48, ERR_COUNT
+                   must equal the ERROR events taken, and EVT_LOST of the
+                   other ports must be zero. The bit clears on a write of one.
+posted_full        Contexts 100 to 163 of B enabled. 8,192 exact posts with
+                   random keys, no bin holding more than 15, fill the posted
+                   store with no rejection, and STORE_STATUS must read 0
+                   free posted and 8,192 free unexpected. One more post must
+                   raise HANDOFF with reason 2 (posted full), POST_REJECTED
+                   and then HANDOFF_DONE for its context.
+unexp_full         Contexts 100 to 163 of B enabled. 8,192 header-only
+                   messages from A with random keys, no bin of the three
+                   header indexes holding more than 15, must all be delivered
+                   UNEXPECTED, and STORE_STATUS must read 0 free unexpected.
+                   One more message must be delivered HANDED_OFF, with
+                   HANDOFF reason 3 (unexpected full) and HANDOFF_DONE.
 =================  ===========================================================
+
+Corner cases
+------------
+
+The corner cases of the specification are run at the top level against the
+reference model. A port going down under a pinned ordered flow is covered by
+``link_down``.
+
+=============================================  =================
+Case                                           Test
+=============================================  =================
+post sequence wrap with older posts live       seq_wrap
+ANY_SOURCE post older than an exact post       wild_older
+port down with ordered packets pinned to it    link_down
+hand-off while headers are in flight           handoff_inflight
+acks and timeouts of an aliased flow           alias_timeout
+reset under traffic                            reset_traffic
+access on every channel at reset end           reset_channels
+=============================================  =================
 
 At the end of every test the log gives, per instance, the INITs the fabric
 received (with sequence 0, and repeats that changed nothing), the fresh INITs it
@@ -343,23 +495,53 @@ ejection latency    ``lat_eject``. Eight DATA packets of 0 to 448 bytes, tready
                     held high at B. From the header flit presented at B's
                     ingress to the header beat taken by the host. The worst is
                     compared with 10 cycles.
-adaptive injection  ``adaptive``. Both streams of A offer back to back, 2 flits
-                    per cycle (588.8 Gb/s), unordered DATA packets to B with
-                    payloads of 64 to 4,096 bytes uniform in 64-byte steps and
-                    classes 0 to 3 uniform, so both ejection streams of B are
-                    used. ADAPT_WEIGHT keeps its reset value 0x201. Credits
-                    return after 345 cycles (600 ns), and port 1 of A gets its
-                    returns at a quarter of the line rate (with
-                    ``+adaptive_all_ports`` every port returns at full rate,
-                    for comparison). After 5,000 cycles of warm-up, the beats
-                    ejected at B over 20,000 cycles, headers included, are
-                    divided by the 40,000 offered. The target is 0.95. The log
-                    also gives, for the window, the flits each port of A sent,
-                    the cycles each port was ready but idle with and without
-                    request credits, the cycles each stream of A held tready
-                    low, the cycles each ejection stream of B was idle with
-                    tready high, and the send slots of the fabric toward B
-                    that found no credit.
+matched latency     ``lat_match_short`` and ``lat_match_long``. B enables
+                    context 21 and posts, through the receive command channel,
+                    exact receives on one chain of the exact index: 1 (short)
+                    or 15 (long) older posts that the message does not match,
+                    whose tags differ from the message's in bits b and b + 11
+                    together so that the fold gives the same bin, then the
+                    matching post. Eight times, one matching post is added, B
+                    must read 8,190 or 8,176 free posted entries in
+                    STORE_STATUS, and one message of 0 to 448 bytes is sent
+                    from A with tready held high at B. From the header flit
+                    presented at B's ingress to the header beat taken by the
+                    host. The header beat must carry MATCHED and the cookie of
+                    the matching post, and no HANDOFF may be raised. The worst
+                    is compared with 16 cycles (2 entries) and 36 cycles (16
+                    entries).
+adaptive injection  ``adaptive``. Both streams of A offer back to back, one flit
+                    per cycle each (588.8 Gb/s), unordered DATA packets with
+                    payloads of 64 to 4,096 bytes uniform in 64-byte steps
+                    (2 to 65 flits) and classes 0 to 3 uniform. Each
+                    packet's destination is drawn uniformly over B and the 16
+                    remote nodes. ADAPT_WEIGHT keeps its reset value 0x201.
+                    Credits return after 345 cycles (600 ns), and port 1 of A
+                    gets its returns at a quarter of the line rate (with
+                    ``+full_returns`` every port returns at full rate, for
+                    comparison). After 5,000 cycles of warm-up, the flits
+                    delivered over 20,000 cycles at every destination
+                    (beats ejected at B and flits taken by the nodes, headers
+                    included) are added and divided by the 40,000 offered.
+                    The target is 0.95. Packets in flight at the two edges of
+                    the window can take the figure slightly above 1. The log
+                    gives the count of each destination, the flits each port
+                    of A sent and its share, the cycles each port was ready
+                    but idle with and without request credits, and the cycles
+                    each stream of A held tready low. Every destination must
+                    receive flits in the window, and every packet must be
+                    delivered and acked.
+ejection rate       ``eject_rate``. The stimulus of ``adaptive`` with every
+                    packet sent to B, whose two ejection streams have exactly
+                    the offered capacity, so the figure shows how well B
+                    keeps its streams busy and how evenly the source hash
+                    divides the classes between them. The beats ejected at B in
+                    the window, headers included, divided by the 40,000
+                    offered, and the cycles each ejection stream of B was idle
+                    with tready high are printed, with the statistics of
+                    ``adaptive`` and the send slots of the fabric toward B that
+                    found no credit. The figure has no target. Every packet must
+                    be delivered and acked.
 dispatch rate       ``dispatch_rate``. Every fabric link runs at one flit per
                     cycle. Both streams of A offer back to back one-beat DATA
                     packets of 64 bytes (two flits on the link), all classes,
@@ -374,15 +556,223 @@ dispatch rate       ``dispatch_rate``. Every fabric link runs at one flit per
                     throughout, must never read zero.
 ==================  ===========================================================
 
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs in ``formal``, one folder per proof.
+Each folder holds a wrapper that instantiates the unit with the parameters of
+the formal configuration, a harness that drives the wrapper and models what
+surrounds the unit, and the ``.sby`` file. Yosys reads the RTL and the wrapper
+with ``read_slang --ignore-assertions``, because the frontend takes no
+concurrent assertion with an implication or a delay, and then reads the
+harness, whose properties are immediate assertions, on its own. The harness
+therefore sees only the ports of the unit. Reset is applied in the first cycle
+and RAM contents and unreset registers start from any value.
+
+``make -j2 formal`` runs the proofs two at a time, each with a time limit of
+300 seconds (``FORMAL_TIMEOUT``), and prints one line per proof with its name,
+engine, depth (or ``unbounded``), result and seconds. It fails unless every
+proof reports PASS. A proof without a folder is reported MISSING, and a
+counterexample, an error or the time limit fails it as well. The work folders
+and logs are in ``build/formal``.
+
+========  =====================  ==========================================  ==============  =========
+Proof     Unit and size          Properties                                  Engine, depth   Result
+========  =====================  ==========================================  ==============  =========
+order     ``brg_ord_tbl``,       Packets of one flow are delivered in        smtbmc          pass, 93 s
+          64 flows               injection order; a flow takes a new port    bitwuzla, 75
+                                 only at count zero and without a kept pin;
+                                 every lookup result of the tracked flow
+                                 gives the count, pin, frozen and kept state
+                                 with the events of its own cycle applied
+credit    ``brg_egress`` and     Credit conservation per port and VC         none            MISSING
+          ``brg_ingress``
+ingress   ``brg_ingress_buf``,   Every flit written leaves once, in order,   smtbmc          pass, 179 s
+          8 slots, 8 synthetic   by the read that reaches it and with its    bitwuzla, 11
+          tails                  descriptor; every real flit returns one
+                                 credit of its pool and VC within two
+                                 cycles and a synthetic tail none; queue
+                                 heads follow the flit counts
+match     ``brg_match``,         A message takes the oldest eligible post    smtbmc          pass, 142 s
+          2 ports, 2 contexts,   of its context and a post the oldest        bitwuzla, 40
+          4 posted and 4         eligible header, with wildcards and with
+          unexpected entries,    two contexts sharing every bin; each entry
+          2 bins, chain limit 4  is taken once; results come in handshake
+                                 order within 29 cycles, an unexpected one
+                                 with the next arrival stamp, and the only
+                                 events are the MATCH events predicted
+eject     ``brg_eject``,         A complete packet at a queue head is        smtbmc          pass, 92 s
+          2 ports, packets of    delivered within 24 cycles while its        bitwuzla, 16
+          at most 2 flits        stream is ready; each packet is delivered
+                                 once; reads only from queues with a flit
+========  =====================  ==========================================  ==============  =========
+
+The harnesses model the surroundings as follows.
+
+order
+    A dispatch model looks up a flow, takes the pinned port when the result
+    is busy or any of two ports when it is free, drops the packet when the
+    flow is frozen, and freezes it when its pinned port is down. The update
+    follows one cycle after the result, as in ``brg_host_tx``. One flow,
+    chosen freely and held for the run, is tracked. Each of its packets enters
+    a two-entry queue of its port, and the queues deliver or lose their head
+    packet at any time. Acks come only for delivered packets and timeouts for
+    any outstanding one, and a resume with re-pin comes only while no packet
+    of the tracked flow is in a queue, as the specification requires of
+    software. The other flows get lookups, sends, decrements and resumes
+    without constraint. The table needs at least 64 entries to elaborate, so
+    the proof uses 64 flows instead of 8. Its init sweep takes 64 of the 75
+    cycles, so the properties are checked over the 11 cycles of traffic after
+    it, which cover the forwarding paths but not a count that wraps.
+
+ingress
+    Flits are written only while the sender holds a credit, counted from the
+    credits the buffer returns, and synthetic tails only when one is free.
+    Reads come from either stream on non-empty queues, and the ack queue
+    reads on the port whose grant it takes. Flit data is zero except for one
+    tagged flit, which is followed to its exit.
+
+match
+    Both contexts start disabled. The command channel enables context 0 and
+    then context 1, each with a free initial post sequence, and after that
+    carries posts to either context with free ranks and tags of four values
+    each and free wildcard flags. Messages come on both ports from the first
+    cycle, so some meet a disabled context.
+    An offer is held until it is taken, and a new one is made only while the
+    store it could append to has room for it and for every offer already
+    held, so no context is handed off. There are no cancels, disables,
+    resumes or deliveries, and events are taken or held at any time. With two
+    bins in each table the two contexts share every bin. The engine applies
+    operations in handshake order, so the ghost lists of posts and headers
+    change at the handshake and predict each outcome, which the harness then
+    waits for. Operations are decided one per frame of four cycles and a
+    context takes at most one per two frames, so the 40 cycles cover the two
+    enables and about six operations after them, three per context when they
+    alternate, with the results and events of all but the last. The 29-cycle
+    bound on a result is checked only up to the end of the run.
+
+eject
+    Each ingress queue holds at most two flits. Packets arrive on each port at
+    one flit per cycle at most, a started packet gets its next flit within
+    three cycles, and a packet has at most two flits. The ack queue takes at
+    most one read port of an ingress per cycle and never the same one twice
+    in a row. Deliveries are always taken, there are no MSG packets (so no
+    match results), and the tracked stream is held ready while its packet
+    waits. The bound of 24 cycles allows four packets of two flits ahead of
+    the tracked one, each flit read at half rate, and the six-cycle latency
+    of an idle stream. At depth 16 no packet can wait 24 cycles, so the
+    bounded run checks single delivery and the read rule but not the bound
+    itself. Responses go ahead of requests, so a request can wait longer than
+    24 cycles while responses keep arriving, which a deeper run would have to
+    show or rule out.
+
+Each property is written a second time as a concurrent assertion in a module
+bound to the unit, and these run in the unit tests:
+
+=================================  ===============  ================  ============================================
+Bind module                        Bound to         Testbench         Properties
+=================================  ===============  ================  ============================================
+``formal/sva/brg_ord_tbl_sva``     brg_ord_tbl      ``unit/e2e``      lookup result two cycles after the request;
+                                                                      busy, pinned port and frozen bit of every
+                                                                      result against a ghost copy of every entry
+``formal/sva/brg_ingress_buf_sva`` brg_ingress_buf  ``unit/ingress``  read data (a 32-bit signature of every flit)
+                                                                      in order and unchanged; reads only of
+                                                                      non-empty queues; one credit per real flit,
+                                                                      to its pool and VC, at most two cycles late;
+                                                                      queue heads against the ghost counts
+``formal/sva/brg_match_sva``       brg_match        ``unit/match``    at most one operation taken per cycle and
+                                                                      none before the init sweep ends; results in
+                                                                      handshake order within 29 cycles; an
+                                                                      UNEXPECTED result carries the count of
+                                                                      earlier ones as its stamp; MATCHED and
+                                                                      UNEXPECTED results and MATCH and
+                                                                      POST_REJECTED events against ghost age
+                                                                      lists of every context, which a context
+                                                                      leaves at its first cancel, disable, resume
+                                                                      or hand-off
+``formal/sva/brg_eject_sva``       brg_eject        ``unit/ingress``  a complete packet at a queue head (with its
+                                                                      match result, if a message) is read within
+                                                                      1,072 cycles in which its stream is ready;
+                                                                      reads only of non-empty queues
+=================================  ===============  ================  ============================================
+
+The simulation bound of ``brg_eject_sva`` allows every other queue head of
+the stream to hold a packet of 65 flits read at half rate, plus 16 cycles.
+
+Coverage
+--------
+
+Every test build is instrumented for line, branch and user coverage, and
+``make coverage`` sums the data of all tests as the Build document describes
+(Coverage section). The targets are 90% of the line points and of the branch
+points of ``rtl/``, and every cover point hit. The figures below are from
+``make coverage`` over the tests of ``dv/tests.txt``, and the report lists the
+points not hit per file.
+
+=============  ==========  ======  ======  ======
+Measure        Hit         Total   Figure  Target
+=============  ==========  ======  ======  ======
+line points    @LH         @LT     @LP     90%
+branch points  @BH         @BT     @BP     90%
+cover points   @CH         @CT     @CP     all
+=============  ==========  ======  ======  ======
+
+@SNAPSHOT
+
+The tests below were written for points that the other tests missed. Their
+expected values come from the unit documents and the testbench models.
+
+=========================  ===================================================
+Test                       Points reached
+=========================  ===================================================
+top posted_full            HANDOFF with reason posted full, and its hand-off
+                           at a full posted store
+top unexp_full             HANDOFF with reason unexpected full, and its
+                           hand-off at a full unexpected store
+unit/e2e                   ACK events disabled in EVENT_ENABLE. Acks must
+e2e_ack_events_off         free their IDs and release their flows with no
+                           ACK event.
+unit/host_tx event_stall   A length error while the previous event of the
+                           stream waits (event output ready 2% of cycles,
+                           20% bad commands, 50% length mismatches).
+unit/host_tx pad_stall     Early tlast on 4 KiB packets while the egress
+                           drains at 4% (no point of its own, see the
+                           exclusions)
+unit/ingress restart_wrap  Seventeen peer restarts. The fresh INIT sequence
+                           must run from 1 to 15 and wrap to 1.
+unit/ingress ack_checks    An ack flit that claims the exhausted shared pool
+                           (OVERRUN), ack flits without head or tail
+                           (dropped, returned, FRAMING) and a flit on VC 3
+                           (dropped, FRAMING), as the ingress unit document
+                           gives them.
+=========================  ===================================================
+
+Points that no legal stimulus reaches are excluded in
+``dv/coverage_exclusions.tsv``, each with its reason.
+
+===================  ==========================================================
+Point                Reason
+===================  ==========================================================
+brg_host_tx_front,   Padding after an early tlast never waits for a slot,
+padding slot wait    because the whole packet's space is reserved when its
+                     first beat is admitted. The assertion that a reserved
+                     flit always has a free slot held in every test.
+brg_eject_engine,    The starvation counter of the idle-stream assertion
+starvation counter   (simulation only) saturates only in a cycle where that
+saturation           assertion fails.
+brg_mctl_purge,      The state case lists all 13 states, and the state
+default state arm    register is reset and only takes enum values.
+===================  ==========================================================
+
 Not covered
 -----------
 
 The following are not checked by the top-level tests yet:
 
 * an overrun on the shared pool, and an overrun head flit,
-* wildcard posts, cancel, context disable, RESUME_CTX, HANDOFF_DONE, hand-off
-  on a full store, and the match-rate and matched-header latency targets at
-  the top level,
+* the match-rate target at the top level,
+* the order of HANDOFF, HANDOFF_DONE, DISABLE_DONE and RESUME_DONE against
+  the deliveries of their context, except in handoff_inflight,
 * a repeated INIT (no INIT_ACK within 1,024 cycles),
 * the time between an INIT_ACK reaching an instance and its confirming control
   flit, for which the specification gives no bound (a missing confirmation
@@ -394,4 +784,11 @@ The following are not checked by the top-level tests yet:
 * the pair fields of an ack flit above its count, which the specification
   leaves open,
 * the cycle in which AXI4-Lite accepts a read presented with a write (only the
-  value it returns is checked).
+  value it returns is checked); in ``ctx_counters`` the window read presented
+  with a CTX_SELECT write is taken one cycle after the write, so the
+  write-first rule is not reached for the window,
+* the purge time bound of the Receive commands section: DISABLE_DONE and
+  RESUME_DONE are only waited for (up to 12,000 cycles in ``ctx_counters``),
+* three increment sets of one context in one cycle; ``ctx_counters`` reaches
+  NOT_MATCHED deliveries of one context on both streams in one cycle, but not
+  a matching engine increment in the same cycle.

@@ -95,6 +95,19 @@ package brg_model_pkg;
   localparam bit [15:0] PC_TX_ACK = 16'h1C;
   localparam bit [15:0] PC_TX_CTRL = 16'h20;
   localparam bit [15:0] PC_DISCARD = 16'h24;
+  localparam bit [15:0] PC_EVT_LOST = 16'h28;
+
+  // context window, and the lost-event cause of IRQ_CAUSE
+  localparam bit [15:0] R_CTX_SELECT = 16'h0300;
+  localparam bit [15:0] R_CTX_STATE = 16'h0304;
+  localparam bit [15:0] R_CTX_NEXT_SEQ = 16'h0308;
+  localparam bit [15:0] R_CTX_CNT = 16'h0320;
+  localparam bit [31:0] CTX_SELECT_CLEAR = 32'h8000_0000;
+  localparam bit [31:0] CTX_DISABLED = 32'd0;
+  localparam bit [31:0] CTX_ACTIVE = 32'd1;
+  localparam bit [31:0] CTX_PURGING = 32'd2;
+  localparam bit [31:0] CTX_SOFTWARE = 32'd3;
+  localparam int IRQ_EVT_LOST = 15;
 
   // header flit fields
   typedef struct {
@@ -418,10 +431,12 @@ package brg_model_pkg;
     bit cut;
     bit discarded;
 
-    // expected match result
+    // expected match result, and the result delivered
     bit [2:0] exp_status;
     bit [31:0] exp_handle;
     bit handle_known;
+    bit [2:0] seen_status;
+    bit [31:0] seen_handle;
 
     function new(int serial_number, int source, int stream_index, send_t command);
       serial = serial_number;
@@ -492,272 +507,108 @@ package brg_model_pkg;
     endfunction
   endclass
 
-  // a matching event the receiver must raise (POST_REJECTED, HANDOFF)
+  // a matching event the receiver must raise
   typedef struct {
     bit [3:0]  kind;
     bit [15:0] ctx;
     bit [31:0] cookie;
     bit [3:0]  reason;
+    bit [7:0]  code;
+    bit [2:0]  op;
   } brg_match_event_t;
 
-  // exact and wildcard matching at one receiver, as seen in delivery order, with the
-  // chain limit (the store-full hand-offs are not modelled)
-  class brg_match_ref;
-    typedef struct {
-      bit [15:0] ctx;
-      bit [23:0] rank;
-      bit [31:0] tag;
-      bit        any_src;
-      bit        any_tag;
-      bit [31:0] cookie;
-    } post_t;
+  // per-context counters, in window order
+  localparam int CC_POSTS = 0;
+  localparam int CC_MESSAGES = 1;
+  localparam int CC_MATCHED = 2;
+  localparam int CC_POST_MATCHED = 3;
+  localparam int CC_STORED = 4;
+  localparam int CC_NOT_MATCHED = 5;
+  localparam int CC_HANDOFFS = 6;
+  localparam int CC_CANCELS = 7;
+  localparam int CC_REJECTED = 8;
+  localparam int CC_COUNT = 9;
+  localparam int M_CTX = 256;
 
-    typedef struct {
-      bit [15:0] ctx;
-      bit [23:0] rank;
-      bit [31:0] tag;
-      int        serial;
-      bit [31:0] stamp;
-      bit        stamp_known;
-    } unexp_t;
-
-    typedef struct {
-      bit [31:0] cookie;
-      int        serial;
-      bit [15:0] ctx;
-    } match_t;
-
-    bit enabled[256];
-    bit handed_off[256];
-    post_t posts[$];
-    unexp_t unexp[$];
-    match_t pending_matches[$];
-    brg_match_event_t expected[$];
-
-    // index keys, and the chain length each one reaches
-    static function bit [10:0] post_bin(bit [15:0] ctx, bit [23:0] rank, bit any_src,
-                                        bit [31:0] tag, bit any_tag);
-      if (any_src && any_tag) return fold({8'h3c, 56'h0, ctx});
-      if (any_src) return fold({8'h5a, 24'h0, ctx, tag});
-      if (any_tag) return fold({8'ha5, 32'h0, ctx, rank});
-      return fold({8'h00, ctx, rank, tag});
-    endfunction
-
-    function int posted_chain(bit any_src, bit any_tag, bit [10:0] bin);
-      int n;
-      n = 0;
-      foreach (posts[i])
-      if (posts[i].any_src == any_src && posts[i].any_tag == any_tag && post_bin(
-              posts[i].ctx, posts[i].rank, any_src, posts[i].tag, any_tag
-          ) == bin)
-        n++;
-      return n;
-    endfunction
-
-    // index 0 exact, 1 ANY_SOURCE, 2 ANY_TAG
-    static function bit [10:0] unexp_bin(int index, bit [15:0] ctx, bit [23:0] rank,
-                                         bit [31:0] tag);
-      return post_bin(ctx, rank, index == 1, tag, index == 2);
-    endfunction
-
-    function int unexp_chain(int index, bit [10:0] bin);
-      int n;
-      n = 0;
-      foreach (unexp[i])
-      if (unexp_bin(index, unexp[i].ctx, unexp[i].rank, unexp[i].tag) == bin) n++;
-      return n;
-    endfunction
-
-    function void expect_event(bit [3:0] kind, bit [15:0] ctx, bit [31:0] cookie, bit [3:0] reason);
-      brg_match_event_t e;
-      e.kind = kind;
-      e.ctx = ctx;
-      e.cookie = cookie;
-      e.reason = reason;
-      expected.push_back(e);
-    endfunction
-
-    function void reset();
-      foreach (enabled[i]) enabled[i] = 0;
-      foreach (handed_off[i]) handed_off[i] = 0;
-      expected.delete();
-      posts.delete();
-      unexp.delete();
-      pending_matches.delete();
-    endfunction
-
-    function void ctx_enable(bit [15:0] ctx);
-      if (ctx < 256) enabled[ctx[7:0]] = 1;
-    endfunction
-
-    function void ctx_disable(bit [15:0] ctx);
-      if (ctx >= 256) return;
-      enabled[ctx[7:0]] = 0;
-      handed_off[ctx[7:0]] = 0;
-      for (int i = posts.size() - 1; i >= 0; i--) if (posts[i].ctx == ctx) posts.delete(i);
-      for (int i = unexp.size() - 1; i >= 0; i--) if (unexp[i].ctx == ctx) unexp.delete(i);
-    endfunction
-
-    function void message(bit [15:0] ctx, bit [23:0] rank, bit [31:0] tag, int serial,
-                          output bit [2:0] status, output bit [31:0] handle,
-                          output bit handle_known);
-      unexp_t u;
-      handle = '0;
-      handle_known = 1;
-      if (ctx >= 256 || !enabled[ctx[7:0]]) begin
-        status = ST_NOT_MATCHED;
-        return;
-      end
-      if (handed_off[ctx[7:0]]) begin
-        status = ST_HANDED_OFF;
-        return;
-      end
-      foreach (posts[i]) begin
-        if (posts[i].ctx == ctx && (posts[i].any_src || posts[i].rank == rank) &&
-            (posts[i].any_tag || posts[i].tag == tag)) begin
-          status = ST_MATCHED;
-          handle = posts[i].cookie;
-          posts.delete(i);
-          return;
-        end
-      end
-      for (int index = 0; index < 3; index++) begin
-        if (unexp_chain(index, unexp_bin(index, ctx, rank, tag)) >= 16) begin
-          handed_off[ctx[7:0]] = 1;
-          expect_event(4'd3, ctx, 0, 4'd1);
-          status = ST_HANDED_OFF;
-          return;
-        end
-      end
-      status = ST_UNEXPECTED;
-      handle_known = 0;
-      u.ctx = ctx;
-      u.rank = rank;
-      u.tag = tag;
-      u.serial = serial;
-      u.stamp = '0;
-      u.stamp_known = 0;
-      unexp.push_back(u);
-    endfunction
-
-    function void bind_stamp(int serial, bit [31:0] stamp);
-      foreach (unexp[i]) begin
-        if (unexp[i].serial == serial) begin
-          unexp[i].stamp = stamp;
-          unexp[i].stamp_known = 1;
-        end
-      end
-    endfunction
-
-    // returns 1 when the post takes a stored header; its MATCH event is queued
-    function bit post(bit [15:0] ctx, bit [23:0] rank, bit any_src, bit [31:0] tag, bit any_tag,
-                      bit [31:0] cookie);
-      post_t  p;
-      match_t m;
-      if (ctx >= 256 || !enabled[ctx[7:0]]) return 0;
-      if (handed_off[ctx[7:0]]) begin
-        expect_event(4'd7, ctx, cookie, 0);
-        return 0;
-      end
-      foreach (unexp[i]) begin
-        if (unexp[i].ctx == ctx && (any_src || unexp[i].rank == rank) &&
-            (any_tag || unexp[i].tag == tag)) begin
-          m.cookie = cookie;
-          m.serial = unexp[i].serial;
-          m.ctx = ctx;
-          pending_matches.push_back(m);
-          unexp.delete(i);
-          return 1;
-        end
-      end
-      if (posted_chain(any_src, any_tag, post_bin(ctx, rank, any_src, tag, any_tag)) >= 16) begin
-        handed_off[ctx[7:0]] = 1;
-        expect_event(4'd7, ctx, cookie, 0);
-        expect_event(4'd3, ctx, 0, 4'd1);
-        return 0;
-      end
-      p.ctx = ctx;
-      p.rank = rank;
-      p.tag = tag;
-      p.any_src = any_src;
-      p.any_tag = any_tag;
-      p.cookie = cookie;
-      posts.push_back(p);
-      return 0;
-    endfunction
-  endclass
-
-`ifdef BRG_TOP_MATCH_MODEL
   `include "match_model.sv"
-`endif
 
-  // matching seen through one adapter, so another reference can replace the own one
+  // matching at one receiver, applied in command acceptance and delivery order
   class brg_match_adapter;
-    brg_match_ref own;
-    string errors[$];
-`ifdef BRG_TOP_MATCH_MODEL
     match_model ref_model;
     bit [31:0] model_stamp[int];
-`endif
+    bit [31:0] ctx_count[M_CTX][CC_COUNT];
+    string errors[$];
 
     function new();
-      own = new();
-`ifdef BRG_TOP_MATCH_MODEL
       ref_model = new();
-`endif
+      reset();
     endfunction
 
     function void reset();
-      own.reset();
-`ifdef BRG_TOP_MATCH_MODEL
       ref_model.reset();
       model_stamp.delete();
-`endif
+      foreach (ctx_count[c, k]) ctx_count[c][k] = '0;
+    endfunction
+
+    function void count(int ctx, int which);
+      if (ctx < M_CTX) ctx_count[ctx][which]++;
+    endfunction
+
+    // counts the events the reference raised from position first on
+    function void count_events(int first);
+      for (int i = first; i < ref_model.events.size(); i++) begin
+        match_model::event_t e;
+        e = ref_model.events[i];
+        case (e.kind)
+          EV_MATCH: count(int'(e.ctx), CC_POST_MATCHED);
+          EV_HANDOFF: count(int'(e.ctx), CC_HANDOFFS);
+          EV_POST_REJECTED: count(int'(e.ctx), CC_REJECTED);
+          EV_ERROR: if (e.code == ERR_CTX_STATE) count(int'(e.ctx), CC_REJECTED);
+          default: ;
+        endcase
+      end
     endfunction
 
     function void command(rcmd_t r);
-`ifdef BRG_TOP_MATCH_MODEL
+      int first;
+      first = ref_model.events.size();
       ref_model.command(rcmd_pack(r));
-`else
-      case (r.op)
-        RC_CTX_ENABLE: own.ctx_enable(r.ctx);
-        RC_CTX_DISABLE: own.ctx_disable(r.ctx);
-        RC_POST: void'(own.post(r.ctx, r.rank, r.any_src, r.tag, r.any_tag, r.cookie));
-        default: ;
-      endcase
-`endif
+      if (r.op == RC_POST) count(int'(r.ctx), CC_POSTS);
+      if (r.op == RC_CANCEL) count(int'(r.ctx), CC_CANCELS);
+      count_events(first);
     endfunction
 
     function void message(hdr_t h, int serial, output bit [2:0] status, output bit [31:0] handle,
                           output bit handle_known);
-`ifdef BRG_TOP_MATCH_MODEL
       match_model::result_t result;
-      result = ref_model.message(h.ctx, h.rank, h.tag);
-      ref_model.delivered(h.ctx);
+      int first;
+      first  = ref_model.events.size();
+      result = ref_model.message(int'(h.ctx), h.rank, h.tag);
+      ref_model.delivered(int'(h.ctx));
       status = result.status;
       handle = result.handle;
       handle_known = (status != ST_UNEXPECTED);
       if (status == ST_UNEXPECTED) model_stamp[serial] = result.handle;
-`else
-      own.message(h.ctx, h.rank, h.tag, serial, status, handle, handle_known);
-`endif
+      count(int'(h.ctx), CC_MESSAGES);
+      case (status)
+        ST_MATCHED: count(int'(h.ctx), CC_MATCHED);
+        ST_UNEXPECTED: count(int'(h.ctx), CC_STORED);
+        ST_NOT_MATCHED: count(int'(h.ctx), CC_NOT_MATCHED);
+        default: ;
+      endcase
+      count_events(first);
     endfunction
 
     function void bind_stamp(int serial, bit [31:0] stamp);
-`ifdef BRG_TOP_MATCH_MODEL
       string problem;
       if (model_stamp.exists(serial)) begin
         problem = ref_model.check_stamp(model_stamp[serial], stamp);
         if (problem != "") errors.push_back(problem);
       end
-`else
-      own.bind_stamp(serial, stamp);
-`endif
     endfunction
 
     // next MATCH event the receiver must raise: post cookie and the serial of the header
     function bit next_match(output bit [31:0] cookie, output int serial);
-`ifdef BRG_TOP_MATCH_MODEL
       foreach (ref_model.events[i]) begin
         match_model::event_t ev;
         ev = ref_model.events[i];
@@ -769,50 +620,29 @@ package brg_model_pkg;
         return 1;
       end
       return 0;
-`else
-      if (own.pending_matches.size() == 0) return 0;
-      cookie = own.pending_matches[0].cookie;
-      serial = own.pending_matches[0].serial;
-      void'(own.pending_matches.pop_front());
-      return 1;
-`endif
     endfunction
 
-    // next expected event of one kind (POST_REJECTED or HANDOFF)
-    function bit next_event(bit [3:0] kind, output brg_match_event_t e);
-`ifdef BRG_TOP_MATCH_MODEL
+    // kinds paired one to one with the events the receiver raises
+    static function bit paired(bit [3:0] kind);
+      return kind inside {EV_HANDOFF, EV_HANDOFF_DONE, EV_DISABLE_DONE, EV_RESUME_DONE,
+                          EV_POST_REJECTED, EV_CANCEL_DONE, EV_CANCEL_MISS, EV_ERROR};
+    endfunction
+
+    // oldest expected event of one kind, of the context when ctx is 0 or above
+    function bit next_event(bit [3:0] kind, int ctx, output brg_match_event_t e);
       foreach (ref_model.events[i]) begin
         if (ref_model.events[i].kind != kind) continue;
+        if (ctx >= 0 && int'(ref_model.events[i].ctx) != ctx) continue;
         e.kind = kind;
         e.ctx = ref_model.events[i].ctx;
         e.cookie = ref_model.events[i].cookie;
         e.reason = ref_model.events[i].reason;
+        e.code = ref_model.events[i].code;
+        e.op = ref_model.events[i].op;
         ref_model.events.delete(i);
         return 1;
       end
       return 0;
-`else
-      foreach (own.expected[i]) begin
-        if (own.expected[i].kind != kind) continue;
-        e = own.expected[i];
-        own.expected.delete(i);
-        return 1;
-      end
-      return 0;
-`endif
-    endfunction
-
-    function int expected_left();
-`ifdef BRG_TOP_MATCH_MODEL
-      int n;
-      n = 0;
-      foreach (ref_model.events[i])
-      if (ref_model.events[i].kind == EV_POST_REJECTED || ref_model.events[i].kind == EV_HANDOFF)
-        n++;
-      return n;
-`else
-      return own.expected.size();
-`endif
     endfunction
   endclass
 

@@ -15,6 +15,11 @@ class brg_top_env;
   int reset_low_cycles[2];
   longint t_reset_end[2];
   brg_axil_req after_reset[2];
+  brg_pkt inj_after_reset[2][$];
+  bit [127:0] cmd_after_reset[2][$];
+  int raw_port[2];
+  bit [511:0] raw_flit[2];
+  bit [5:0] raw_side[2];
   int timeout_ticks;
   int quiet_ticks;
 
@@ -35,6 +40,7 @@ class brg_top_env;
     end
     timeout_ticks = 64;
     quiet_ticks   = 1;
+    raw_port = '{-1, -1};
   endfunction
 
   task run();
@@ -92,6 +98,13 @@ class brg_top_env;
         vif[i].rst_n <= 1;
         if (after_reset[i] != null) axil[i].queue.push_back(after_reset[i]);
         after_reset[i] = null;
+        foreach (inj_after_reset[i][k])
+          inj[i].queue[inj_after_reset[i][k].stream].push_back(inj_after_reset[i][k]);
+        inj_after_reset[i].delete();
+        foreach (cmd_after_reset[i][k]) cmd[i].queue.push_back(cmd_after_reset[i][k]);
+        cmd_after_reset[i].delete();
+        // the fabric skips this send slot, so the raw flit takes the port for the cycle
+        if (raw_port[i] >= 0) fab.link[i][raw_port[i]].rx_acc = -fab.link[i][raw_port[i]].duty;
       end
       inj[i].drive();
       ej[i].drive();
@@ -99,6 +112,12 @@ class brg_top_env;
       evt[i].drive();
       axil[i].drive();
       fab.drive(i, cycle);
+      if (raw_port[i] >= 0 && !in_reset[i] && t_reset_end[i] == cycle) begin
+        vif[i].rx_valid[raw_port[i]] <= 1'b1;
+        vif[i].rx_data[raw_port[i]*512+:512] <= raw_flit[i];
+        vif[i].rx_side[raw_port[i]*6+:6] <= raw_side[i];
+        raw_port[i] = -1;
+      end
     end
   endfunction
 

@@ -9,5 +9,6 @@ package brg_top_env_pkg;
   `include "brg_top_fabric.svh"
   `include "brg_top_env.svh"
   `include "brg_top_tests.svh"
+  `include "brg_top_tests_adapt.svh"
 
 endpackage

@@ -620,13 +620,118 @@ class brg_fab_link;
   endfunction
 endclass
 
+// remote endpoints behind the fabric, node 0 being the third node C
+localparam int FAB_NODES = 16;
+
+// a remote endpoint: takes packets at its line rate and acks them in coalesced ack flits
+class brg_fab_node;
+  brg_top_sb sb;
+  int index;
+  bit [19:0] nid;
+  int duty;
+  int acc;
+  brg_fab_pkt q[$];
+  int idx;
+
+  // one open ack record per sender instance
+  int ack_timer;
+  int ack_count[2];
+  bit [11:0] ack_id[2][8];
+  bit [3:0] ack_gen[2][8];
+  longint ack_since[2];
+
+  // statistics
+  longint flits_taken;
+  longint packets_taken;
+  longint ack_flits;
+  longint ack_pairs;
+
+  function new(brg_top_sb board, int node_index, bit [19:0] node_nid);
+    sb = board;
+    index = node_index;
+    nid = node_nid;
+    duty = 2000;
+    ack_timer = 64;
+  endfunction
+
+  function int queued_flits();
+    int n;
+    n = -idx;
+    foreach (q[i]) n += q[i].flits.size();
+    return n;
+  endfunction
+
+  function int open_pairs();
+    return ack_count[0] + ack_count[1];
+  endfunction
+
+  // the ack flit leaves toward the sender and arrives after the fabric's ack delay
+  function void flush(brg_top_fabric fab, int from, longint cycle);
+    brg_fab_pkt a;
+    ack_t rec;
+    rec.dst_nid = sb.nid[from];
+    rec.src_nid = nid;
+    rec.count   = 4'(ack_count[from]);
+    for (int i = 0; i < 8; i++) begin
+      rec.pkt_id[i] = (i < ack_count[from]) ? ack_id[from][i] : '0;
+      rec.gen[i] = (i < ack_count[from]) ? ack_gen[from][i] : '0;
+    end
+    a = new();
+    a.flits.push_back(with_crc(ack_pack(rec)));
+    a.vc = VC_ACK;
+    a.is_ack = 1;
+    a.from_side = 2 + index;
+    a.to_side = from;
+    a.to_port = $urandom_range(M_PORTS - 1);
+    a.t_ready = cycle + longint'(fab.node_ack_delay);
+    fab.delay_q.push_back(a);
+    ack_flits++;
+    ack_pairs += longint'(ack_count[from]);
+    ack_count[from] = 0;
+  endfunction
+
+  function void add_ack(brg_top_fabric fab, int from, bit [511:0] head, longint cycle);
+    if (ack_count[from] == 0) ack_since[from] = cycle;
+    ack_id[from][ack_count[from]]  = head[15:4];
+    ack_gen[from][ack_count[from]] = head[3:0];
+    ack_count[from]++;
+    if (ack_count[from] == 8) flush(fab, from, cycle);
+  endfunction
+
+  // one flit per line slot; a packet is checked and acked once its last flit is taken
+  function void step(brg_top_fabric fab, longint cycle);
+    for (int from = 0; from < 2; from ++)
+    if (ack_count[from] > 0 && cycle - ack_since[from] >= longint'(ack_timer))
+      flush(fab, from, cycle);
+    acc += duty;
+    if (acc < 2944) return;
+    if (q.size() == 0) begin
+      acc = 2944;
+      return;
+    end
+    acc -= 2944;
+    idx++;
+    flits_taken++;
+    if (idx < q[0].flits.size()) return;
+    if (!crc_ok(q[0].flits[0]) || q[0].flits[0][147:128] != nid)
+      sb.fail($sformatf(
+              "node %0d: header with a wrong CRC or dst_nid %h", index, q[0].flits[0][147:128]));
+    sb.on_deliver_node(index, q[0].from_side, q[0].flits, cycle);
+    packets_taken++;
+    if (index == 0) fab.c_delivered++;
+    if (q[0].from_side < 2) add_ack(fab, q[0].from_side, q[0].flits[0], cycle);
+    void'(q.pop_front());
+    idx = 0;
+  endfunction
+endclass
+
 // first-hop switches of both instances and the network between them
 class brg_top_fabric;
   brg_top_sb sb;
   virtual brg_top_if vif[2];
   brg_fab_link link[2][M_PORTS];
+  brg_fab_node node[FAB_NODES];
   brg_fab_pkt delay_q[$];
-  brg_fab_pkt c_acks[$];
   int ord_delay;
   int min_delay;
   int max_delay;
@@ -636,7 +741,7 @@ class brg_top_fabric;
   int corrupt_crc[2];
   int corrupt_nid[2];
   int force_port[2];
-  int c_ack_delay;
+  int node_ack_delay;
 
   function new(virtual brg_top_if vif_a, virtual brg_top_if vif_b, brg_top_sb board);
     sb = board;
@@ -649,7 +754,9 @@ class brg_top_fabric;
     hint_pct = 0;
     c_nid = 20'h01B23;
     force_port = '{-1, -1};
-    c_ack_delay = 60;
+    node_ack_delay = 345;
+    node[0] = new(sb, 0, c_nid);
+    for (int k = 1; k < FAB_NODES; k++) node[k] = new(sb, k, 20'h02000 + 20'(k * 'h135));
   endfunction
 
   function void on_reset(int s);
@@ -661,10 +768,11 @@ class brg_top_fabric;
     if (!up && link[s][p].up) link[s][p].link_down();
   endfunction
 
+  // 0 and 1 are the instances, 2 + k is remote node k
   function int side_of(bit [19:0] nid);
     if (nid == sb.nid[0]) return 0;
     if (nid == sb.nid[1]) return 1;
-    if (nid == c_nid) return 2;
+    for (int k = 0; k < FAB_NODES; k++) if (nid == node[k].nid) return 2 + k;
     return -1;
   endfunction
 
@@ -676,40 +784,16 @@ class brg_top_fabric;
       sb.fail($sformatf("fabric: packet to unknown node %h", dst));
       return;
     end
-    if (pkt.to_side == 2) begin
-      sb.on_deliver_c(pkt.from_side, pkt.flits, cycle);
-      c_delivered++;
-      ack_from_c(pkt, cycle);
-      return;
-    end
     if (pkt.ordered && !pkt.is_ack) begin
       pkt.to_port = pkt.from_port;
       pkt.t_ready = cycle + longint'(ord_delay);
     end else begin
       pkt.to_port = $urandom_range(M_PORTS - 1);
-      if (!pkt.is_ack && force_port[pkt.to_side] >= 0) pkt.to_port = force_port[pkt.to_side];
+      if (!pkt.is_ack && pkt.to_side < 2 && force_port[pkt.to_side] >= 0)
+        pkt.to_port = force_port[pkt.to_side];
       pkt.t_ready = cycle + longint'($urandom_range(max_delay, min_delay));
     end
     delay_q.push_back(pkt);
-  endfunction
-
-  // the third node acks every packet it receives, one ID per ack flit
-  function void ack_from_c(brg_fab_pkt pkt, longint cycle);
-    brg_fab_pkt a;
-    ack_t rec;
-    a = new();
-    rec.dst_nid = pkt.flits[0][127:108];
-    rec.src_nid = c_nid;
-    rec.count = 1;
-    rec.pkt_id[0] = pkt.flits[0][15:4];
-    rec.gen[0] = pkt.flits[0][3:0];
-    a.flits.push_back(with_crc(ack_pack(rec)));
-    a.vc = VC_ACK;
-    a.is_ack = 1;
-    a.to_side = pkt.from_side;
-    a.to_port = $urandom_range(M_PORTS - 1);
-    a.t_ready = cycle + longint'(c_ack_delay);
-    delay_q.push_back(a);
   endfunction
 
   function void sample (int s, longint cycle);
@@ -735,14 +819,17 @@ class brg_top_fabric;
   function void advance(longint cycle);
     brg_fab_pkt keep[$];
     foreach (delay_q[i]) begin
-      if (delay_q[i].t_ready <= cycle) begin
-        link[delay_q[i].to_side][delay_q[i].to_port].q[delay_q[i].vc].push_back(delay_q[i]);
-      end else begin
+      if (delay_q[i].t_ready > cycle) begin
         keep.push_back(delay_q[i]);
+      end else if (delay_q[i].to_side >= 2) begin
+        node[delay_q[i].to_side-2].q.push_back(delay_q[i]);
+      end else begin
+        link[delay_q[i].to_side][delay_q[i].to_port].q[delay_q[i].vc].push_back(delay_q[i]);
       end
     end
     delay_q = keep;
     for (int s = 0; s < 2; s++) for (int p = 0; p < M_PORTS; p++) link[s][p].release_returns(cycle);
+    for (int k = 0; k < FAB_NODES; k++) node[k].step(this, cycle);
   endfunction
 
   function void drive(int s, longint cycle);
@@ -789,6 +876,7 @@ class brg_top_fabric;
     int n;
     n = delay_q.size();
     for (int s = 0; s < 2; s++) for (int p = 0; p < M_PORTS; p++) n += link[s][p].queued_flits();
+    for (int k = 0; k < FAB_NODES; k++) n += node[k].queued_flits() + node[k].open_pairs();
     return n;
   endfunction
 
@@ -817,6 +905,21 @@ class brg_top_fabric;
       $display(
           "fabric %s: %0d INITs from Bergamo (%0d sequence 0, %0d repeats ignored), %0d fresh INITs sent, %0d returns ignored, %0d data flits dropped in the handshake",
           s == 0 ? "A" : "B", inits, zero, repeats, fresh, ignored, dropped);
+    end
+    begin
+      longint packets;
+      longint acks;
+      longint pairs;
+      packets = 0;
+      acks = 0;
+      pairs = 0;
+      for (int k = 0; k < FAB_NODES; k++) begin
+        packets += node[k].packets_taken;
+        acks += node[k].ack_flits;
+        pairs += node[k].ack_pairs;
+      end
+      $display("fabric nodes: %0d packets taken, acked in %0d ack flits with %0d pairs", packets,
+               acks, pairs);
     end
   endfunction
 

@@ -99,6 +99,11 @@ class brg_ej_host;
   bit held_valid[M_STREAMS];
   bit [577:0] held_value[M_STREAMS];
 
+  // with log_headers every header beat taken is kept with its cycle
+  bit log_headers;
+  bit [511:0] header_beats[$];
+  longint header_cycles[$];
+
   function new(virtual brg_top_if bus, brg_top_sb board, int index);
     vif = bus;
     sb = board;
@@ -129,7 +134,13 @@ class brg_ej_host;
       held_value[s] = value;
       if (!vif.ej_tvalid[s] && ready[s]) idle_ready[s]++;
       if (vif.ej_tvalid[s] && ready[s]) begin
-        if (beats[s].size() == 0) t_first[s] = cycle;
+        if (beats[s].size() == 0) begin
+          t_first[s] = cycle;
+          if (log_headers) begin
+            header_beats.push_back(vif.ej_tdata[s*512+:512]);
+            header_cycles.push_back(cycle);
+          end
+        end
         beats[s].push_back(vif.ej_tdata[s*512+:512]);
         keeps[s].push_back(vif.ej_tkeep[s*64+:64]);
         tusers[s].push_back(vif.ej_tuser[s]);

@@ -57,6 +57,9 @@ class brg_top_sb;
   longint timeouts;
   longint drops;
   int ev_count[2][16];
+  longint t_cmd[2];
+  bit [127:0] ev_log[2][$];
+  longint ev_cycle[2][$];
   int err_count[2][256];
   int port_down[2][M_PORTS];
   int port_up[2][M_PORTS];
@@ -402,19 +405,21 @@ class brg_top_sb;
     checks++;
   endfunction
 
-  function void on_deliver_c(int from, bit [511:0] flits[$], longint cycle);
+  // a packet taken by remote node k of the fabric (node 0 is C)
+  function void on_deliver_node(int node, int from, bit [511:0] flits[$], longint cycle);
     hdr_t   h;
     brg_pkt p;
     h = hdr_unpack(flits[0][255:0]);
     p = find_inflight(from, h);
     if (p == null) begin
-      fail($sformatf("node C: packet from inst %0d unknown or delivered twice (tag %h)", from, h.tag
+      fail($sformatf(
+           "node %0d: packet from inst %0d unknown or delivered twice (tag %h)", node, from, h.tag
            ));
       return;
     end
     for (int i = 1; i < flits.size(); i++) begin
       if (!payload_equal(p, i - 1, flits[i]))
-        fail($sformatf("%s: payload flit %0d differs at node C", p.describe(), i - 1));
+        fail($sformatf("%s: payload flit %0d differs at node %0d", p.describe(), i - 1, node));
     end
     check_order(p);
     p.delivered = 1;
@@ -522,6 +527,8 @@ class brg_top_sb;
       want_handle  = '0;
       handle_known = 1;
     end
+    p.seen_status = status;
+    p.seen_handle = handle;
     if (status != want_status)
       fail($sformatf("%s: status %0d, expected %0d", who, status, want_status));
     else if (handle_known && handle != want_handle)
@@ -572,6 +579,7 @@ class brg_top_sb;
     r.tag = cmd[66:35];
     r.cookie = cmd[34:3];
     r.op = cmd[2:0];
+    t_cmd[inst] = cycle;
     matcher[inst].command(r);
     match_early(inst);
     if (r.op == RC_RESUME_FLOW) begin
@@ -673,6 +681,8 @@ class brg_top_sb;
     string who;
     kind = rec[127:124];
     ev_count[inst][kind]++;
+    ev_log[inst].push_back(rec);
+    ev_cycle[inst].push_back(cycle);
     who = $sformatf("inst %0d %s event", inst, ev_name(kind));
     checks++;
     case (kind)
@@ -749,7 +759,8 @@ class brg_top_sb;
             fail($sformatf("%s: ctx %0d", who, rec[15:0]));
         end
       end
-      EV_POST_REJECTED, EV_HANDOFF: begin
+      EV_POST_REJECTED, EV_HANDOFF, EV_HANDOFF_DONE, EV_DISABLE_DONE, EV_RESUME_DONE,
+          EV_CANCEL_DONE, EV_CANCEL_MISS: begin
         // the block may raise these before the message that caused them is delivered
         early_events[inst].push_back(rec);
         match_early(inst);
@@ -767,12 +778,29 @@ class brg_top_sb;
       bit [127:0] rec;
       bit [3:0] kind;
       brg_match_event_t e;
+      bit [15:0] ctx;
       rec  = early_events[inst][i];
       kind = rec[127:124];
-      if (!matcher[inst].next_event(kind, e)) continue;
+      ctx  = (kind == EV_ERROR) ? rec[43:28] : rec[15:0];
+      if (!matcher[inst].next_event(kind, int'(ctx), e)) continue;
       early_events[inst].delete(i);
       i--;
-      if (rec[15:0] != e.ctx || (kind == EV_POST_REJECTED && rec[47:16] != e.cookie) ||
+      if (kind == EV_ERROR) begin
+        if (rec[7:0] != e.code || rec[11:8] != 4'd15 || rec[46:44] != e.op)
+          fail($sformatf(
+               "inst %0d ERROR event %h: code %0d source %0d op %0d, expected code %0d source 15 op %0d",
+               inst,
+               rec,
+               rec[7:0],
+               rec[11:8],
+               rec[46:44],
+               e.code,
+               e.op
+               ));
+        continue;
+      end
+      if (rec[15:0] != e.ctx ||
+          (kind inside {EV_POST_REJECTED, EV_CANCEL_DONE, EV_CANCEL_MISS} && rec[47:16] != e.cookie) ||
           (kind == EV_HANDOFF && rec[19:16] != e.reason))
         fail($sformatf(
              "inst %0d %s event: ctx %0d cookie %h reason %0d, expected ctx %0d cookie %h reason %0d",
@@ -865,6 +893,10 @@ class brg_top_sb;
         end
         if (hit >= 0) rx_expect.delete(hit);
         else if (!allow_rx_err[code]) fail($sformatf("%s: not expected", who));
+      end
+      ERR_BAD_COMMAND, ERR_CTX_STATE: begin
+        early_events[inst].push_back(rec);
+        match_early(inst);
       end
       default: if (!allow_rx_err[code]) fail($sformatf("%s: not expected", who));
     endcase
@@ -964,12 +996,23 @@ class brg_top_sb;
          early_events[i][k][19:16]
          ));
     for (int i = 0; i < 2; i++)
-    if (matcher[i].expected_left() > 0)
+    foreach (matcher[i].ref_model.events[k])
+    if (brg_match_adapter::paired(matcher[i].ref_model.events[k].kind))
       fail($sformatf(
-           "inst %0d: %0d expected POST_REJECTED or HANDOFF events never raised",
+           "inst %0d: expected %s event never raised: ctx %0d cookie %h reason %0d code %0d",
            i,
-           matcher[i].expected_left()
+           ev_name(
+               matcher[i].ref_model.events[k].kind
+           ),
+           matcher[i].ref_model.events[k].ctx,
+           matcher[i].ref_model.events[k].cookie,
+           matcher[i].ref_model.events[k].reason,
+           matcher[i].ref_model.events[k].code
            ));
+    for (int i = 0; i < 2; i++)
+    foreach (matcher[i].ref_model.events[k])
+    if (brg_match_adapter::paired(matcher[i].ref_model.events[k].kind))
+      list_events(i, int'(matcher[i].ref_model.events[k].ctx));
     foreach (rx_expect[i])
     fail($sformatf(
          "inst %0d: expected ERROR code %0d on port %0d never raised",
@@ -977,6 +1020,25 @@ class brg_top_sb;
          rx_expect[i].code,
          rx_expect[i].port
          ));
+  endfunction
+
+  // matching events the reference expects and the instances have not raised yet
+  function int completions_due();
+    int n;
+    n = 0;
+    for (int i = 0; i < 2; i++)
+    foreach (matcher[i].ref_model.events[k])
+    if (brg_match_adapter::paired(matcher[i].ref_model.events[k].kind)) n++;
+    return n;
+  endfunction
+
+  // events taken at an instance for one context, for failure messages
+  function void list_events(int inst, int ctx);
+    foreach (ev_log[inst][k])
+    if (ev_log[inst][k][127:124] != EV_ACK && ev_log[inst][k][127:124] != EV_TIMEOUT &&
+        int'(ev_log[inst][k][15:0]) == ctx)
+      $display("  inst %0d ctx %0d: %s event taken at cycle %0d", inst, ctx,
+               ev_name(ev_log[inst][k][127:124]), ev_cycle[inst][k]);
   endfunction
 
   function void summary();

@@ -4,12 +4,19 @@ class brg_top_tests;
   string name;
   int required;
   int satisfied;
-  bit [15:0] unlisted[6] = '{16'h0044, 16'h00FC, 16'h0128, 16'h0204, 16'h0220, 16'hFFFC};
+  bit [15:0] unlisted[6] = '{16'h0044, 16'h00FC, 16'h012C, 16'h0204, 16'h0220, 16'hFFFC};
 
   function new(brg_top_env top_env);
     env = top_env;
     this.sb = env.sb;
   endfunction
+
+  // adaptive injection, ejection rate and matched latency tests
+  extern function brg_pkt send_spread(int stream, int dst);
+  extern function void dest_flits(output longint flits[FAB_NODES+1]);
+  extern task adaptive();
+  extern task eject_rate();
+  extern task lat_match(int chain, int target);
 
   // a claim of the test that must have been exercised
   function void need(bit ok, string what);
@@ -19,6 +26,14 @@ class brg_top_tests;
   endfunction
 
   task finish(bit credits_at_rest = 1);
+    int waited;
+    // the specification bounds no completion event tighter than a purge, so wait for them
+    waited = 0;
+    while (waited < 10000 && sb.completions_due() > 0) begin
+      env.wait_cycles(50);
+      waited += 50;
+    end
+    if (waited > 0) $display("%s: waited %0d cycles for completion events", name, waited);
     sb.final_check();
     if (credits_at_rest) begin
       env.wait_cycles(2000);
@@ -51,6 +66,9 @@ class brg_top_tests;
       "ack_timeout": ack_timeout();
       "stall_response": stall_response();
       "adaptive": adaptive();
+      "eject_rate": eject_rate();
+      "lat_match_short": lat_match(2, 16);
+      "lat_match_long": lat_match(16, 36);
       "match_exact": match_exact();
       "axil_same_cycle": axil_same_cycle();
       "init_drop": init_drop();
@@ -58,6 +76,15 @@ class brg_top_tests;
       "overrun": overrun();
       "handoff_chain": handoff_chain();
       "ack_burst": ack_burst();
+      "seq_wrap": seq_wrap();
+      "wild_older": wild_older();
+      "handoff_inflight": handoff_inflight();
+      "alias_timeout": alias_timeout();
+      "reset_channels": reset_channels();
+      "ctx_counters": ctx_counters();
+      "evt_lost": evt_lost();
+      "posted_full": posted_full();
+      "unexp_full": unexp_full();
       default: begin
         $display("FAIL unknown test %s", test);
         $fatal(1, "unknown test");
@@ -185,12 +212,12 @@ class brg_top_tests;
     regs.push_back('{R_ACK_TIMER, 32'h40, 32'hFFFF, 1});
     regs.push_back('{R_EVENT_ENABLE, 32'h1FFF, 32'h1FFF, 1});
     regs.push_back('{R_IRQ_CAUSE, 32'h0, 32'h0, 0});
-    regs.push_back('{R_IRQ_ENABLE, 32'h0, 32'h1FFF, 1});
+    regs.push_back('{R_IRQ_ENABLE, 32'h0, 32'h9FFF, 1});
     regs.push_back('{R_ID_STATUS, 32'h1000, 32'h0, 0});
     regs.push_back('{R_STORE_STATUS, 32'h2000_2000, 32'h0, 0});
     regs.push_back('{R_STALE_ACK, 32'h0, 32'h0, 0});
     for (int p = 0; p < M_PORTS; p++)
-      for (int c = 0; c < 10; c++) regs.push_back('{port_reg(p, 4 * c), 32'h0, 32'h0, 0});
+      for (int c = 0; c < 11; c++) regs.push_back('{port_reg(p, 4 * c), 32'h0, 32'h0, 0});
     regs.push_back('{R_ERR_COUNT, 32'h0, 32'h0, 0});
     for (int w = 0; w < 4; w++) regs.push_back('{R_ERR_LAST + 16'(4 * w), 32'h0, 32'h0, 0});
 
@@ -623,104 +650,6 @@ class brg_top_tests;
     finish();
   endtask
 
-  // 588.8 Gb/s offered by both streams of A, port 1 of A gets credits back at a quarter rate
-  task adaptive();
-    longint port_flits[M_PORTS];
-    longint beats_in[M_STREAMS];
-    longint beats_out[M_STREAMS];
-    longint idle_credit[M_PORTS];
-    longint idle_starved[M_PORTS];
-    longint stalls_first[M_STREAMS];
-    longint stalls_inside[M_STREAMS];
-    longint waits_room[M_STREAMS];
-    longint eject_idle[M_STREAMS];
-    longint b_blocked[M_PORTS];
-    longint b_empty[M_PORTS];
-    longint start_flits;
-    longint window;
-    longint got;
-    real fraction;
-    env.bringup();
-    // +adaptive_all_ports leaves every return at full rate, to compare
-    env.fab.link[0][1].quarter = !$test$plusargs("adaptive_all_ports");
-    env.inj[0].gap_pct = 0;
-    window = 20000;
-    for (int n = 0; n < 5000 + int'(window); n += 100) begin
-      for (int s = 0; s < M_STREAMS; s++)
-      while (env.inj[0].queue[s].size() < 8)
-      void'(env.send(0, s, 1, $urandom_range(3), 0, 64 * $urandom_range(64, 1)));
-      if (n == 5000) begin
-        start_flits = sb.delivered_flits[1];
-        for (int p = 0; p < M_PORTS; p++) begin
-          port_flits[p] = env.fab.link[0][p].flits_from_dut;
-          idle_credit[p] = env.fab.link[0][p].idle_with_credit;
-          idle_starved[p] = env.fab.link[0][p].idle_without_credit;
-          b_blocked[p] = env.fab.link[1][p].to_dut_blocked;
-          b_empty[p] = env.fab.link[1][p].to_dut_empty;
-        end
-        for (int s = 0; s < M_STREAMS; s++) begin
-          stalls_first[s]  = env.inj[0].first_stalls[s];
-          stalls_inside[s] = env.inj[0].inside_stalls[s];
-          waits_room[s] = env.inj[0].room_waits[s];
-          eject_idle[s]    = env.ej[1].idle_ready[s];
-        end
-        for (int s = 0; s < M_STREAMS; s++) begin
-          beats_in[s]  = env.inj[0].beats_accepted[s];
-          beats_out[s] = env.ej[1].beats_taken[s];
-        end
-      end
-      env.wait_cycles(100);
-    end
-    got = sb.delivered_flits[1] - start_flits;
-    for (int p = 0; p < M_PORTS; p++)
-      $display(
-          "adaptive: port %0d of A sent %0d data flits in the window, idle while ready %0d cycles with request credits and %0d without",
-          p,
-          env.fab.link[0][p].flits_from_dut - port_flits[p],
-          env.fab.link[0][p].idle_with_credit - idle_credit[p],
-          env.fab.link[0][p].idle_without_credit - idle_starved[p]
-      );
-    for (int s = 0; s < M_STREAMS; s++)
-      $display(
-          "adaptive: stream %0d of A accepted %0d beats, stream %0d of B took %0d beats",
-          s,
-          env.inj[0].beats_accepted[s] - beats_in[s],
-          s,
-          env.ej[1].beats_taken[s] - beats_out[s]
-      );
-    fraction = real'(got) / real'(2 * window);
-    for (int s = 0; s < M_STREAMS; s++)
-      $display(
-          "adaptive: stream %0d of A held tready low %0d cycles on a first beat and %0d inside packets; stream %0d of B had tvalid low %0d cycles with tready high",
-          s,
-          env.inj[0].first_stalls[s] - stalls_first[s],
-          env.inj[0].inside_stalls[s] - stalls_inside[s],
-          s,
-          env.ej[1].idle_ready[s] - eject_idle[s]
-      );
-    for (int s = 0; s < M_STREAMS; s++)
-      $display(
-          "adaptive: stream %0d of A waited %0d cycles for the room bit of its next packet",
-          s,
-          env.inj[0].room_waits[s] - waits_room[s]
-      );
-    for (int p = 0; p < M_PORTS; p++)
-      $display(
-          "adaptive: fabric toward port %0d of B: %0d send slots blocked for lack of credit, %0d with nothing queued",
-          p,
-          env.fab.link[1][p].to_dut_blocked - b_blocked[p],
-          env.fab.link[1][p].to_dut_empty - b_empty[p]
-      );
-    $display(
-        "adaptive: %0d flits delivered at B in %0d cycles of %0d offered, fraction %0.4f (target 0.95)",
-        got, window, 2 * window, fraction);
-    $display(
-        "adaptive: payload 64 to 4096 bytes uniform in 64-byte steps, classes 0-3, ADAPT_WEIGHT 0x201, round trip 345 cycles");
-    need(fraction >= 0.95, $sformatf("delivered fraction %0.4f below 0.95", fraction));
-    env.drain(200000);
-    finish();
-  endtask
-
   // exact matching across the fabric: post then message, message then post, disabled context
   task match_exact();
     send_t  c;
@@ -767,7 +696,7 @@ class brg_top_tests;
     regs.push_back('{R_PORT_ENABLE, 32'hF, 32'hF});
     regs.push_back('{R_TIMEOUT, 32'h800, 32'hFFFF});
     regs.push_back('{R_ACK_TIMER, 32'h40, 32'hFFFF});
-    regs.push_back('{R_IRQ_ENABLE, 32'h0, 32'h1FFF});
+    regs.push_back('{R_IRQ_ENABLE, 32'h0, 32'h9FFF});
     same = 0;
     for (int n = 0; n < 28; n++) begin
       rw_t r;
@@ -901,9 +830,10 @@ class brg_top_tests;
     real rate;
     env.bringup();
     for (int s = 0; s < 2; s++) for (int p = 0; p < M_PORTS; p++) env.fab.link[s][p].duty = 2944;
+    foreach (env.fab.node[k]) env.fab.node[k].duty = 2944;
     env.fab.min_delay = 1100;
     env.fab.max_delay = 1100;
-    env.fab.c_ack_delay = 1100;
+    env.fab.node_ack_delay = 1100;
     env.inj[0].gap_pct = 0;
     env.evt[0].ready_pct = 100;
     warm = 3000;
@@ -1056,4 +986,6 @@ class brg_top_tests;
          "not every packet delivered and acked");
     finish();
   endtask
+`include "brg_top_tests_corner.svh"
+`include "brg_top_tests_cov.svh"
 endclass

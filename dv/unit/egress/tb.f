@@ -9,3 +9,4 @@ rtl/egress/brg_egress.sv
 rtl/adapt/brg_adapt.sv
 dv/unit/egress/tb_brg_adapt_check.sv
 dv/unit/egress/tb_brg_egress.sv
+dv/cover/brg_cover_egress.sv

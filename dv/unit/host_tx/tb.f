@@ -5,4 +5,5 @@ rtl/lib/brg_fifo_ram.sv
 rtl/lib/brg_rr_arb.sv
 rtl/lib/brg_free_list.sv
 -f rtl/host_tx/host_tx.f
++incdir+dv/unit/host_tx
 dv/unit/host_tx/tb_host_tx.sv

@@ -1087,6 +1087,8 @@ module tb_host_tx;
     end
   endtask
 
+  `include "tests_cov.svh"
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1144,6 +1146,8 @@ module tb_host_tx;
       end
       "reset": test_reset();
       "room_pending": test_room_pending();
+      "pad_stall": test_pad_stall();
+      "event_stall": test_event_stall();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     final_checks();

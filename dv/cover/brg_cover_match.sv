@@ -1,0 +1,126 @@
+module brg_cover_match
+  import brg_pkg::*;
+#(
+    parameter int NUM_POST_LISTS  = 4,
+    parameter int NUM_UNEXP_LISTS = 3,
+    parameter int POST_LEN_W      = 5,
+    parameter int UNEXP_LEN_W     = 14
+) (
+    input logic                                        i_clk,
+    input logic                                        i_rst_n,
+    input logic                                        post_bin_rd_en,
+    input logic [ NUM_POST_LISTS-1:0][ POST_LEN_W-1:0] post_bin_len,
+    input logic                                        unexp_bin_rd_en,
+    input logic [NUM_UNEXP_LISTS-1:0][UNEXP_LEN_W-1:0] unexp_bin_len,
+    input logic                                        o_evt_valid,
+    input logic                                        i_evt_ready,
+    input evt_t                                        o_evt
+);
+
+  // chain lengths seen by the bin reads
+  covergroup cg_chain with function sample (int length);
+    cp_length: coverpoint length {bins length[] = {[0 : CHAIN_LIMIT]};}
+  endgroup
+
+  cg_chain cover_post_chain = new;
+  cg_chain cover_unexp_chain = new;
+
+  logic post_read_r;
+  logic unexp_read_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      post_read_r  <= 1'b0;
+      unexp_read_r <= 1'b0;
+    end else begin
+      post_read_r  <= post_bin_rd_en;
+      unexp_read_r <= unexp_bin_rd_en;
+      if (post_read_r) begin
+        for (int i = 0; i < NUM_POST_LISTS; i++) begin
+          cover_post_chain.sample(int'(post_bin_len[i]));
+        end
+      end
+      if (unexp_read_r) begin
+        for (int l = 0; l < NUM_UNEXP_LISTS; l++) begin
+          cover_unexp_chain.sample(int'(unexp_bin_len[l]));
+        end
+      end
+    end
+  end
+
+  // hand-off causes
+  evt_handoff_t evt_handoff;
+
+  assign evt_handoff = evt_handoff_t'(o_evt.body);
+
+  covergroup cg_handoff with function sample (handoff_reason_e reason);
+    cp_reason: coverpoint reason {
+      bins chain = {HOFF_CHAIN};
+      bins posted_full = {HOFF_POSTED};
+      bins unexp_full = {HOFF_UNEXP};
+    }
+  endgroup
+
+  cg_handoff cover_handoff = new;
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && o_evt_valid && i_evt_ready && (o_evt.kind == EVT_HANDOFF)) begin
+      cover_handoff.sample(evt_handoff.reason);
+    end
+  end
+
+endmodule
+
+module brg_cover_purge (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic hdr_wait,
+    input logic row_wait
+);
+
+  // purge waiting on a lock held by an operation
+  covergroup cg_purge_wait with function sample (logic [1:0] lock);
+    cp_lock: coverpoint lock {
+      bins header = {2'b01};
+      bins row = {2'b10};
+    }
+  endgroup
+
+  cg_purge_wait cover_purge_wait = new;
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n) begin
+      if (hdr_wait) begin
+        cover_purge_wait.sample(2'b01);
+      end
+      if (row_wait) begin
+        cover_purge_wait.sample(2'b10);
+      end
+    end
+  end
+
+endmodule
+
+bind brg_match brg_cover_match #(
+    .NUM_POST_LISTS (NUM_INDEX),
+    .NUM_UNEXP_LISTS(NUM_HASHED),
+    .POST_LEN_W     (LEN_W),
+    .UNEXP_LEN_W    (ULEN_W)
+) u_cover_match (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .post_bin_rd_en (post_bin_rd_en),
+    .post_bin_len   (post_bin_len),
+    .unexp_bin_rd_en(unexp_bin_rd_en),
+    .unexp_bin_len  (unexp_bin_len[NUM_HASHED-1:0]),
+    .o_evt_valid    (o_evt_valid),
+    .i_evt_ready    (i_evt_ready),
+    .o_evt          (o_evt)
+);
+
+bind brg_mctl_purge brg_cover_purge u_cover_purge (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .hdr_wait(i_at_late && (state_r == ST_HDR_LOCK) && hdr_clash),
+    .row_wait(i_at_late && (state_r == ST_ROW_LOCK) && row_clash)
+);

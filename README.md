@@ -29,7 +29,7 @@ egress, the fabric model, ingress, matching, ejection, and acks back to the
 sender. Matching handles exact and wildcard posts, messages, context enable,
 hand-off detection at the chain limit or a full store, and flow resume. Cancel,
 disable with its purge, hand-off completion and context resume are built. Units synthesized one at a time on ASAP7 (`make synth UNIT=...`,
-outside CI) meet 575 MHz except the egress, the ingress and host injection;
+outside CI) meet 575 MHz except the ingress;
 the full design has not been synthesized. The full list is in
 [doc/known_issues.rst](doc/known_issues.rst).
 
@@ -65,14 +65,13 @@ is part of CI.
 
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
-| injection latency, idle port with credits | 14 cycles unordered, 16 ordered | 10 unordered, 10 ordered | `make test` (top lat_inject) |
+| injection latency, idle port with credits | 14 cycles unordered, 16 ordered | 12 unordered, 12 ordered | `make test` (top lat_inject) |
 | ejection latency without matching | 10 cycles | 6 | `make test` (top lat_eject) |
-| matching engine share of matched ejection, chains of at most 2 | 9 of the 16 cycles | 6 | `make test` (unit/match latency_short) |
-| matching engine share at chains of 16 | 29 of the 36 cycles | 20 | `make test` (unit/match latency_long) |
+| matching engine share of matched ejection, chains of at most 2 | 9 of the 16 cycles | 5 from the handshake, 9 from the offer | `make test` (unit/match latency_short, unit/match_smoke latency) |
+| matching engine share at chains of 16 | 29 of the 36 cycles | 19 from the handshake, 23 from the offer | `make test` (unit/match latency_long, unit/match_smoke latency) |
 | match rate over 64 contexts, chains of at most 2 | one decision per 4 cycles | one per 4.0 cycles | `make test` (unit/match match_rate) |
 | dispatch, two-flit packets at full host rate | one packet per cycle | 6,000 packets in 6,000 cycles | `make test` (top dispatch_rate) |
-| adaptive injection, one port's credit return at a quarter | 95% of 588.8 Gb/s | 93.5% (missed) | `make test` (top adaptive, known failing) |
-
-The matched ejection latency from fabric flit to host header beat (16 and 36
-cycles) has not been measured at the top level; the rows above give the
-matching engine's share only.
+| matched ejection latency, fabric flit to host header beat, chains of at most 2 | 16 cycles | 16 | `make test` (top lat_match_short) |
+| matched ejection latency at chains of 16 | 36 cycles | 30 | `make test` (top lat_match_long) |
+| adaptive injection, uniform destinations, one port's credit return at a quarter | 95% of 588.8 Gb/s | 100.2% | `make test` (top adaptive) |
+| ejection efficiency, all traffic of both host streams to one node | none | 96.5% | `make test` (top eject_rate) |
