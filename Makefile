@@ -198,6 +198,7 @@ coverage: test
 include model/model.mk
 include dv/mutants/mutants.mk
 include syn/syn.mk
+include formal/formal.mk
 
 format:
 	verible-verilog-format --inplace $$(find rtl dv -type f \( -name '*.sv' -o -name '*.svh' \))

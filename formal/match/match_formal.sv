@@ -1,0 +1,431 @@
+module match_formal
+  import brg_pkg::*;
+#(
+    localparam int PORTS = 2,
+    localparam int CONTEXTS = 2,
+    localparam int POSTS = 4,
+    localparam int HEADERS = 4,
+    localparam int KEY_W = 2,
+    localparam int RESULT_DEPTH = 4,
+    localparam int EVENT_DEPTH = 16,
+    localparam int STAMP_W = 8,
+    localparam int RESULT_LIMIT = 29
+) (
+    input logic                        i_clk,
+    input logic [PORTS-1:0]            i_mreq_valid,
+    input logic [PORTS-1:0]            i_mreq_ctx,
+    input logic [PORTS-1:0][KEY_W-1:0] i_mreq_rank,
+    input logic [PORTS-1:0][KEY_W-1:0] i_mreq_tag,
+    input logic                        i_cmd_valid,
+    input logic                        i_cmd_ctx,
+    input logic [KEY_W-1:0]            i_cmd_rank,
+    input logic [KEY_W-1:0]            i_cmd_tag,
+    input logic                        i_cmd_any_src,
+    input logic                        i_cmd_any_tag,
+    input logic [SEQ_W-1:0]            i_seq,
+    input logic                        i_evt_ready
+);
+
+  typedef struct packed {
+    logic             ctx;
+    logic [KEY_W-1:0] rank;
+    logic [KEY_W-1:0] tag;
+    logic             any_src;
+    logic             any_tag;
+    logic [7:0]       cookie;
+  } post_t;
+
+  typedef struct packed {
+    logic               ctx;
+    logic [KEY_W-1:0]   rank;
+    logic [KEY_W-1:0]   tag;
+    logic [STAMP_W-1:0] stamp;
+  } header_t;
+
+  typedef struct packed {
+    logic                port;
+    logic [TICKET_W-1:0] ticket;
+    match_status_e       status;
+    logic [HANDLE_W-1:0] handle;
+    logic [7:0]          issued;
+  } result_t;
+
+  typedef struct packed {
+    logic               ctx;
+    logic [7:0]         cookie;
+    logic [STAMP_W-1:0] stamp;
+  } event_t;
+
+  logic                 first_r = 1'b1;
+  logic                 rst_n;
+  logic                 init_done;
+  logic     [PORTS-1:0] mreq_valid;
+  mreq_t    [PORTS-1:0] mreq;
+  logic     [PORTS-1:0] mreq_ready;
+  logic                 cmd_valid;
+  logic                 cmd_ready;
+  rcmd_t                cmd;
+  logic                 mres_valid;
+  mres_t                mres;
+  logic                 evt_valid;
+  evt_t                 evt;
+  evt_ctx_t             evt_body;
+
+  always_ff @(posedge i_clk) begin
+    first_r <= 1'b0;
+  end
+
+  assign rst_n = !first_r;
+
+  match_dut u_dut (
+      .i_clk       (i_clk),
+      .i_rst_n     (rst_n),
+      .i_run       (1'b1),
+      .o_init_done (init_done),
+      .i_mreq_valid(mreq_valid),
+      .i_mreq      (mreq),
+      .o_mreq_ready(mreq_ready),
+      .i_cmd_tvalid(cmd_valid),
+      .o_cmd_tready(cmd_ready),
+      .i_cmd_tdata (cmd),
+      .o_mres_valid(mres_valid),
+      .o_mres      (mres),
+      .i_mdlv_valid('0),
+      .i_mdlv      ('0),
+      .o_evt_valid (evt_valid),
+      .o_evt       (evt),
+      .i_evt_ready (i_evt_ready)
+  );
+
+  // ghost age lists, oldest first, and the outcomes still due
+  post_t   [       POSTS-1:0]               post_r;
+  logic    [             2:0]               post_count_r;
+  header_t [     HEADERS-1:0]               header_r;
+  logic    [             2:0]               header_count_r;
+  logic    [    CONTEXTS-1:0]               active_r;
+  logic    [             1:0]               enabled_r;
+  logic    [     STAMP_W-1:0]               stamp_r;
+  logic    [             7:0]               cookie_r;
+  logic    [       PORTS-1:0][TICKET_W-1:0] ticket_r;
+  logic    [             7:0]               cycle_r;
+  result_t [RESULT_DEPTH-1:0]               result_r;
+  logic    [             2:0]               result_count_r;
+  event_t  [ EVENT_DEPTH-1:0]               event_r;
+  logic    [             4:0]               event_count_r;
+
+  // offers held until taken
+  logic    [       PORTS-1:0]               held_r;
+  logic    [       PORTS-1:0]               held_ctx_r;
+  logic    [       PORTS-1:0][   KEY_W-1:0] held_rank_r;
+  logic    [       PORTS-1:0][   KEY_W-1:0] held_tag_r;
+  logic                                     cmd_held_r;
+  logic                                     cmd_ctx_r;
+  logic    [       KEY_W-1:0]               cmd_rank_r;
+  logic    [       KEY_W-1:0]               cmd_tag_r;
+  logic                                     cmd_any_src_r;
+  logic                                     cmd_any_tag_r;
+  logic    [       SEQ_W-1:0]               cmd_seq_r;
+  logic    [       PORTS-1:0]               msg_ctx;
+  logic    [       PORTS-1:0][   KEY_W-1:0] msg_rank;
+  logic    [       PORTS-1:0][   KEY_W-1:0] msg_tag;
+  logic                                     post_ctx;
+  logic    [       KEY_W-1:0]               post_rank;
+  logic    [       KEY_W-1:0]               post_tag;
+  logic                                     post_any_src;
+  logic                                     post_any_tag;
+  logic    [       SEQ_W-1:0]               enable_seq;
+
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      msg_ctx[p]  = held_r[p] ? held_ctx_r[p] : i_mreq_ctx[p];
+      msg_rank[p] = held_r[p] ? held_rank_r[p] : i_mreq_rank[p];
+      msg_tag[p]  = held_r[p] ? held_tag_r[p] : i_mreq_tag[p];
+    end
+    post_ctx = cmd_held_r ? cmd_ctx_r : i_cmd_ctx;
+    post_rank = cmd_held_r ? cmd_rank_r : i_cmd_rank;
+    post_tag = cmd_held_r ? cmd_tag_r : i_cmd_tag;
+    post_any_src = cmd_held_r ? cmd_any_src_r : i_cmd_any_src;
+    post_any_tag = cmd_held_r ? cmd_any_tag_r : i_cmd_any_tag;
+    enable_seq = cmd_held_r ? cmd_seq_r : i_seq;
+  end
+
+  // oldest eligible entry for each offer
+  logic [PORTS-1:0]      msg_hit;
+  logic [PORTS-1:0][1:0] msg_pos;
+  logic                  post_hit;
+  logic [      1:0]      post_pos;
+  logic                  enabling;
+  logic [PORTS-1:0]      msg_take;
+  logic                  cmd_take;
+  logic                  result_pop;
+  logic                  event_pop;
+
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      msg_hit[p] = 1'b0;
+      msg_pos[p] = '0;
+      for (int i = POSTS - 1; i >= 0; i--) begin
+        if (3'(i) < post_count_r && post_r[i].ctx == msg_ctx[p]
+            && (post_r[i].any_src || post_r[i].rank == msg_rank[p])
+            && (post_r[i].any_tag || post_r[i].tag == msg_tag[p])) begin
+          msg_hit[p] = 1'b1;
+          msg_pos[p] = 2'(i);
+        end
+      end
+    end
+    post_hit = 1'b0;
+    post_pos = '0;
+    for (int i = HEADERS - 1; i >= 0; i--) begin
+      if (3'(i) < header_count_r && header_r[i].ctx == post_ctx
+          && (post_any_src || header_r[i].rank == post_rank)
+          && (post_any_tag || header_r[i].tag == post_tag)) begin
+        post_hit = 1'b1;
+        post_pos = 2'(i);
+      end
+    end
+  end
+
+  // context 0 and then context 1 are enabled before any post, and messages
+  // may come from the start. An offer stays until taken, and a new one is made
+  // only while its store has room for it and every offer held, so that no
+  // context is handed off.
+  assign enabling = enabled_r != 2'd2;
+
+  always_comb begin
+    logic [2:0] room;
+    room = 3'(HEADERS) - header_count_r;
+    for (int p = 0; p < PORTS; p++) begin
+      if (held_r[p]) begin
+        room = room - 1'b1;
+      end
+    end
+    for (int p = 0; p < PORTS; p++) begin
+      mreq_valid[p] = held_r[p];
+      if (!held_r[p] && i_mreq_valid[p] && rst_n && room != '0) begin
+        mreq_valid[p] = 1'b1;
+        room = room - 1'b1;
+      end
+      mreq[p] = '0;
+      mreq[p].ctx = CTX_W'(msg_ctx[p]);
+      mreq[p].rank = RANK_W'(msg_rank[p]);
+      mreq[p].tag = TAG_W'(msg_tag[p]);
+      mreq[p].port = PORT_W'(p);
+      mreq[p].ticket = ticket_r[p];
+    end
+    cmd_valid = cmd_held_r || (i_cmd_valid && rst_n && (enabling || post_count_r != 3'(POSTS)));
+    cmd = '0;
+    if (enabling) begin
+      cmd.op = RCMD_CTX_ENABLE;
+      cmd.ctx = CTX_W'(enabled_r[0]);
+      cmd.cookie = enable_seq;
+    end else begin
+      cmd.op = RCMD_POST;
+      cmd.ctx = CTX_W'(post_ctx);
+      cmd.rank = RANK_W'(post_rank);
+      cmd.tag = TAG_W'(post_tag);
+      cmd.any_src = post_any_src;
+      cmd.any_tag = post_any_tag;
+      cmd.cookie = POST_COOKIE_W'(cookie_r);
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      msg_take[p] = mreq_valid[p] && mreq_ready[p];
+    end
+  end
+
+  assign cmd_take   = cmd_valid && cmd_ready;
+  assign result_pop = mres_valid && result_count_r != '0;
+  assign event_pop  = evt_valid && i_evt_ready && event_count_r != '0;
+
+  // the engine takes effect in handshake order, so the ghost moves at the
+  // handshake and the outcome it predicts is queued until the engine reports it
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      post_count_r   <= '0;
+      header_count_r <= '0;
+      active_r       <= '0;
+      enabled_r      <= '0;
+      stamp_r        <= '0;
+      cookie_r       <= '0;
+      ticket_r       <= '0;
+      cycle_r        <= '0;
+      result_count_r <= '0;
+      event_count_r  <= '0;
+      held_r         <= '0;
+      cmd_held_r     <= 1'b0;
+    end else begin
+      post_t   [       POSTS-1:0] posts;
+      header_t [     HEADERS-1:0] headers;
+      logic    [             2:0] post_count;
+      logic    [             2:0] header_count;
+      result_t [RESULT_DEPTH-1:0] results;
+      logic    [             2:0] result_count;
+      event_t  [ EVENT_DEPTH-1:0] events;
+      logic    [             4:0] event_count;
+      result_t                    result;
+
+      posts = post_r;
+      headers = header_r;
+      post_count = post_count_r;
+      header_count = header_count_r;
+      results = result_r;
+      result_count = result_count_r;
+      events = event_r;
+      event_count = event_count_r;
+
+      if (result_pop) begin
+        results = results >> $bits(result_t);
+        result_count = result_count - 1'b1;
+      end
+      if (event_pop) begin
+        events = events >> $bits(event_t);
+        event_count = event_count - 1'b1;
+      end
+
+      for (int p = 0; p < PORTS; p++) begin
+        if (msg_take[p]) begin
+          result = '0;
+          result.port = 1'(p);
+          result.ticket = ticket_r[p];
+          result.issued = cycle_r;
+          if (!active_r[msg_ctx[p]]) begin
+            result.status = MST_NOT_MATCHED;
+          end else if (msg_hit[p]) begin
+            result.status = MST_MATCHED;
+            result.handle = HANDLE_W'(posts[msg_pos[p]].cookie);
+            for (int i = 0; i < POSTS - 1; i++) begin
+              if (i >= 32'(msg_pos[p])) begin
+                posts[i] = posts[i+1];
+              end
+            end
+            post_count = post_count - 1'b1;
+          end else begin
+            result.status = MST_UNEXPECTED;
+            result.handle = HANDLE_W'(stamp_r);
+            headers[header_count[1:0]] = '{
+                ctx: msg_ctx[p],
+                rank: msg_rank[p],
+                tag: msg_tag[p],
+                stamp: stamp_r
+            };
+            header_count = header_count + 1'b1;
+            stamp_r <= stamp_r + 1'b1;
+          end
+          if (result_count != 3'(RESULT_DEPTH)) begin
+            results[result_count[1:0]] = result;
+            result_count = result_count + 1'b1;
+          end
+          ticket_r[p] <= ticket_r[p] + 1'b1;
+        end
+      end
+
+      if (cmd_take && enabling) begin
+        active_r[enabled_r[0]] <= 1'b1;
+        enabled_r <= enabled_r + 1'b1;
+      end else if (cmd_take) begin
+        if (post_hit) begin
+          if (event_count != 5'(EVENT_DEPTH)) begin
+            events[event_count[3:0]] = '{
+                ctx: post_ctx,
+                cookie: cookie_r,
+                stamp: headers[post_pos].stamp
+            };
+            event_count = event_count + 1'b1;
+          end
+          for (int i = 0; i < HEADERS - 1; i++) begin
+            if (i >= 32'(post_pos)) begin
+              headers[i] = headers[i+1];
+            end
+          end
+          header_count = header_count - 1'b1;
+        end else begin
+          posts[post_count[1:0]] = '{
+              ctx: post_ctx,
+              rank: post_rank,
+              tag: post_tag,
+              any_src: post_any_src,
+              any_tag: post_any_tag,
+              cookie: cookie_r
+          };
+          post_count = post_count + 1'b1;
+        end
+        cookie_r <= cookie_r + 1'b1;
+      end
+
+      post_r <= posts;
+      header_r <= headers;
+      post_count_r <= post_count;
+      header_count_r <= header_count;
+      result_r <= results;
+      result_count_r <= result_count;
+      event_r <= events;
+      event_count_r <= event_count;
+      cycle_r <= cycle_r + 1'b1;
+
+      for (int p = 0; p < PORTS; p++) begin
+        held_r[p] <= mreq_valid[p] && !mreq_ready[p];
+        held_ctx_r[p] <= msg_ctx[p];
+        held_rank_r[p] <= msg_rank[p];
+        held_tag_r[p] <= msg_tag[p];
+      end
+      cmd_held_r <= cmd_valid && !cmd_ready;
+      cmd_ctx_r <= post_ctx;
+      cmd_rank_r <= post_rank;
+      cmd_tag_r <= post_tag;
+      cmd_any_src_r <= post_any_src;
+      cmd_any_tag_r <= post_any_tag;
+      cmd_seq_r <= enable_seq;
+    end
+  end
+
+  assign evt_body = evt_ctx_t'(evt.body);
+
+  always_ff @(posedge i_clk) begin
+    if (rst_n) begin
+      // one operation per decision
+      assert ($countones({msg_take, cmd_take}) <= 1);
+
+      // a message gets one result, in handshake order, from the oldest
+      // eligible post of its context or as an unexpected entry with the next
+      // stamp
+      if (mres_valid) begin
+        assert (result_count_r != '0);
+        assert (mres.port == PORT_W'(result_r[0].port) && mres.ticket == result_r[0].ticket
+            && mres.status == result_r[0].status);
+        if (result_r[0].status != MST_NOT_MATCHED) begin
+          assert (mres.handle == result_r[0].handle);
+        end
+      end
+
+      // a post that finds a header takes the oldest eligible one, and the
+      // engine raises no other event
+      if (evt_valid) begin
+        assert (event_count_r != '0);
+        assert (evt.kind == EVT_MATCH && evt_body.ctx == CTX_W'(event_r[0].ctx)
+            && evt_body.cookie == POST_COOKIE_W'(event_r[0].cookie)
+            && evt_body.stamp == HANDLE_W'(event_r[0].stamp) && evt_body.rsvd == '0);
+      end
+
+      // results are due within the chain-of-16 latency
+      if (result_count_r != '0) begin
+        assert (8'(cycle_r - result_r[0].issued) <= 8'(RESULT_LIMIT));
+      end
+
+      // the ghost queues never overflow
+      if (msg_take != '0) begin
+        assert (result_count_r != 3'(RESULT_DEPTH));
+      end
+      if (cmd_take && !enabling && post_hit) begin
+        assert (event_count_r != 5'(EVENT_DEPTH));
+      end
+
+      // nothing is taken before the init sweep ends
+      if (!init_done) begin
+        assert (msg_take == '0 && !cmd_take);
+      end
+    end
+  end
+
+endmodule
