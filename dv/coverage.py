@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
 """Line, branch and cover-point coverage of the RTL over the test runs of make test.
 
-usage: dv/coverage.py SIM_DIR TEST_LIST... > report
-Reads one coverage data file per test line, sums the points over tests and
+usage: dv/coverage.py SIM_DIR TEST_LIST [KNOWN_FAILING] > report
+Reads one coverage data file per test line (a known failing test that stopped
+before writing one is reported and left out), sums the points over tests and
 instances, drops the points listed in dv/coverage_exclusions.tsv and fails below
 the line and branch targets or on a cover point that was never hit.
 """
@@ -71,6 +72,7 @@ def excluded(rules, point):
 def main():
     sim_dir, lists = sys.argv[1], sys.argv[2:]
     tests = test_lines(lists)
+    optional = test_lines(lists[1:2])
     if not tests:
         sys.exit("coverage: no test lines")
     counts = collections.Counter()
@@ -78,7 +80,10 @@ def main():
     for tb, test, seed in tests:
         path = os.path.join(sim_dir, tb, f"{test}.{seed}.dat")
         if not os.path.exists(path):
-            missing.append(f"{tb} {test} {seed}")
+            if (tb, test, seed) in optional:
+                print(f"coverage: known failing test {tb} {test} {seed} wrote no data")
+            else:
+                missing.append(f"{tb} {test} {seed}")
             continue
         for raw in open(path, errors="replace"):
             if raw.startswith("#"):
@@ -88,7 +93,16 @@ def main():
                 sys.exit(f"coverage: unparsed line in {path}: {raw[:80]!r}")
             item = fields(match.group(1))
             kind = item.get("t", "")
-            if kind in ("line", "branch"):
+            if kind == "line":
+                # a block point covers the source lines of its span
+                if not item.get("f", "").startswith("rtl/"):
+                    continue
+                for part in item.get("S", item["l"]).split(","):
+                    low, _, high = part.partition("-")
+                    for line in range(int(low), int(high or low) + 1):
+                        counts[("line", item["f"], line, "")] += int(match.group(2))
+                continue
+            if kind == "branch":
                 if not item.get("f", "").startswith("rtl/"):
                     continue
                 key = (kind, item["f"], int(item["l"]), item.get("n", "") + item.get("o", ""))
