@@ -33,7 +33,8 @@ matching engine's purge. The last column names the tests by their folder below `
        INIT_ACK is dropped.
      - Murphi link model (make model); unit/egress egress (its init_repeat,
        fresh_init, restart and link_down parts); unit/ingress init_repeat, peer_restart; top
-       init_drop, reset_traffic
+       init_drop, reset_traffic; formal credit (make formal, ingress side,
+       single-flit packets, bounded to 26 cycles)
    * - 2
      - A link drops in the middle of a MSG packet that was already matched.
        Dropping it loses the consumed post and shifts later results, and an
@@ -228,7 +229,8 @@ matching engine's purge. The last column names the tests by their folder below `
        a waiting ingress sends the INIT on every control flit and holds its
        returns.
      - Murphi link model (make model); unit/egress egress (its init_repeat
-       and conservation parts)
+       and conservation parts); formal credit (make formal, the ingress
+       holding its returns, bounded to 26 cycles)
    * - 24
      - Returns that belong to an INIT from before a reset reach the egress
        after it and inflate its counters.

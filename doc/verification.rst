@@ -579,21 +579,28 @@ and logs are in ``build/formal``.
 ========  =====================  ==========================================  ==============  =========
 Proof     Unit and size          Properties                                  Engine, depth   Result
 ========  =====================  ==========================================  ==============  =========
-order     ``brg_ord_tbl``,       Packets of one flow are delivered in        smtbmc          pass, 93 s
+order     ``brg_ord_tbl``,       Packets of one flow are delivered in        smtbmc          pass, 129 s
           64 flows               injection order; a flow takes a new port    bitwuzla, 75
                                  only at count zero and without a kept pin;
                                  every lookup result of the tracked flow
                                  gives the count, pin, frozen and kept state
                                  with the events of its own cycle applied
-credit    ``brg_egress`` and     Credit conservation per port and VC         none            MISSING
-          ``brg_ingress``
-ingress   ``brg_ingress_buf``,   Every flit written leaves once, in order,   smtbmc          pass, 179 s
+credit    ``brg_ingress``,       Per pool, the harness sender's counter      smtbmc          pass, 97 s
+          8 flits, 2 reserved    plus the returns on their way to it equals  bitwuzla, 26
+          per VC                 the sender's credit view rebuilt at the
+                                 ingress ports; that view plus the pending
+                                 returns never exceeds the pool, never goes
+                                 negative, and fills the pool once the link
+                                 and buffer are idle; no flit overruns its
+                                 pool; an INIT never advertises more than
+                                 the pool
+ingress   ``brg_ingress_buf``,   Every flit written leaves once, in order,   smtbmc          pass, 207 s
           8 slots, 8 synthetic   by the read that reaches it and with its    bitwuzla, 11
           tails                  descriptor; every real flit returns one
                                  credit of its pool and VC within two
                                  cycles and a synthetic tail none; queue
                                  heads follow the flit counts
-match     ``brg_match``,         A message takes the oldest eligible post    smtbmc          pass, 142 s
+match     ``brg_match``,         A message takes the oldest eligible post    smtbmc          pass, 183 s
           2 ports, 2 contexts,   of its context and a post the oldest        bitwuzla, 40
           4 posted and 4         eligible header, with wildcards and with
           unexpected entries,    two contexts sharing every bin; each entry
@@ -601,7 +608,7 @@ match     ``brg_match``,         A message takes the oldest eligible post    smt
                                  order within 29 cycles, an unexpected one
                                  with the next arrival stamp, and the only
                                  events are the MATCH events predicted
-eject     ``brg_eject``,         A complete packet at a queue head is        smtbmc          pass, 92 s
+eject     ``brg_eject``,         A complete packet at a queue head is        smtbmc          pass, 71 s
           2 ports, packets of    delivered within 24 cycles while its        bitwuzla, 16
           at most 2 flits        stream is ready; each packet is delivered
                                  once; reads only from queues with a flit
@@ -624,6 +631,40 @@ order
     the proof uses 64 flows instead of 8. Its init sweep takes 64 of the 75
     cycles, so the properties are checked over the 11 cycles of traffic after
     it, which cover the forwarding paths but not a count that wraps.
+
+credit
+    The proof covers the ingress alone. The pair with ``brg_egress`` adds the
+    egress buffer, output queue and CRC stage, while the ingress alone takes
+    97 seconds at 26 cycles and its 27th cycle alone took longer than that,
+    so the pair would not fit the time limit at a useful depth. A harness
+    sender keeps the egress counters by the Link protocol of the interface
+    specification. It sets them from an INIT, answers with an INIT_ACK, sends
+    data only after a control flit without INIT, spends a reserved credit
+    first, adds returns, and clears everything while the link is down. The
+    ingress's control flits reach it in order after one or two cycles and are
+    lost when the link goes down. Data are single-flit packets with a valid
+    header CRC on all three VCs, from two source nodes so that both streams
+    fill. The link goes down and up and a peer restart comes at any time.
+    Eject reads take non-empty queues of either stream, ack flits are taken
+    at any time, and events at once. The peer's own INIT rides on control
+    flits with sequence 1.
+
+    The harness sees only the ports, so it rebuilds the sender's view from
+    them. The view is set from the INIT whose INIT_ACK the ingress takes,
+    loses every data flit that arrives after it, and gains every return the
+    ingress sends. The pending returns are the return fields of the control
+    flit on offer, and occupancy is zero once no flit has arrived for 6
+    cycles and every queue and the ack output have been empty for 6 cycles,
+    which is when the equality is checked. ``formal/credit/credit_cover.sby``
+    (run with ``sby`` by hand) reaches, within the depth, a confirmed sender
+    with that check active after the INIT following reset (step 23). After
+    an epoch that sent data, it reaches the INIT_ACK of a peer restart taken
+    (step 20) and its sender confirmed with the check active (step 23), and
+    the INIT_ACK taken after the link went down and up (step 23). The sender
+    confirmed after a link restart is reached only at step 26, one beyond the
+    depth. Not covered are the egress RTL itself, packets of more than one
+    flit and packets cut by an INIT, the INIT repeat after 1,024 cycles, and
+    a reset of the sender.
 
 ingress
     Flits are written only while the sender holds a credit, counted from the
@@ -694,6 +735,12 @@ Bind module                        Bound to         Testbench         Properties
                                                                       match result, if a message) is read within
                                                                       1,072 cycles in which its stream is ready;
                                                                       reads only of non-empty queues
+``formal/sva/brg_credit_sva``      brg_ingress      ``unit/ingress``  the sender's credit view rebuilt at the
+                                                                      ports, plus the pending returns, never
+                                                                      exceeds a pool and fills it when idle; an
+                                                                      INIT never advertises more than the pool;
+                                                                      an overrun by the testbench drops the view
+                                                                      until the next INIT
 =================================  ===============  ================  ============================================
 
 The simulation bound of ``brg_eject_sva`` allows every other queue head of
@@ -706,62 +753,71 @@ Every test build is instrumented for line, branch and user coverage, and
 ``make coverage`` sums the data of all tests as the Build document describes
 (Coverage section). The targets are 90% of the line points and of the branch
 points of ``rtl/``, and every cover point hit. The figures below are from
-``make coverage`` over the tests of ``dv/tests.txt``, and the report lists the
+``make coverage`` over the tests of ``dv/tests.txt``, and its report lists the
 points not hit per file.
 
 =============  ==========  ======  ======  ======
 Measure        Hit         Total   Figure  Target
 =============  ==========  ======  ======  ======
-line points    @LH         @LT     @LP     90%
-branch points  @BH         @BT     @BP     90%
-cover points   @CH         @CT     @CP     all
+line points    1,767       1,767   100%    90%
+branch points  1,148       1,148   100%    90%
+cover points   56          56      all     all
 =============  ==========  ======  ======  ======
 
-@SNAPSHOT
+All 181 test runs of the list passed and wrote their data. A line point is a
+source line of a block that Verilator counts. Seven points on the four lines
+listed below are excluded. Without the exclusions the figures are 1,767 of
+1,768 lines (99.9%) and 1,151 of 1,154 branches (99.7%).
 
 The tests below were written for points that the other tests missed. Their
 expected values come from the unit documents and the testbench models.
 
-=========================  ===================================================
-Test                       Points reached
-=========================  ===================================================
-top posted_full            HANDOFF with reason posted full, and its hand-off
-                           at a full posted store
-top unexp_full             HANDOFF with reason unexpected full, and its
-                           hand-off at a full unexpected store
-unit/e2e                   ACK events disabled in EVENT_ENABLE. Acks must
-e2e_ack_events_off         free their IDs and release their flows with no
-                           ACK event.
-unit/host_tx event_stall   A length error while the previous event of the
-                           stream waits (event output ready 2% of cycles,
-                           20% bad commands, 50% length mismatches).
-unit/host_tx pad_stall     Early tlast on 4 KiB packets while the egress
-                           drains at 4% (no point of its own, see the
-                           exclusions)
-unit/ingress restart_wrap  Seventeen peer restarts. The fresh INIT sequence
-                           must run from 1 to 15 and wrap to 1.
-unit/ingress ack_checks    An ack flit that claims the exhausted shared pool
-                           (OVERRUN), ack flits without head or tail
-                           (dropped, returned, FRAMING) and a flit on VC 3
-                           (dropped, FRAMING), as the ingress unit document
-                           gives them.
-=========================  ===================================================
+===========================  =================================================
+Test                         Stimulus and points reached
+===========================  =================================================
+top posted_full              HANDOFF with reason posted full, and the hand-off
+                             at a full posted store
+top unexp_full               HANDOFF with reason unexpected full, and the
+                             hand-off at a full unexpected store
+unit/e2e e2e_ack_events_off  ACK events disabled in EVENT_ENABLE. Acks must
+                             free their IDs and release their flows with no
+                             ACK event.
+unit/host_tx event_stall     A length error while the previous event of the
+                             stream waits (event output ready in 2% of
+                             cycles, 20% bad commands, 50% length
+                             mismatches)
+unit/host_tx pad_stall       Early tlast on 4 KiB packets while the egress
+                             drains at 4%. It reaches no point of its own and
+                             backs the first exclusion below.
+unit/ingress restart_wrap    Seventeen peer restarts. The fresh INIT sequence
+                             must run from 1 to 15 and wrap to 1.
+unit/ingress ack_checks      An ack flit that claims the exhausted shared pool
+                             (OVERRUN), ack flits without head or tail
+                             (dropped, returned, FRAMING) and a flit on VC 3
+                             (dropped, FRAMING), as the ingress unit document
+                             gives them
+===========================  =================================================
 
 Points that no legal stimulus reaches are excluded in
 ``dv/coverage_exclusions.tsv``, each with its reason.
 
 ===================  ==========================================================
-Point                Reason
+Unit                 Point and reason
 ===================  ==========================================================
-brg_host_tx_front,   Padding after an early tlast never waits for a slot,
-padding slot wait    because the whole packet's space is reserved when its
+brg_host_tx_front    The padding after an early tlast never waits for a slot,
+                     because the whole packet's space is reserved when its
                      first beat is admitted. The assertion that a reserved
                      flit always has a free slot held in every test.
-brg_eject_engine,    The starvation counter of the idle-stream assertion
-starvation counter   (simulation only) saturates only in a cycle where that
-saturation           assertion fails.
-brg_mctl_purge,      The state case lists all 13 states, and the state
-default state arm    register is reset and only takes enum values.
+brg_eject_engine     The starvation counter of the idle-stream assertion
+                     (simulation only) saturates only in a cycle where that
+                     assertion fails.
+brg_mctl_purge       The default arm of the state case. The case lists all 13
+                     states, and the state register is reset and only takes
+                     enum values.
+brg_mctl_purge       The arm that ends the posted sweep at the last row with
+                     entries left. The sweep ends there only when the context
+                     holds no entry, as its assertion checks in every test, so
+                     the arm ahead of it always takes that cycle.
 ===================  ==========================================================
 
 Not covered

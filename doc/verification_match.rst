@@ -352,7 +352,7 @@ the others. Every test set is first run with select 0, the unchanged design,
 because a kill counts only against a passing baseline. Each row's tests then
 run with its select until one fails. A row that has no expression to put
 behind the select, or a testbench whose shared build fails, is planted as
-plain text in a copy of its own and built alone, as before. A line that has
+plain text in a copy of its own and built alone. A line that has
 moved is found by its old text. The verdicts are written to
 ``build/mutants/results.tsv``:
 
@@ -361,6 +361,9 @@ Verdict         Meaning
 ==============  ============================================================
 killed          a test failed, including by its cycle watchdog
 survived        every test passed
+equivalent      survived, listed in ``dv/mutants/equivalent.tsv`` with the
+                module to compare and the reason, and proved equal to the
+                unchanged module in this run
 waived          survived, and listed with a reason in
                 ``dv/mutants/waivers.tsv``
 known_survivor  survived, and listed with a reason in
@@ -374,8 +377,17 @@ no_test         no tests are mapped for the file
 baseline        the unchanged repository fails the mapped tests
 ==============  ============================================================
 
-The run fails unless every row is killed, waived or a known survivor, and at
-most two rows may be waived. A survivor needs a new test, or a proof by
-``eqy`` that the change is equivalent; until it has one it is a known survivor,
-which is reported on every run and does not fail it, like a known failing
-test. Rows are run four at a time (``MUTANT_JOBS``).
+The run fails unless every row is killed, equivalent, waived or a known
+survivor, and at most two rows may be waived. A survivor needs a new test, or
+a proof that the change is equivalent. The proof is run again on every run
+for each survivor listed in ``dv/mutants/equivalent.tsv``: Yosys reads the
+named module twice, from the repository and from a copy with the row
+applied, flattens both, maps their memories to flops, and proves every
+matched signal equal with ``equiv_make``, ``equiv_simple -seq 5`` and
+``equiv_induct -seq 5``. A row whose proof fails or times out stays
+survived. These passes are the ones ``eqy`` runs on each partition; ``eqy``
+itself splits brg_mctl into about 60,000 partitions, which takes far longer
+than one pass over the flattened module. Until a survivor has a test or a
+proof it is a known survivor, which is reported on every run and does not
+fail it, like a known failing test. Shared builds and rows built alone run
+``MUTANT_JOBS`` at a time (two by default, half the cores in CI).

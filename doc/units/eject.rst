@@ -148,6 +148,13 @@ Cycle   Action
 With the ingress (3 cycles) the first flit at the port reaches the host as a
 header beat in 6 cycles, against a target of 10. The testbench measures it.
 
+A request-VC MSG head that waits for its result is picked (cycle 0 above) in
+the cycle after the result arrives on ``i_mres``, so its header beat follows
+the result by 4 cycles. From the first flit at the fabric port to the header
+beat, the top-level tests ``lat_match_short`` (seeds 1 to 5) measure at most
+16 cycles against a target of 16, and ``lat_match_long`` (seed 1) measures at
+most 30 against 36.
+
 Timing
 ------
 
@@ -159,8 +166,12 @@ select into the queue state. Two changes keep it within one cycle:
 - The result valid bit of each request queue head is looked up (a 256:1
   select on the ticket) one cycle ahead and registered with the ticket it was
   looked up for. A head is a candidate only while its ticket equals the
-  registered one. A message whose result or whose place at the head is new
-  therefore waits one cycle more.
+  registered one. A result on ``i_mres`` whose port and ticket equal those of
+  a waiting head is compared directly in the same lookup stage and sets the
+  registered bit too, so that head is a candidate in the cycle after its
+  result, the first cycle in which its table entry can be read. A message
+  that is new at its queue head still waits one cycle for the lookup, which
+  costs a matched message nothing when its result arrives later.
 - The ingress grant comes from registers, so the request no longer waits for
   a grant that depends on it.
 
@@ -170,25 +181,32 @@ select into the queue state. Two changes keep it within one cycle:
    * - Figure
      - Earlier version
      - Two read ports
+     - Arriving result compared
    * - cells
      - 75,222
      - 77,620
+     - 77,951
    * - area (um2)
      - 13,201
      - 15,646
+     - 15,674
    * - macros (fakeregfile_128x64)
      - 8
+     - 16
      - 16
    * - worst setup slack after fanout repair (ps)
      - 239
      - 343
+     - 344
    * - worst path after repair
      - ``i_q_meta`` to the order queue pointer of engine 1
      - ``i_q_meta`` to ``o_rd_vc``
+     - ``i_q_meta`` to ``o_rd_req``
 
 The earlier figures are those of the synthesis manual, measured on an
 earlier version of the block. The second result table copy per port doubles
-the macros. The worst path runs
+the macros. The compare of an arriving result sits in the lookup stage and
+leaves the worst slack unchanged. The worst path runs
 from input to output, so it is timed with both port budgets of 348 ps, and it
 takes about 700 ps inside the block. ``make synth UNIT=brg_ingress`` gives
 the ingress side of the same path about 820 ps from its input. With a clock

@@ -4,7 +4,8 @@
 Each testbench is built once on a copy of the repository into which every row
 that maps to it is planted behind a run-time select (+mutant=<id>); select 0 is
 the unchanged design. A row whose line cannot be put behind a select is planted
-alone in a copy of its own and built separately. The product is never changed.
+alone in a copy of its own and built separately. The product is never changed. A survivor listed in equivalent.tsv counts only
+when Yosys proves the module with the row equal to the module without it.
 
 usage: dv/mutants/run.py [rtl path prefix | row id]
 """
@@ -45,6 +46,67 @@ def read_rows(select):
                 continue
             rows.append(row)
     return rows
+
+
+EQUIV_SCRIPT = """read_slang -D SYNTHESIS --ignore-assertions -f {root}/gold.f --top {top}
+prep -flatten -top {top}
+memory_map
+opt_clean
+rename {top} gold
+design -stash gold
+read_slang -D SYNTHESIS --ignore-assertions -f {root}/gate.f --top {top}
+prep -flatten -top {top}
+memory_map
+opt_clean
+rename {top} gate
+design -stash gate
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+equiv_make gold gate equiv
+hierarchy -top equiv
+equiv_simple -seq 5
+equiv_induct -seq 5
+equiv_status -assert
+"""
+
+
+def file_list(root, path="rtl/brg.f"):
+    """The design file list with its nested lists expanded, as absolute paths."""
+    out = []
+    for raw in open(os.path.join(root, path)):
+        words = raw.split("//")[0].split()
+        if not words:
+            continue
+        if words[0] == "-f":
+            out += file_list(root, words[1])
+        else:
+            out.append(os.path.join(root, words[0]))
+    return out
+
+
+def prove_equivalent(row, top, work):
+    """Formal equivalence of the module top with and without the row, by Yosys."""
+    base = os.path.join(work, f"equiv_{row['id']}")
+    for side in ("gold", "gate"):
+        shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(base, side, "rtl"))
+    path = os.path.join(base, "gate", row["file"])
+    lines = open(path).read().split("\n")
+    lines[row["at"] - 1] = row["new"]
+    with open(path, "w") as out:
+        out.write("\n".join(lines))
+    for side in ("gold", "gate"):
+        with open(os.path.join(base, f"{side}.f"), "w") as out:
+            out.write("\n".join(file_list(os.path.join(base, side))) + "\n")
+    with open(os.path.join(base, "equiv.ys"), "w") as out:
+        out.write(EQUIV_SCRIPT.format(root=base, top=top))
+    log = os.path.join(OUT, f"equiv_{row['id']}.log")
+    try:
+        done = subprocess.run(["yosys", "-q", "-l", log, os.path.join(base, "equiv.ys")],
+                              cwd=base, stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT,
+                              timeout=LIMIT)
+    except subprocess.TimeoutExpired:
+        return False
+    return done.returncode == 0 and "Equivalence successfully proven" in open(log).read()
 
 
 def read_notes(name):
@@ -247,12 +309,19 @@ def main():
         print("no rows selected")
         return 1
     waivers, known = read_notes("waivers.tsv"), read_notes("known_survivors.tsv")
+    equivalent = read_notes("equivalent.tsv")
     os.makedirs(OUT, exist_ok=True)
     work = tempfile.mkdtemp(prefix="brg_mutants_")
     results = {}
 
     def record(row, verdict, detail, line=None):
-        if verdict == "survived" and row["id"] in waivers:
+        if verdict == "survived" and row["id"] in equivalent:
+            top, reason = equivalent[row["id"]].split("\t", 1)
+            if prove_equivalent(row, top, work):
+                verdict, detail = "equivalent", f"proved on {top}: {reason}"
+            else:
+                detail = f"equivalence on {top} not proved, see equiv_{row['id']}.log"
+        elif verdict == "survived" and row["id"] in waivers:
             verdict, detail = "waived", waivers[row["id"]]
         elif verdict == "survived" and row["id"] in known:
             verdict, detail = "known_survivor", known[row["id"]]
@@ -354,7 +423,8 @@ def main():
     if counts.get("waived", 0) > 2:
         print("more than two waived survivors")
         return 1
-    bad = [k for k, v in results.items() if v[2] not in ("killed", "waived", "known_survivor")]
+    bad = [k for k, v in results.items()
+           if v[2] not in ("killed", "equivalent", "waived", "known_survivor")]
     return 1 if bad else 0
 
 

@@ -1,4 +1,4 @@
-  // a range of contexts of B, enabled
+  // enable a range of contexts of B
   task enable_range(int first, int count);
     for (int k = 0; k < count; k++) enable_ctx(1, first + k);
     env.wait_cycles(200);

@@ -10,3 +10,4 @@ rtl/lib/brg_free_list.sv
 dv/unit/ingress/tb_brg_rx.sv
 formal/sva/brg_ingress_buf_sva.sv
 formal/sva/brg_eject_sva.sv
+formal/sva/brg_credit_sva.sv

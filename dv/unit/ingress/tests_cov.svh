@@ -1,4 +1,4 @@
-// seventeen peer restarts: the INIT sequence runs 1 to 15 and wraps to 1
+// seventeen peer restarts, with the INIT sequence wrapping from 15 to 1
 task automatic test_restart_wrap();
   start();
   for (int k = 1; k <= 17; k++) begin
