@@ -4,83 +4,99 @@ Known issues
 Features not yet built
 ----------------------
 
-- The formal proofs (SymbiYosys) at the formal configuration and the coverage
-  target are not built.
-- ``make pnr`` has completed only for brg_adapt; the other units and a
-  reduced-size top have not been laid out, and the gate-level check from
-  unknown state in Icarus has not been run.
+- ``make pnr`` has completed only for brg_adapt. A reduced-size top level and
+  the other units have not been laid out, and the gate-level check of a
+  synthesized netlist (one top-level test, and leaving reset from unknown
+  state in Icarus) has not been run. Release 1.0 waits on both.
 
 Missed targets
 --------------
 
-- Adaptive injection misses its target after two rounds of fixes: with
-  588.8 Gb/s offered (both streams at full rate, 2 to 65 flits per packet,
-  request classes, unordered), one port's credit return at a quarter, a 600 ns
-  round trip and ADAPT_WEIGHT 0x201, 93.5% is delivered against 95% (top
-  adaptive, seed 1). The first round returned host buffer space per flit read
-  (host injection had held its room bit low while ports sat idle); the second
-  made ejection prefer complete packets on a port the other engine is not
-  reading. The remaining loss is at the receiving host ejection, which still
-  idles on some cycles while ingress buffers are full.
-- Per-unit synthesis (``make synth UNIT=...``, see the Synthesis document)
-  misses the 1,739 ps period in brg_egress (header CRC computed straight from
-  the buffer read), brg_ingress (header CRC) and brg_host_tx (the ID-available
-  input through the dispatch choice into the queue link update). The CRC
-  function has since been rewritten as one XOR mask per bit, which met timing
-  on its own, but the units have not been synthesized again, and the egress
-  still needs a register between its buffer read and the CRC. The full design
-  has not been synthesized.
-- The matched ejection latency from fabric flit to host header beat (16 cycles
-  at chains of at most 2, 36 at 16) is not measured at the top level; only the
-  matching engine's share is.
+- The full design misses 575 MHz. ``make synth`` (hierarchical synthesis of
+  the full-size brg_top on ASAP7) gives a worst setup slack of -674 ps after
+  fanout repair, with 10,261 failing endpoints (989,374 cells, 839 macros).
+  Every unit meets the period when synthesized alone, so the failing paths
+  cross units through ports driven by logic: the host dispatch flow update
+  through the flow table's busy answer into the dispatch start and the
+  allocation in the four egress buffers (-674 ps), the same cone into the
+  tracker's ID take (-562 ps and -191 ps) and the flow table (-350 ps), the
+  host skid buffer through class decode into its free list (-576 ps), the
+  matching purge into the free lists of both stores (-236 ps and -149 ps), the
+  register block's class map into the host free list (-73 ps), and the
+  ingress header stage into its link tables (-37 ps). None of these paths has
+  had a fix yet. Paths from ``i_rst_n`` are timed apart (135 ps), because the
+  reset tree is built at placement.
+
+Formal proofs
+-------------
+
+``make formal`` runs five proofs, all bounded (the depths are in the Formal
+proofs section of the verification document). None is unbounded: ``abc pdr``
+ran 5 to 10 minutes on the order, ingress, credit and ejection harnesses
+without converging.
+
+- The credit proof covers brg_ingress alone against a harness sender that
+  keeps the egress counters, not the egress RTL, for 26 cycles with
+  single-flit packets. Packets cut by an INIT, the 1,024-cycle INIT repeat
+  and a sender reset are not covered, and the sender confirmed after a link
+  restart is reached only at step 26, at the depth limit.
+- The order proof runs at 64 flows, because brg_ord_tbl's flag banks hold 32
+  flows per word and do not elaborate at the formal size of 8 flows. Of its
+  75 steps, 64 are the table's start-up sweep, so it covers 11 cycles of
+  traffic.
+- The ingress proof covers brg_ingress_buf alone for 11 steps; drops made in
+  the rest of brg_ingress are not covered.
+- The matching proof is bounded to 40 cycles (about three operations per
+  context) and assumes no hand-off, cancel, disable or resume. Those are
+  checked in the matching unit tests by the bind module, up to a context's
+  first such operation.
+- The ejection proof runs 16 steps with packets of at most two flits, too
+  short to reach its 24-cycle bound. The bound can hold for responses only:
+  complete responses are served before complete requests, so steady response
+  traffic can hold a complete request back without limit.
 
 Weaknesses
 ----------
 
-- These long paths were found by reading the RTL, not yet confirmed by synthesis of the
-  changed units: the dispatch decision of brg_host_tx (port choice, flow table,
-  egress room and ID inputs to the take and allocation outputs in one cycle),
-  the ingress-to-eject read grant, the matching issue decision and the walk
-  from a RAM output to the next address through key compare and bank
-  arbitration, and the 4,096-entry flop arrays with their read multiplexers in
-  brg_ord_tbl and brg_e2e.
-- An ingress port drops an ERROR event when its four-entry event queue is full,
-  because the link cannot be stalled; the error is still counted.
-- The matching purge handles one context at a time and takes a bin only in a
-  frame where no operation holds it, so steady traffic on its bins can hold it
-  back; a posted scan can take about 2,700 cycles.
 - At a hand-off the context's entries stay in the stores until RESUME_CTX
   purges them, so chains shared with other contexts stay long meanwhile.
-- No test reaches a matching queue head blocked by a purge lock; that check
-  rests on reasoning.
+- A purge that keeps meeting operations on a header's bins holds back every
+  post of every context for up to three frames until it takes the lock. The
+  purge bound of the specification is counted in frames, and a frame can run
+  past 18 cycles when walks collide in one bank after overflow placement.
+- The specification gives no time bound for HANDOFF_DONE; the top-level
+  testbench waits up to 10,000 cycles for an expected matching event.
+- With both ejection streams released together and twelve one-beat
+  NOT_MATCHED packets waiting for each, the 24 packets left in 22 cycles, so
+  each stream had idle beats while packets were present (top ctx_counters).
+  The ejection idle assertion checks only whole idle cycles beside a complete
+  packet at a granted read port, not a rate below one beat per cycle.
+- An ack flit read takes an ejection engine's read port when both engines are
+  reading, which can leave one idle beat on a stream at full rate.
+- Full host rate with ordered packets is measured only in the host injection
+  unit test, whose flow-table stand-in acknowledges a packet in the cycle its
+  update is presented; with acks held back four cycles it delivers 981 of
+  1,000 packets.
+- The per-context counters are not tested across their wrap at 2^32. A read
+  of CTX_STATE or CTX_NEXT_SEQ relies on the matching engine answering within
+  8 cycles (asserted); the register block has no time-out for it.
+- The flow table's four count tables take 128 macros, one per 128 entries.
+  The ingress buffer keeps a copy of its flit RAM per host stream (36 macros
+  per port).
 - The INIT rules of the link were model-checked without a control flit that
   carries both an INIT and an INIT_ACK, and without the ingress putting its
   INIT on the egress's INIT_ACK flit; the ingress and the top-level tests
-  cover both.
+  cover both. The free pipeline model covers one entry of a flow-table flag
+  word, one cookie per ACK event and a one-entry candidate queue.
 - Mutants (``make mutants``, deliberate one-line test bugs in
-  ``dv/mutants/mutants.tsv``): two survivors are waived as equivalent by
-  language semantics (rows 16 and 18, reasons in ``dv/mutants/waivers.tsv``)
-  and others are listed as known survivors
-  (``dv/mutants/known_survivors.tsv``): row 11 (the first post sequence is not
-  visible at the ports within the sequence limit), row 20 (changes only which
-  of two pending synthetic tails is closed first, an order the specification
-  leaves free), row 28 (the FRAMING counter for a head lost behind a pending
-  close is not checked by any test), and row 26 (the purge's header lock
-  defaults; it survives the purge tests too, so a test is needed). Rows 7, 29
-  and 32 survived their first test sets and are killed by tests added to them
-  (the purge tests and host_room).
-  None of the survivors was proved equivalent with eqy. Rows 5, 6 and 9 left
-  the table (lines changed, or the fault did not build) and rows 31 to 33 were
-  drawn to replace them.
+  ``dv/mutants/mutants.tsv``): rows 16 and 18 survive and are waived as
+  equivalent by language semantics (reasons in ``dv/mutants/waivers.tsv``),
+  not proved with eqy. Every other row is killed. Rows 34 to 41 were written
+  by hand for logic added after the draw (counter forwarding, flag-bank and
+  freed-generation forwarding, and the dispatch line that replaced row 13),
+  not drawn with the script.
 
 Failing tests
 -------------
 
-``make test`` runs these tests and reports them as known failures
-(``dv/known_failing.txt``); they do not fail the target.
-
-=========================  ====================================================
-Test                       Reason
-=========================  ====================================================
-top adaptive               93.5% delivered against the 95% target
-=========================  ====================================================
+None: ``dv/known_failing.txt`` is empty.

@@ -7,7 +7,7 @@ simulation, except that the two RAM wrappers are replaced by versions that
 place the PDK's memory macros. Synthesis and layout run outside CI and need the
 flow installed, with ``FLOW_HOME`` pointing to its ``flow`` folder.
 
-The full design is synthesized and timed as a whole. Layout is run on one unit
+The full design is synthesized module by module and timed as a whole. Layout is run on one unit
 at a time, or on a top level at reduced size, because the full design is far
 above the 40,000 cells that the flow can route in reasonable time. Every run
 uses the one configuration and constraint file described below.
@@ -25,7 +25,10 @@ File                            Contents
                                 ``ram_equiv`` targets, included by the top
                                 ``Makefile``
 ``syn/synth_timing.tcl``        timing after synthesis with high-fanout nets
-                                buffered
+                                buffered, per instance of the top, and the
+                                list of failing endpoints
+``syn/synth_units.py``          table of slack, cells and macros per instance,
+                                read from the timing log
 ``syn/pnr_report.tcl``          routed-net count and slack per corner after
                                 layout
 ``syn/ram/``                    synthesis RAM wrappers, macro selection
@@ -136,7 +139,7 @@ three or four buffer levels that the flow builds for one unit at the slow
 corner. It is the only figure in the constraints that depends on the layout.
 Because the real tree is faster at the fast corner, output hold at that corner
 is checked with some pessimism. No input is given a
-driving cell, and there is no timing exception.
+driving cell, and the constraints hold no timing exception.
 
 ==============================  ========
 Constraint                      Value
@@ -184,9 +187,42 @@ is the flow's own report. Synthesis leaves high-fanout nets unbuffered, and a
 net such as a row address that fans out to dozens of macros then takes
 nanoseconds, so ``syn/synth_timing.tcl`` repairs slew, capacitance and fanout
 as the floorplan step will, and times the design again. The second figure, with
-its start and end points, decides the result. The target fails if the flow
-fails or times out (one hour), if any figure is missing, or if the slack after
-repair is negative.
+its start and end points, decides the result. The flow's report and this
+second timing read the same netlist and run side by side. The target fails if
+the flow fails or times out (one hour, two for ``brg_top``), if any figure is
+missing, or if the slack after repair is negative.
+
+The reset net reaches nearly every flop, and it gets a real buffer tree only
+once the flops are placed. The second timing therefore times data paths only.
+Paths from ``i_rst_n`` are reported on their own line (``reset slack``) and
+left out of the slack after repair, the table per instance and the list of
+failing endpoints. Layout times them with every other path.
+
+After repair, ``syn/synth_timing.tcl`` also times each instance of the top.
+A cell belongs to the first instance on its path, which is the first name that
+starts with ``u_``, together with the generate scopes in front of it. The
+instances named in ``BRG_SYN_PARTS`` in ``syn/config.mk`` (``u_match``) are
+split once more into their own instances. For each instance, the worst setup
+slack is taken over three classes of paths: register to register with either
+end in the instance, input port to a register in the instance, and a register
+in the instance to an output port. Macros count as registers. Cells and macros
+are counted per instance before repair. ``syn/synth_units.py`` turns these
+lines of the log into ``synth_units.txt`` in the build folder, and the target
+fails on a missing section or a line it cannot read. The log also lists each
+failing endpoint with its worst path, as slack, startpoint, endpoint and the
+cells between them.
+
+The full design is synthesized hierarchically (``SYNTH_HIERARCHICAL``, set in
+``syn/config.mk`` for ``brg_top`` only), because mapping it flat takes hours.
+Yosys keeps every module estimated above 1,000 NAND2 equivalents (the flow's
+ASAP7 setting) as a level of hierarchy, flattens smaller ones into their
+parents, and maps each kept module on its own. The slang frontend gives every
+instance its own module, so the four egress units are mapped four times.
+Nothing is optimized across a kept boundary, and ABC maps each module as if its
+inputs arrived at the clock edge, so a path through several modules is mapped
+less tightly than in a flat run. OpenROAD links the netlist flat,
+so repair and timing see the whole design, with every path that crosses a
+boundary. A unit synthesized alone is still mapped flat.
 
 ``make pnr`` runs synthesis and then the whole flow to the final report. It
 refuses a top of more than 40,000 cells. After layout,
@@ -209,7 +245,9 @@ header CRC function. The function is now written as one constant XOR mask per
 CRC bit (the same CRC, checked equal on random inputs), and those units have
 not been synthesized again. brg_eject has changed since its row was measured
 and has not been synthesized again either.
-The full design (``make synth`` with the default top) did not finish.
+Rows measured before paths from ``i_rst_n`` were set apart include them, and
+the worst path of the brg_egress row is one. The full design is in the second
+table.
 
 .. list-table:: ``make synth UNIT=<top>``
    :header-rows: 1
@@ -296,6 +334,177 @@ ingress failure. Before repair, the worst paths of ``brg_ord_tbl``
 and 36. The worst path of ``brg_match`` runs from an input to an output through
 the unit, so it takes both port budgets.
 
+.. list-table:: ``make synth`` on the full design, worst setup slack (ps) per instance
+   :header-rows: 1
+
+   * - Instance
+     - Unit
+     - Cells
+     - Macros
+     - Register to register
+     - Input to register
+     - Register to output
+   * - ``u_host_tx``
+     - brg_host_tx
+     - 108,120
+     - 44
+     - -674
+     - 317
+     - 395
+   * - ``u_ord_tbl``
+     - brg_ord_tbl
+     - 7,800
+     - 140
+     - -350
+     - none
+     - none
+   * - ``u_adapt``
+     - brg_adapt
+     - 3,740
+     - 0
+     - 253
+     - none
+     - none
+   * - ``g_port[0].u_egress``
+     - brg_egress
+     - 49,254
+     - 16
+     - -488
+     - 1,177
+     - 998
+   * - ``g_port[1].u_egress``
+     - brg_egress
+     - 49,386
+     - 16
+     - -421
+     - 1,177
+     - 998
+   * - ``g_port[2].u_egress``
+     - brg_egress
+     - 49,386
+     - 16
+     - -537
+     - 1,177
+     - 998
+   * - ``g_port[3].u_egress``
+     - brg_egress
+     - 49,448
+     - 16
+     - -674
+     - 1,177
+     - 998
+   * - ``g_port[0].u_ingress``
+     - brg_ingress
+     - 93,852
+     - 36
+     - -37
+     - 1,349
+     - none
+   * - ``g_port[1].u_ingress``
+     - brg_ingress
+     - 95,849
+     - 36
+     - 20
+     - 1,349
+     - none
+   * - ``g_port[2].u_ingress``
+     - brg_ingress
+     - 95,849
+     - 36
+     - 22
+     - 1,349
+     - none
+   * - ``g_port[3].u_ingress``
+     - brg_ingress
+     - 96,456
+     - 36
+     - 0
+     - 1,349
+     - none
+   * - ``u_e2e``
+     - brg_e2e
+     - 23,040
+     - 100
+     - -562
+     - none
+     - none
+   * - ``u_eject``
+     - brg_eject
+     - 81,872
+     - 16
+     - 298
+     - 884
+     - 897
+   * - ``u_match``
+     - brg_match
+     - 146,929
+     - 307
+     - -236
+     - 852
+     - 905
+   * - ``u_match/u_mctl``
+     - brg_mctl
+     - 119,406
+     - 1
+     - -236
+     - 852
+     - 905
+   * - ``u_match/u_mpost``
+     - brg_mpost
+     - 16,944
+     - 148
+     - -149
+     - none
+     - none
+   * - ``u_match/u_munexp``
+     - brg_munexp
+     - 10,579
+     - 158
+     - -236
+     - none
+     - none
+   * - ``u_csr``
+     - brg_csr
+     - 36,965
+     - 24
+     - -73
+     - 878
+     - 704
+   * - logic of the top itself
+     - brg_top
+     - 1,428
+     - 0
+     - none
+     - none
+     - none
+   * - whole design
+     -
+     - 989,374
+     - 839
+     - -674
+     - 317
+     - 395
+
+An instance with none in a column has no path of that class. The full design
+has 989,374 cells, 557,655 um2 and 839 macros (64
+fakeram7_2048x39, 1 fakeram7_256x32, 774 fakeregfile_128x64). It misses
+575 MHz. Its worst setup slack after repair is -674 ps, with 10,261 failing
+endpoints, and -1,637 ps before repair. The worst path from ``i_rst_n`` has
+135 ps of slack and the worst path from an input to an output 805 ps. The run
+took 44 minutes, 34 of them in Yosys, with a peak of 6 GB in the flow's report.
+
+Most failing endpoints lie on paths that cross units through ports driven by
+logic rather than by a register, where each unit alone meets its port budget.
+The worst runs from the flow update register of the host dispatch through the
+ordering table's busy answer and the host's start and egress allocation into
+the free list and room counters of the egress buffers (-674 ps). The others are
+the host stream's skid buffer through the slot take into its free list
+(-576 ps), the purge state of the matching control into the free lists of the
+unexpected and posted stores (-236 ps and -149 ps), the same dispatch register
+into the ID free list of the end-to-end tracker (-191 ps), a CSR register into
+the host free list (-73 ps), and the ingress header stage into the link tables
+of the ingress buffer (-37 ps).
+
 .. list-table:: ``make pnr UNIT=<top>``
    :header-rows: 1
 
@@ -317,7 +526,10 @@ the unit, so it takes both port budgets.
 What was run and what was not
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make ram_equiv`` passed with seeds 1 and 7. ``make synth`` was run on every
+``make synth`` on the full design was run twice with hierarchical synthesis,
+and the table above is from the second run. The first, on RTL that differed
+only in ``brg_eject``, gave the same worst slack. The per-instance step was
+also run on ``brg_adapt`` alone. ``make ram_equiv`` passed with seeds 1 and 7. ``make synth`` was run on every
 unit in the tables and on the two tops in ``syn/test``, one unit at a time and
 each on the RTL present when it was run. The units ``brg_egress``,
 ``brg_ingress`` and ``brg_match`` were synthesized before the
@@ -330,9 +542,6 @@ without the hold margin missed hold by 13 ps at the fast corner, on the output
 
 The following were not run to the end:
 
-* synthesis of the full design (``make synth`` on ``brg_top``), which was
-  stopped after two hours in technology mapping on a shared machine, so the
-  full design has no area, cell count or slack yet,
 * layout of ``brg_syn_fifo_ram``, which was stopped in detailed routing with
   4,382 violations left after the first pass and had no hold margin,
 * layout of any unit of more than 30,000 cells, or of the full design, which

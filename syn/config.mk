@@ -42,6 +42,16 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 
+# The full design is mapped one module at a time and keeps its hierarchy, because
+# technology mapping of the flattened design takes hours. Timing is still taken on
+# the whole netlist.
+ifeq ($(UNIT),brg_top)
+  export SYNTH_HIERARCHICAL = 1
+endif
+
+# instances whose parts are timed one by one
+export BRG_SYN_PARTS = u_match
+
 # macros the RAM wrappers can choose
 BRG_MACROS := \
   fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_256x34 fakeram7_128x64 \

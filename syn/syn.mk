@@ -3,7 +3,7 @@
 UNIT ?= brg_top
 PARAMS ?=
 NUM_CORES ?= $(shell nproc)
-SYNTH_TIMEOUT ?= 3600
+SYNTH_TIMEOUT ?= $(if $(filter brg_top,$(UNIT)),7200,3600)
 PNR_TIMEOUT ?= 21600
 PNR_CELL_LIMIT ?= 40000
 
@@ -31,34 +31,45 @@ SYN_WORST_PATH := on && /^Startpoint:/ { start = $$2 } on && /^Endpoint:/ { end 
 # synthesis
 # The area and cell count come from the flow's Yosys statistics. The setup slack is
 # taken twice with ideal clocks and no wires: from the flow's post-synthesis report,
-# and after high-fanout nets are buffered, which decides the result.
+# and after high-fanout nets are buffered, which decides the result. The two read the
+# same netlist and run side by side.
 define SYN_SYNTH
 	@if [ -z "$(FLOW_HOME)" ] || [ ! -f "$(FLOW_HOME)/Makefile" ]; then echo "synth: FLOW_HOME is not set"; exit 1; fi
 	@rm -rf $(SYN_WORK); mkdir -p $(SYN_WORK)
 	@echo "synth: $(SYN_RUN), log $(SYN_WORK)/synth.log"
 	@status=0; \
-	timeout $(SYNTH_TIMEOUT) $(SYN_FLOW) synth synth-report > $(SYN_WORK)/synth.log 2>&1 || \
+	timeout $(SYNTH_TIMEOUT) $(SYN_FLOW) synth > $(SYN_WORK)/synth.log 2>&1 || \
 	  { echo "synth: flow failed or timed out, see $(SYN_WORK)/synth.log"; status=1; }; \
 	if [ $$status -eq 0 ]; then \
+	  timeout $(SYNTH_TIMEOUT) $(SYN_FLOW) synth-report > $(SYN_WORK)/synth_report.log 2>&1 & report=$$!; \
 	  $(SYN_FLOW) run RUN_SCRIPT=$(abspath syn/synth_timing.tcl) RUN_LOG_NAME_STEM=synth_timing \
 	    > $(SYN_WORK)/synth_timing.log 2>&1 || { echo "synth: timing after repair failed"; status=1; }; \
+	  wait $$report || { echo "synth: flow report failed or timed out, see $(SYN_WORK)/synth_report.log"; status=1; }; \
 	fi; \
 	repaired=$(SYN_WORK)/synth_timing.log; \
 	stat=$(call SYN_STAGE_DIR,reports)/synth_stat.txt; \
 	timing=$(call SYN_STAGE_DIR,reports)/1_Post_synthesis.rpt; \
-	area=$$(awk '/Chip area for module/ { print $$NF }' $$stat 2>/dev/null | tail -1); \
+	area=$$(awk '/Chip area for (top )?module/ { print $$NF }' $$stat 2>/dev/null | tail -1); \
 	cells=$$(awk '$$NF == "cells" { print $$1 }' $$stat 2>/dev/null | tail -1); \
 	slack=$$(awk '/^worst slack max/ { print $$4 }' $$timing 2>/dev/null | tail -1); \
 	path=$$(awk '/report_checks -path_delay max/ { on = 1 } /report_checks -unconstrained/ { on = 0 } $(SYN_WORST_PATH)' $$timing 2>/dev/null); \
 	fixed=$$(awk '/^synth repaired/ { on = 1 } on && /^worst slack max/ { print $$4; exit }' $$repaired 2>/dev/null); \
-	fixed_path=$$(awk '/^synth repaired/ { on = 1 } $(SYN_WORST_PATH)' $$repaired 2>/dev/null); \
-	macros=$$(awk '$$NF ~ /^fake/ { printf "%s%s x%s", sep, $$NF, $$1; sep = ", " }' $$stat 2>/dev/null); \
+	fixed_path=$$(awk '/^synth repaired/ { on = 1 } /^synth instances/ { on = 0 } $(SYN_WORST_PATH)' $$repaired 2>/dev/null); \
+	reset=$$(awk '/^synth reset/ { on = 1 } /^synth repaired/ { on = 0 } \
+	  on && /\((MET|VIOLATED)\)$$/ && (worst == "" || $$(NF - 1) + 0 < worst + 0) { worst = $$(NF - 1) } \
+	  END { print worst }' $$repaired 2>/dev/null); \
+	macros=$$(awk '/^=== / { list = ""; sep = "" } $$NF ~ /^fake/ { list = list sep $$NF " x" $$1; sep = ", " } \
+	  END { print list }' $$stat 2>/dev/null); \
 	[ -n "$$area" ] || { echo "synth: no area in $$stat"; status=1; }; \
 	[ -n "$$cells" ] || { echo "synth: no cell count in $$stat"; status=1; }; \
 	[ -n "$$slack" ] || { echo "synth: no worst setup slack in $$timing"; status=1; }; \
 	[ -n "$$path" ] || { echo "synth: no worst path in $$timing"; status=1; }; \
 	[ -n "$$fixed" ] || { echo "synth: no slack after repair in $$repaired"; status=1; }; \
 	[ -n "$$fixed_path" ] || { echo "synth: no worst path after repair in $$repaired"; status=1; }; \
+	if [ $$status -eq 0 ]; then \
+	  python3 syn/synth_units.py $$repaired > $(SYN_WORK)/synth_units.txt || \
+	    { echo "synth: timing per instance incomplete in $$repaired"; status=1; }; \
+	fi; \
 	if [ $$status -eq 0 ]; then \
 	  { echo "unit          $(SYN_RUN)"; \
 	    echo "area          $$area um2"; \
@@ -67,7 +78,9 @@ define SYN_SYNTH
 	    echo "slack raw     $$slack ps at 1739 ps"; \
 	    echo "path raw      $$path"; \
 	    echo "slack         $$fixed ps at 1739 ps after fanout repair"; \
-	    echo "path          $$fixed_path"; } | tee $(SYN_WORK)/synth_summary.txt; \
+	    echo "path          $$fixed_path"; \
+	    echo "reset slack   $${reset:-none} ps from i_rst_n, not counted"; } | tee $(SYN_WORK)/synth_summary.txt; \
+	  cat $(SYN_WORK)/synth_units.txt; \
 	  if [ $(SYN_SLACK_CHECK) = 1 ] && awk -v s="$$fixed" 'BEGIN { exit !(s < 0) }'; then \
 	    echo "synth: negative setup slack"; status=1; fi; \
 	fi; \
