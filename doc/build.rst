@@ -8,7 +8,10 @@ repository root and writes only below ``build/``. Continuous integration runs
 Verilator, slang, Yosys, SymbiYosys with its solvers and Icarus Verilog are
 present, and then runs ``lint``, ``test`` with ``coverage``, ``elab``,
 ``mutants`` and ``formal``. Every step always runs, the script prints the time
-of each, and it fails if any of them fails.
+of each, and it fails if any of them fails. On a clean clone the whole script took 769 s on
+8 cores (test and coverage 345 s, mutants 284 s, formal 122 s) and 2,344 s
+when pinned to 2 cores (1,067 s, 791 s and 470 s), both while other builds ran
+on the same machine, so the half-hour aim for 2 cores was not met in that run.
 
 Make targets
 ------------
