@@ -23,8 +23,9 @@ Missed targets
   host skid buffer through class decode into its free list (-576 ps), the
   matching purge into the free lists of both stores (-236 ps and -149 ps), the
   register block's class map into the host free list (-73 ps), and the
-  ingress header stage into its link tables (-37 ps). None of these paths has
-  had a fix yet. Paths from ``i_rst_n`` are timed apart (135 ps), because the
+  ingress header stage into its link tables (-37 ps). Each of these paths
+  has since been cut in the RTL (the unit documents' Timing sections say how),
+  and the full design has not been synthesized again since. Paths from ``i_rst_n`` are timed apart (135 ps), because the
   reset tree is built at placement.
 
 Formal proofs
@@ -73,10 +74,16 @@ Weaknesses
   packet at a granted read port, not a rate below one beat per cycle.
 - An ack flit read takes an ejection engine's read port when both engines are
   reading, which can leave one idle beat on a stream at full rate.
-- Full host rate with ordered packets is measured only in the host injection
-  unit test, whose flow-table stand-in acknowledges a packet in the cycle its
-  update is presented; with acks held back four cycles it delivers 981 of
-  1,000 packets.
+- Dispatch loses rate when packets of one ordered flow on both host streams
+  are pinned to a port that the other engine holds. The flow lookup answers as
+  of its request cycle, so an ack reaches the dispatch up to two cycles after
+  it arrives and a flow stays pinned that much longer. Full host rate with
+  ordered packets is not shown (``unit/host_tx throughput_ordered`` below).
+- A freed packet ID is offered again two cycles after its free at the
+  earliest, because the offered IDs wait in a two-entry register queue.
+- A write to CLASS_VC or LOCAL_NID reaches host injection one cycle after the
+  register block, which keeps its own copies. No test changes CLASS_VC while
+  packets are in flight.
 - The per-context counters are not tested across their wrap at 2^32. A read
   of CTX_STATE or CTX_NEXT_SEQ relies on the matching engine answering within
   8 cycles (asserted); the register block has no time-out for it.
@@ -89,14 +96,23 @@ Weaknesses
   cover both. The free pipeline model covers one entry of a flow-table flag
   word, one cookie per ACK event and a one-entry candidate queue.
 - Mutants (``make mutants``, deliberate one-line test bugs in
-  ``dv/mutants/mutants.tsv``): rows 16 and 18 survive and are waived as
-  equivalent by language semantics (reasons in ``dv/mutants/waivers.tsv``),
-  not proved with eqy. Every other row is killed. Rows 34 to 41 were written
-  by hand for logic added after the draw (counter forwarding, flag-bank and
-  freed-generation forwarding, and the dispatch line that replaced row 13),
-  not drawn with the script.
+  ``dv/mutants/mutants.tsv``): rows 16, 18 and 43 survive and are proved
+  equivalent to the design by Yosys in every mutant run (reasons in
+  ``dv/mutants/equivalent.tsv``). Row 42 survives and is waived without a
+  proof (reason in ``dv/mutants/waivers.tsv``), because the flow table it
+  touches is a separate unit whose read data it changes. Every other row is
+  killed. Rows 34 to 41 were written by hand for logic added after the draw
+  (counter forwarding, flag-bank and freed-generation forwarding, and the
+  dispatch line that replaced row 13), not drawn with the script.
 
 Failing tests
 -------------
 
-None: ``dv/known_failing.txt`` is empty.
+- ``unit/host_tx throughput_ordered 1`` delivers 981 of 1,000 packets in its
+  window and needs 996. Its flow-table stand-in acknowledges an ordered
+  packet in the cycle its update is presented, and the design before the
+  flow lookup was registered passed only by forwarding such same-cycle acks.
+  With acks held back four cycles that design also delivered 984, and 943 to
+  977 with 8 to 20 cycles. The top-level dispatch rate with the real tracker
+  (top ``dispatch_rate``) still passes at one dispatch per cycle. This test
+  passed before and now fails.

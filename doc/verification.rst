@@ -579,12 +579,12 @@ and logs are in ``build/formal``.
 ========  =====================  ==========================================  ==============  =========
 Proof     Unit and size          Properties                                  Engine, depth   Result
 ========  =====================  ==========================================  ==============  =========
-order     ``brg_ord_tbl``,       Packets of one flow are delivered in        smtbmc          pass, 129 s
+order     ``brg_ord_tbl``,       Packets of one flow are delivered in        smtbmc          pass, 37 s
           64 flows               injection order; a flow takes a new port    bitwuzla, 75
                                  only at count zero and without a kept pin;
                                  every lookup result of the tracked flow
                                  gives the count, pin, frozen and kept state
-                                 with the events of its own cycle applied
+                                 as of the events of its request cycle
 credit    ``brg_ingress``,       Per pool, the harness sender's counter      smtbmc          pass, 97 s
           8 flits, 2 reserved    plus the returns on their way to it equals  bitwuzla, 26
           per VC                 the sender's credit view rebuilt at the
@@ -620,10 +620,11 @@ order
     A dispatch model looks up a flow, takes the pinned port when the result
     is busy or any of two ports when it is free, drops the packet when the
     flow is frozen, and freezes it when its pinned port is down. The update
-    follows one cycle after the result, as in ``brg_host_tx``. One flow,
-    chosen freely and held for the run, is tracked. Each of its packets enters
-    a two-entry queue of its port, and the queues deliver or lose their head
-    packet at any time. Acks come only for delivered packets and timeouts for
+    follows one cycle after the result, and the model forwards its own
+    updates of the two cycles that the result leaves out, as ``brg_host_tx``
+    does. One flow, chosen freely and held for the run, is tracked. Each of
+    its packets enters a two-entry queue of its port, and the queues deliver
+    or lose their head packet at any time. Acks come only for delivered packets and timeouts for
     any outstanding one, and a resume with re-pin comes only while no packet
     of the tracked flow is in a queue, as the specification requires of
     software. The other flows get lookups, sends, decrements and resumes
@@ -716,6 +717,7 @@ Bind module                        Bound to         Testbench         Properties
 ``formal/sva/brg_ord_tbl_sva``     brg_ord_tbl      ``unit/e2e``      lookup result two cycles after the request;
                                                                       busy, pinned port and frozen bit of every
                                                                       result against a ghost copy of every entry
+                                                                      as of the request cycle
 ``formal/sva/brg_ingress_buf_sva`` brg_ingress_buf  ``unit/ingress``  read data (a 32-bit signature of every flit)
                                                                       in order and unchanged; reads only of
                                                                       non-empty queues; one credit per real flit,

@@ -171,3 +171,9 @@ registered before the RAM read, because they come from other units late in
 the cycle, and the read data register of the register map is fed from a
 registered address, because the select over the whole map followed the input
 address before.
+
+The configuration outputs are registers that fan out to every unit. Host
+injection keeps its own copies of CLASS_VC and LOCAL_NID, because in the full
+design the path from CLASS_VC through the admission of a host stream into its
+free list missed 575 MHz by 73 ps (brg_host_tx: host injection, section
+Timing).

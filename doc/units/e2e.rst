@@ -66,6 +66,19 @@ use of the ID is recognized as stale. The next ID is presented in every cycle
 while the quiet time is over and the pool is not empty, and ``o_ids_free`` is
 registered.
 
+The offered ID comes from a two-entry offer queue in flops. The queue takes
+the next ID from the fresh counter or the recycled queue in every cycle in
+which it is not full, whether or not an ID is taken, so ``i_id_take`` only
+shifts the queue and never reaches the pool. With one take per cycle the
+queue holds one ID and is refilled in the same cycle. IDs in the queue count
+as free, and since the queue is empty when every ID is out, all 4,096 IDs can
+be outstanding at once. A freed ID is offered two cycles after its free at
+the earliest. Fresh IDs are handed out in counter order, so a second counter
+of fresh IDs taken tells which fresh IDs have been handed out, and only these
+can be live. This counter advances a cycle after the take, from a register,
+so F1 also treats a fresh ID taken in the cycle before, which equals the
+counter in that cycle, as handed out.
+
 At allocation the record table gets the flow, ordered bit, cookie,
 destination and generation, and the scan table gets the timestamp and
 generation. Both are written in the cycle after the allocation, from
@@ -86,12 +99,12 @@ recycled          4,096 x 16   free pipeline pushes, allocation pops
 ================  ===========  ================================================
 
 All four are RAM. The generation is held twice, once per reader. There is no
-live bit. An ID is live when it has been handed out (it is below the fresh-ID
-counter) and its record holds the generation it was last freed with, which
-the free writes into the freed-generation table. An allocation and a free
-therefore write different tables, each with one write port. A word of the
-freed-generation table holds the generations of 16 IDs, so a free writes back
-the word it read with its own lane changed.
+live bit. An ID is live when it has been handed out (it is below the counter
+of fresh IDs taken) and its record holds the generation it was last freed
+with, which the free writes into the freed-generation table. An allocation
+and a free therefore write different tables, each with one write port. A word
+of the freed-generation table holds the generations of 16 IDs, so a free
+writes back the word it read with its own lane changed.
 
 After reset an init sweep writes zero into the 256 words of the
 freed-generation table, and ``o_init_done`` rises after 256 cycles. Until then
@@ -239,11 +252,21 @@ stall reached ``o_ack_ready`` through the record compare and the ack intake,
 so the flit queue now sits between the ports and the pair register (see Ack
 intake), and the F1 forwarding compares are made in F0.
 
-``make synth UNIT=brg_e2e`` gives 23,613 cells (57,517 before these changes),
-30,560 um2 and 100 fakeregfile_128x64 macros. The worst slack after fanout
-repair is 77 ps, on the path from ``i_dlv_valid`` through the coalescing slot
-choice to ``o_dlv_ready``. The worst path ending at a register runs from the
-same input to the record queue and has 211 ps.
+In the full design ``i_id_take`` comes late, from the dispatch decision. It
+used to pop the recycled queue, whose RAM read enable and pointers it
+reached, and advance the fresh counter. In ``make synth UNIT=brg_top`` these
+paths failed by up to 191 ps, with 9 cells between ``i_id_take`` and the read
+enable of the recycled queue's macros. The take now only shifts the offer
+queue and is registered before it counts a fresh ID (see Allocation).
+
+``make synth UNIT=brg_e2e`` gives 24,799 cells, 30,631 um2 and 100
+fakeregfile_128x64 macros. The worst slack after fanout repair is 169 ps, on
+the path from ``i_dlv_valid`` through the coalescing slot choice to
+``o_dlv_ready``. The worst path ending at a register runs from the same input
+to the record queue and has 201 ps. On the same netlist after fanout repair,
+read with ``report_checks -from i_id_take``, the worst path from
+``i_id_take`` ends at the offered ID register, 6 cells and 243 ps after the
+input, fanout buffers included.
 
 Murphi models
 -------------
@@ -360,6 +383,12 @@ Test                   Content
 e2e_full_rate          one allocation per cycle, acks back 2,300 cycles
                        later at one per cycle; the pool never runs dry and
                        one ACK event is sent per seven acks
+e2e_id_exhaust         all 4,096 IDs taken in 4,096 consecutive cycles,
+                       none offered for 300 cycles while all are out, 40
+                       freed IDs offered again in the order of their frees
+                       with the next generation, 64 freed IDs taken from
+                       the recycled queue in 64 consecutive cycles, then
+                       every ID acked and the pool full again
 e2e_ack_timeout_race   TIMEOUT of one tick, acks spread across the moment
                        of expiry; every packet freed exactly once, late
                        acks stale, timeouts within the detection bound

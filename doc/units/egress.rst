@@ -49,9 +49,10 @@ Write side
 
 An engine reserves room with ``i_alloc_valid`` before it writes a packet, and
 the reservation lowers ``o_room`` in the next cycle. Flits then arrive at most
-one per cycle and are never refused. Each kept flit takes a free slot, is
-written to the RAM and is linked behind the tail of its VC queue, which is
-taken from the flit's sideband VC. A write to an empty queue (counting a pop of
+one per cycle, from the cycle after the allocation at the earliest, and are
+never refused. Each kept flit takes a free slot, is written to the RAM and is
+linked behind the tail of its VC queue, which is taken from the flit's
+sideband VC. A write to an empty queue (counting a pop of
 its last flit in the same cycle) sets the queue head instead of a link,
 because the tail pointer of an empty queue is stale and may name a slot that
 now belongs to the other queue.
@@ -59,7 +60,11 @@ now belongs to the other queue.
 Allocations may overlap. The next packet can be allocated while the tail of
 the previous one is still to be written. Allocated packets whose tail has not
 arrived are counted, so that a link down can tell the flits of packets it must
-throw away (see Link down).
+throw away (see Link down). The allocation is registered first and enters
+these counts, and the open packet count of the discard counter, a cycle
+later, together with whether the link was down when it was made. Since no
+flit of a packet comes in its allocation cycle, every write sees the same
+counts as without the register.
 
 Room
 ----
@@ -80,6 +85,12 @@ o_depth      req + rsp
 Here req and rsp are the occupancies. The three outputs are registered and
 follow an allocation or a freed flit by one cycle. Requests can therefore use
 at most 127 flits, and responses the whole buffer that requests leave.
+
+The request room is computed as the smaller of the response room and
+127 - req. In each cycle the next occupancies, room and depth are formed
+twice, once with the pops of the cycle only and once with the allocation's
+flits added on ``i_alloc_vc`` as well, and ``i_alloc_valid`` only selects
+between the two.
 
 Flit selection
 --------------
@@ -313,9 +324,32 @@ has a stage of its own. The output queue grew from three to four entries to
 keep one flit per cycle over the longer loop from selection, and the head flit
 latency went from 3 to 4 cycles.
 
-``make synth UNIT=brg_egress`` gives 48,434 cells, 10,932 um2 and 16
-fakeregfile_128x64 macros. The worst slack after fanout repair is 430 ps, on
-the path from ``i_rst_n`` to the room registers of the buffer.
+In the full design ``i_alloc_valid`` comes late, from the dispatch decision.
+It used to enter the occupancy adders, the room subtractions, the packet
+counts and through them the kept-flit decision, the free list pop, the queue
+pointers and the RAM write. Those paths failed in ``make synth
+UNIT=brg_top`` by up to 674 ps, with 15 cells between ``i_alloc_valid`` and
+the room registers. The allocation now selects between values formed without
+it and reaches the packet counts from a register (see Write side and Room).
+``i_alloc_vc`` and ``i_alloc_flits`` come from registers of the dispatch and
+still feed the room arithmetic.
+
+``make synth UNIT=brg_egress`` gives 48,768 cells, 10,954 um2 and 16
+fakeregfile_128x64 macros. The worst slack after fanout repair is 346 ps, on
+the path from ``i_cr_due`` through the flit selection and the queue pop to
+the room registers. On the same netlist after fanout repair, the worst paths
+from the allocation inputs to a register, read with ``report_checks -from``
+on each input, are:
+
+==================  ===================  =====  =======================
+Input               Endpoint             Cells  Delay after the input
+==================  ===================  =====  =======================
+i_alloc_valid       occupancy register   7      277 ps
+i_alloc_vc          room register        14     578 ps
+i_alloc_flits       room register        16     659 ps
+==================  ===================  =====  =======================
+
+The cells include the fanout buffers.
 
 Verification
 ------------
@@ -363,7 +397,10 @@ fresh_init             INIT with sequence 5 while packets are held by the
                        INIT_ACK returns: the repeat changes nothing (checked
                        by the conservation test) and no restart is signalled
 link_down              link drop with packets, an open packet and acks queued,
-                       a packet offered while down, discard count, state after
+                       a packet offered while down, discard count, state
+                       after, a packet allocated in the last flush cycle as
+                       the link comes up (dropped, counted once, no room
+                       held)
 random                 2,000 and 3,000 packets of 1 to 65 flits with gaps, paired
                        allocations, acks, returns, paced link, and restarts,
                        pacing changes and link drops in the second run

@@ -18,7 +18,8 @@ Module                      Contents
 brg_host_tx                 stream instances, dispatch, events, port output mux
 brg_host_tx_pkg             descriptor, beat, pipeline entry and release types
 brg_host_tx_front           skid buffer, command decode, header build, writer,
-                            space accounting, room bits (one per stream)
+                            slot cache, space accounting, room bits, enqueue
+                            register (one per stream)
 brg_host_tx_queue           class queues: descriptor RAM, packet links,
                             prefetched heads, rewind (one per stream)
 brg_host_tx_engine          copy engine: buffer walk, slot free, header stamp,
@@ -82,13 +83,24 @@ its beats up to tlast are taken and discarded with nothing written. The detail
 field of these events is ``{16'b0, opcode, len}`` and the source is the stream
 number.
 
-Slots are linked ahead. The writer always holds one spare free slot, writes the
-next flit there, and takes a new slot from the free list in the same cycle,
-whose number goes into the written word as the link to the next flit. The last
-flit of a packet takes no link, and its cycle refills the spare instead. An
-engine can therefore follow a packet one flit per cycle with the RAM output
-feeding the next read address, and it never reads a link that is not yet
-written.
+Slots are linked ahead. The writer holds up to three free slots in a small
+cache and takes one from the free list in every cycle in which it holds fewer
+than three and the free list has one, so the take depends on registers only.
+The oldest slot of the cache is the spare, where the next flit is written, and
+the second one goes into the written word as the link to the next flit. Every
+write uses the spare. A flit that is not its packet's last needs the second
+slot as well, and the link of a last flit is not used. Writing a packet at one
+flit per cycle keeps two slots in the cache. When the free list has run empty,
+a returned slot reaches the writer a cycle later than a take in the cycle of
+the write would, which costs rate only while nearly every slot is in use. An
+engine can follow a packet one flit per cycle with the RAM output feeding the
+next read address, and it never reads a link that is not yet written.
+
+The writer writes the flit at the head of the skid buffer, the header flit or
+a padding flit to the spare in every cycle in which it has one, and the write
+counts only when the flit is taken. The spare is neither linked nor read until
+then, so the other writes are never seen, and the write port does not wait for
+the admission decision.
 
 Space
 -----
@@ -119,10 +131,15 @@ hold the room bit of the next packet low until its last read, and the host
 would wait at every such packet. Returned per flit, the room bit rises while
 the engine is still a few flits behind the writer.
 
-``o_inj_room[s][c]`` is high when the free class reserve, the free response
-pool (for a response class) and the free shared space together reach 65 plus
-the flits of the first beats accepted into the skid buffer but not yet
-admitted. It is computed from registers in the current cycle. A first beat
+A first beat is admitted when the free class reserve, the free response pool
+(for a response class) and the free shared space together hold its flits,
+which is exactly when the split above succeeds.
+
+``o_inj_room[s][c]`` is high when the same sum reaches 65 plus the flits of the
+first beats accepted into the skid buffer but not yet admitted. It is computed
+from registers in the current cycle. The front end reads CLASS_VC and
+LOCAL_NID from copies registered in the unit, so a write to either takes
+effect one cycle later than in the register block. A first beat
 offered while the bit is high is admitted as soon as it reaches the head of
 the skid buffer, because only the packets ahead of it can take space in the
 meantime and those are already counted. Tready then falls inside the packet
@@ -134,8 +151,8 @@ stalls that stream only.
 Class queues
 ------------
 
-Each class queue is a list of packets in admission order. The queue registers
-the writer's enqueue, and in the next cycle writes the descriptor at the
+Each class queue is a list of packets in admission order. The writer registers
+its enqueue, and in the next cycle the queue writes the descriptor at the
 packet's header slot and, when the class already holds a packet, sets the
 packet link of the previous tail to the new header slot. A link is written only
 behind a live tail, so a slot that has been freed is never written.
@@ -219,6 +236,16 @@ FROZEN_DROP. One whose pinned port is down is dropped with PIN_DOWN_DROP and
 the flow is frozen. A drop needs a free engine, which walks the packet to free
 its slots and return its space, and a free drop event register. An ordered
 packet that is sent presents an update with the port to pin in the next cycle.
+
+The flow lookup answers with the table as it stood in the request cycle, so
+it leaves out the updates of the two choices ahead, which are decided in the
+two cycles after the request. Dispatch forwards them itself. The flow of a
+choice is compared with that of the choice in S3 while it is in S1 and again
+in S2, and in S3 each registered match is combined with the update that the
+earlier choice presents. A matching send makes the flow busy on the port of
+that send, the newer of two winning, and a matching freeze makes it frozen.
+Decrements and resumes reach the lookups that follow, so a flow may stay
+pinned two cycles longer than its count requires.
 
 A choice that is neither sent nor dropped fails, and the failure is acted on
 from a register in the next cycle. Every younger choice of the same class in
@@ -351,17 +378,49 @@ through head selection into the fetch address of the class queues.
   skips that class in that cycle, so no kill depends on the arbiter output.
 * Head selection takes the ID offer of the previous cycle. The decision checks
   the live one.
-* The queue registers the writer's enqueue, which took the front end's
+* The writer's enqueue is registered, which took the front end's
   admission decision into the fetch address, and the engines free slots and
   return space from a register a cycle after the read, which took the decision
   into the free list and the space counters.
 
+In the full design the worst path ran from the flow update register through
+the flow table's forwarding of that update and back into the decision, which
+missed 575 MHz by 674 ps in ``make synth``. The flow table now answers from
+registers, and dispatch forwards its own updates of the two cycles that the
+answer leaves out from flow matches registered in S1 and S2 (see Dispatch
+pipeline). S3 checks every port for up, usable and free of the other engine
+before the lookup result picks one, so the result passes only the pin select,
+the port select and the final AND of the decision.
+
+The front end missed 575 MHz in the full design on paths that its unit met
+alone. From the skid buffer's read pointer through the class decode and the
+admission into the slot take of the free list the slack was -576 ps, from
+CLASS_VC in the register block into the same take -73 ps, and from the read
+pointer into the space counters -123 ps. The front end was changed as below,
+with no change of latency.
+
+* The writer takes free slots into a three-entry cache, and writes its spare in
+  every cycle in which it has a flit, so the slot take and the buffer write
+  port depend on registers only.
+* The writer registers its enqueue, which the queue registered before.
+* The skid buffer is part of the front end, with its head in a register.
+  Admission compares the packet's flits with the free space of its class, the
+  sum behind the room bits. The split and the counter updates are formed beside
+  it, and the admission only selects them.
+* The front end reads CLASS_VC and LOCAL_NID from copies in its own registers.
+
+In ``make synth UNIT=brg_host_tx`` the worst front end path after these
+changes, from the response pool counter through the split to the enqueue
+register, has 309 ps of slack, and the worst path in the free list, from its
+fresh-slot counter into its recycled-slot RAM, 813 ps. The full design has not
+been synthesized again since.
+
 The enqueue register adds one cycle to the latency of the unit. ``make synth
-UNIT=brg_host_tx`` now gives 103,879 cells, 26,185 um2 and 44
-fakeregfile_128x64 macros. The worst slack after fanout repair is 119 ps, on
+UNIT=brg_host_tx`` now gives 105,656 cells, 26,514 um2 and 44
+fakeregfile_128x64 macros. The worst slack after fanout repair is 197 ps, on
 the path from ``i_port_down`` to the room hint of head selection. Before
-fanout repair the worst path, from ``i_flow_lk_port`` through the decision and
-the engine start to the freed-slot register, has -79 ps.
+fanout repair the worst path, from ``i_port_down`` through the decision and
+the engine start to the freed-slot register, has -9 ps.
 
 Verification
 ------------
@@ -369,14 +428,16 @@ Verification
 The unit testbench in ``dv/unit/host_tx`` drives both streams with random
 commands, lengths, gaps, bad commands and early or late tlast, and uses
 stand-ins for brg_e2e (an ID counter that wraps its generation during a run),
-brg_ord_tbl (an associative model that answers two cycles after the request,
-including the updates of the answer cycle, with random acks, timeouts and
-resumes), brg_adapt (a rotating port) and the egress rooms. It checks every
+brg_ord_tbl (an associative model that answers two cycles after the request
+with the entry as it stood in the request cycle, with random acks, timeouts
+and resumes), brg_adapt (a rotating port) and the egress rooms. It checks every
 packet against its own model: sent exactly once or dropped with the right
 event, header fields, ID and generation, VC and sideband, payload with padding
 and cuts, the allocation before each packet, no interleaving on a port,
 ordered packets of each class in first-beat order, pinned ports and frozen
-flows, events with cookie and source, latency and the dispatch rate.
+flows, events with cookie and source, latency and the dispatch rate. A packet
+of a flow that still has packets out must take the port of the newest one,
+whether or not the lookup result showed it.
 
 =====================  ====================================================
 Test                   Case
@@ -402,6 +463,10 @@ room_contract          buffers held full by slow egress, room-aware host
 room_pending           a maximum packet offered right behind a two-flit
                        one that is not yet admitted must wait for room
 drops                  frozen flows and pinned ports going down
+drop_alias             one flow entry at full rate on both streams under
+                       two aliasing classes while its pinned port goes down
+                       and up, so that packets follow a pin-down drop one
+                       and two cycles later
 reset                  reset in mid-traffic, a first beat offered in the
                        first cycle after reset, tready low until run
 =====================  ====================================================

@@ -303,7 +303,7 @@ Timing
 ------
 
 No pipeline stage was added, and the latencies above are unchanged. One
-register was added on the return path. Four paths were built for the 575 MHz
+register was added on the return path. Five paths were built for the 575 MHz
 clock:
 
 - The header CRC of stage 1 is one XOR tree per CRC bit over the header bits
@@ -319,6 +319,13 @@ clock:
   the read, from a register, so the slot free queues and the credit sums are
   off the request path. The return bound of eight cycles counts from the
   cycle the return is pending.
+- The credit check of stage 2 selects one registered flag per pool. The flag
+  is computed a cycle ahead from the pool's stored and pending counts, and
+  the flit of stage 2 and ``i_cr_sent`` only choose among compares made from
+  registers. The pool sum and its compare are thus off the path that runs
+  from the stage 2 register through the store decision into the link tables
+  of the buffer. The flags are not kept exact in the cycle after an INIT
+  starts, because no flit is taken until its INIT_ACK.
 
 The path that remains from brg_eject into the ingress runs from the request
 and its VC through the queue select into the queue state and the RAM read
@@ -330,27 +337,41 @@ address.
    * - Figure
      - One read port
      - Two read ports
+     - Registered credit check
    * - cells
      - 59,168
      - 98,141
+     - 93,030
    * - area (um2)
      - 13,706
      - 22,179
+     - 21,938
    * - macros (fakeregfile_128x64)
      - 20
+     - 36
      - 36
    * - worst setup slack after fanout repair (ps)
      - 514
      - 569
+     - 616
    * - worst path after repair
      - ``i_ej_rd_vc`` to the RAM of the slot free queue
      - ``i_ej_rd_vc`` to the head descriptor register of a queue
+     - ``i_ej_rd_vc`` to the head descriptor register of a queue
+   * - stage 2 VC register to the link tables
+     - not reported
+     - 610
+     - 806
 
 The second flit RAM copy and the second slot free queue are most of the
-growth. Both columns were measured with the same flow, the first on the block
-with one read port. Inputs are timed as if they arrived 348 ps after the clock
-edge, so the request path holds only if brg_eject delivers its request within
-that budget. The figures of brg_eject are in its manual.
+growth. All columns were measured with the same flow, the first on the block
+with one read port. The last row is the worst path from the VC field of the
+stage 2 register into the link tables after fanout repair. In the hierarchical
+synthesis of the full design (``make synth``, before the credit check was
+registered) this path missed the clock by 37 ps in port 0 and met it by no
+more than 23 ps in the other ports. Inputs are timed as if they arrived 348 ps
+after the clock edge, so the request path holds only if brg_eject delivers its
+request within that budget. The figures of brg_eject are in its manual.
 
 Reset
 -----

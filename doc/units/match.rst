@@ -197,8 +197,7 @@ The unexpected headers go first. The head of the context's age list is read
 in slot 2, the header's key and pointer words in slot 0, and its three hashed
 bins are folded from the key. In slot 2 the purge takes the bins of the
 header as locks, reads them with the age list head, and in slot 0 of the
-next frame unlinks the header from all four lists and frees it, two frames
-per header.
+next frame unlinks the header from all four lists, two frames per header.
 
 The posted entries are found by a scan of the bin rows. A row is read in
 every cycle outside slot 0 (all four indexes at once), and a row with an
@@ -209,6 +208,11 @@ following frame, with the predecessor known from the walk. The purge ends
 when the context holds no entry, so a full scan (2,048 rows, about 2,700
 cycles on an empty store) is needed only when an entry of the context sits in
 the last rows.
+
+An unlinked entry is freed in the cycle after its unlink, in slot 1, where no
+operation allocates or frees. The entry count of the context drops with the
+unlink. A decision in slot 0 of the next frame already sees the freed entry,
+as it would have seen a free in slot 0.
 
 A lock that the purge is about to take is shown to the issue logic as if it
 were held: a header lock in the slot 2 in which the purge tries to take it,
@@ -457,7 +461,7 @@ neither. A post in flight advances the sequence only in its write slot.
 Timing
 ------
 
-``make synth UNIT=brg_match`` synthesizes the engine alone. Three kinds of
+``make synth UNIT=brg_match`` synthesizes the engine alone. Four kinds of
 path were cut for 575 MHz.
 
 * Issue decision. The fold of each queue head's key, the context state lookup
@@ -484,19 +488,40 @@ path were cut for 575 MHz.
   and the unexpected walkers now request the next entry without the compare,
   and the one extra read at a match is dropped. The compare goes only to
   registers and to the stretch decision.
+* Frees. The free strobe and pointer of a purge were decoded from the purge
+  state, and the merge with the operation's free selected the pointer, which
+  fans out to every macro of a free queue in the store. Alone the engine met
+  the clock on these paths. In the hierarchical synthesis of the full design
+  (``make synth``) the net from the merge into the store got no buffers and
+  the paths missed the clock by 236 ps (unexpected store) and 149 ps (posted
+  store). brg_mctl now drives both free pointers from registers, loaded in
+  the cycle before the free, and the purge strobes from registers one cycle
+  after the unlink. The operation's free keeps its cycle.
 
 None of the changes alters the frame or the rate, and none adds a cycle from
 the offer of a request to its result.
 
-=====================================  ==========  ==========================
-``make synth UNIT=brg_match``          Before      After
-=====================================  ==========  ==========================
-worst setup slack after fanout repair  -426 ps     +330 ps
-worst path                             free count  ``i_run`` to a posted bin
-                                       to a bin    table macro
-                                       table macro
-cells                                  130,663     132,699
-=====================================  ==========  ==========================
+=====================================  ===========  ===============  ================
+``make synth UNIT=brg_match``          Before       After the first  Free pointers
+                                                    three            registered
+=====================================  ===========  ===============  ================
+worst setup slack after fanout repair  -426 ps      +330 ps          +330 ps
+worst path                             free count   ``i_run`` to a   ``i_run`` to a
+                                       to a bin     posted bin       posted bin
+                                       table macro  table macro      table macro
+brg_mctl to the posted free lists      not taken    +520 ps, from    +628 ps, from
+                                                    the purge state  the stage 2
+                                                                     record
+brg_mctl to the unexpected free list   not taken    +768 ps, from    +846 ps, from
+                                                    the purge state  the free
+                                                                     pointer
+cells                                  130,663      132,699          132,506
+=====================================  ===========  ===============  ================
+
+The two brg_mctl rows are the worst paths after fanout repair from brg_mctl
+into the free lists of the stores (for the posted store also into its bank
+choice), read from the same netlists. After the change no path runs from the
+purge into a free list.
 
 Design decisions
 ----------------

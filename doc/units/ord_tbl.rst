@@ -61,16 +61,18 @@ before ``o_init_done``.
 Pipeline
 --------
 
+Updates, decrements and resumes are registered at the ports, and their stages
+U0, D0 and W0 run in the cycle after they are presented.
+
 =====  ====================================================================
 Stage  Action
 =====  ====================================================================
 L0     lookup request: read both lookup copies
 L1     forward the write of the previous cycle, add the sends and subtract
-       the decrements presented in L0 and L1, XOR the flag banks with the
-       last write of each bank, apply the flag events presented in L0 and L1,
-       register the difference and the flags
-L2     result: apply the update, decrement, freeze and resume presented in
-       this cycle
+       the decrements registered in L0 and L1, XOR the flag banks with the
+       last write of each bank, apply the flag events registered in L0 and
+       L1, register the port, the frozen flag and the busy flag
+L2     result from the L1 registers
 U0     update with send: read the sent copy
 U1     forward the previous write, add one, write port and sent count
 D0     decrement: read the returned copy
@@ -83,9 +85,12 @@ W1     forward the last write of each bank and the lanes written by earlier
 
 The lookup result comes exactly two cycles after the request and reflects
 every update, decrement, freeze and resume presented up to and including the
-cycle of the result. ``o_lk_busy`` is set when the outstanding count is not
-zero or the pin is kept. ``o_lk_port`` is the pinned port and is meaningful
-only while the entry is busy.
+cycle of the request. Those presented in the two cycles after it are left
+out, so that the result comes from registers. brg_host_tx forwards its own
+updates of those two cycles (brg_host_tx: host injection, Dispatch pipeline).
+``o_lk_busy`` is set when the outstanding count is not zero or the pin is
+kept. ``o_lk_port`` is the pinned port and is meaningful only while the entry
+is busy.
 
 Hazards
 -------
@@ -93,9 +98,8 @@ Hazards
 All four tables return the old data when a read meets a write of the same
 entry. Each read-modify-write stage keeps its last write in a register and uses
 it when the next access hits the same entry. The lookup adds up to two sends
-and subtracts up to two decrements that were presented after its read and
-were not yet written, and applies those of the result cycle as well. The port
-follows the newest send.
+and subtracts up to two decrements that were registered after its read and
+were not yet written. The port follows the newest send.
 
 A freeze (update freeze or timeout) and a resume of the same entry in one
 cycle leave the entry frozen, because software has not seen that freeze yet. A
@@ -112,10 +116,13 @@ Decisions
   A resume clears frozen; a resume with re-pin also clears kept.
 - The frozen and kept flags are three XOR banks in RAM, not flop arrays (see
   Tables and Timing).
-- A lookup is not ordered against a dispatch decision that uses it. A send
-  presented in the cycle after a timeout froze the entry still counts and
-  still goes to the pinned port, which keeps order; brg_host_tx drops only
-  packets whose lookup showed the entry frozen.
+- A lookup is not ordered against a dispatch decision that uses it. A
+  decrement, timeout or resume presented in the two cycles after the request
+  is missing from the result. A flow then stays busy, and so pinned, up to
+  two cycles longer, and a packet sent in that window after a timeout still
+  counts and still goes to the pinned port, which keeps order. brg_host_tx
+  drops only packets whose lookup, with its own forwarded freezes, showed the
+  entry frozen.
 
 Timing
 ------
@@ -128,18 +135,29 @@ forwarding select, a 32-way lane select and three XOR levels before a register
 or the bank write port, and no stage was added. The lookup result still comes
 two cycles after the request.
 
-``make synth UNIT=brg_ord_tbl`` gives 8,760 cells (62,149 before the move),
-39,408 um2 and 140 fakeregfile_128x64 macros, of which 128 hold the four count
-tables, one macro per 128 entries. The worst slack after fanout repair is
-319 ps, on the path from ``i_upd_flow`` through the result-cycle compare and
-count adjustment of L2 to ``o_lk_busy``.
+In the full design the result still reached the dispatch decision through
+logic. L2 compared the update and decrement presented in the result cycle with
+the looked-up flow and adjusted the count before its zero test, so the path ran
+from the dispatch's update register through both units. The events are now
+registered at the ports, the result leaves out those of the two cycles after
+the request, and L1 registers the busy flag with the zero test done. Every
+lookup output comes from a register and every event input goes straight into
+one.
+
+``make synth UNIT=brg_ord_tbl`` gives 8,628 cells, 39,423 um2 and 140
+fakeregfile_128x64 macros, of which 128 hold the four count tables, one macro
+per 128 entries. The worst slack after fanout repair is 338 ps, from the init
+sweep counter to the write address of the count tables. Against the 348 ps
+port delays, the worst path to an output has 1,099 ps of slack and the worst
+path from an input 1,109 ps, into the read enable of a lookup copy.
 
 Verification
 ------------
 
 The unit tests are in ``dv/unit/e2e`` (top ``tb_e2e``). A reference model of
 the entry rules is stepped with the same inputs and every lookup result is
-compared in its own cycle.
+compared with the model entry as it stood after the events of the request
+cycle.
 
 =====================  ===================================================
 Test                   Content

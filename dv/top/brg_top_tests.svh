@@ -85,6 +85,11 @@ class brg_top_tests;
       "evt_lost": evt_lost();
       "posted_full": posted_full();
       "unexp_full": unexp_full();
+      "egress_room_edge": egress_room_edge();
+      "id_churn": id_churn();
+      "ordered_burst": ordered_burst();
+      "class_reserve_edge": class_reserve_edge();
+      "purge_traffic": purge_traffic();
       default: begin
         $display("FAIL unknown test %s", test);
         $fatal(1, "unknown test");
@@ -988,4 +993,5 @@ class brg_top_tests;
   endtask
 `include "brg_top_tests_corner.svh"
 `include "brg_top_tests_cov.svh"
+`include "brg_top_tests_stress.svh"
 endclass

@@ -126,6 +126,11 @@ module order_formal
   logic               repin_f;
   logic [        1:0] pop;
 
+  // the entry of the tracked flow as it stood after the events of the request cycle
+  logic               busy_snap_r;
+  logic               frozen_snap_r;
+  logic [ PORT_W-1:0] pin_snap_r;
+
   // dispatch decision on the lookup result, presented as an update next cycle
   logic               go_send;
   logic               go_freeze;
@@ -134,8 +139,28 @@ module order_formal
   logic               net_room;
   logic [ PORT_W-1:0] choice;
 
+  // the result leaves out the updates of the two decisions before this one,
+  // which the dispatch forwards
+  logic               upd_valid_q;
+  logic [FLOW_W-1:0]  upd_flow_q;
+  logic [PORT_W-1:0]  upd_port_q;
+  logic               upd_send_q;
+  logic               upd_freeze_q;
+  logic               fwd_1_send;
+  logic               fwd_2_send;
+  logic               view_busy;
+  logic               view_frozen;
+  logic [PORT_W-1:0]  view_port;
+
+  assign fwd_1_send = upd_valid && upd_send && upd_flow == lk2_flow_r;
+  assign fwd_2_send = upd_valid_q && upd_send_q && upd_flow_q == lk2_flow_r;
+  assign view_busy = lk_busy || fwd_1_send || fwd_2_send;
+  assign view_port = fwd_1_send ? upd_port : (fwd_2_send ? upd_port_q : lk_port);
+  assign view_frozen = lk_frozen || (upd_valid && upd_freeze && upd_flow == lk2_flow_r)
+      || (upd_valid_q && upd_freeze_q && upd_flow_q == lk2_flow_r);
+
   assign result_is_f = lk2_flow_r == flow_f;
-  assign choice = lk_busy ? lk_port : PORT_W'(i_pick_port);
+  assign choice = view_busy ? view_port : PORT_W'(i_pick_port);
 
   // the port queue must have room for a packet of the tracked flow
   always_comb begin
@@ -151,8 +176,8 @@ module order_formal
     go_send   = 1'b0;
     go_freeze = 1'b0;
     go_port   = choice;
-    if (lk_valid && !lk_frozen) begin
-      if (lk_busy && i_pin_down) begin
+    if (lk_valid && !view_frozen) begin
+      if (view_busy && i_pin_down) begin
         go_freeze = 1'b1;
       end else begin
         go_send = i_room && net_room;
@@ -170,6 +195,18 @@ module order_formal
     upd_port   <= go_port;
     upd_send   <= go_send;
     upd_freeze <= go_freeze;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      upd_valid_q <= 1'b0;
+    end else begin
+      upd_valid_q <= upd_valid;
+    end
+    upd_flow_q   <= upd_flow;
+    upd_port_q   <= upd_port;
+    upd_send_q   <= upd_send;
+    upd_freeze_q <= upd_freeze;
   end
 
   // acks only for delivered packets, timeouts for any outstanding one, and a
@@ -246,6 +283,13 @@ module order_formal
     end
   end
 
+  // ghost entry one cycle after the request, registered into the result cycle
+  always_ff @(posedge i_clk) begin
+    busy_snap_r   <= out_r != '0 || kept_r;
+    frozen_snap_r <= frozen_r;
+    pin_snap_r    <= pin_r;
+  end
+
   // properties
   logic [TAG_W-1:0] age_head[2];
 
@@ -275,9 +319,9 @@ module order_formal
 
       // lookup results of the tracked flow
       if (lk_valid && result_is_f) begin
-        assert (lk_busy == (out_now != '0 || kept_now));
-        assert (lk_frozen == frozen_now);
-        assert (!lk_busy || lk_port == pin_now);
+        assert (lk_busy == busy_snap_r);
+        assert (lk_frozen == frozen_snap_r);
+        assert (!lk_busy || lk_port == pin_snap_r);
       end
     end
   end

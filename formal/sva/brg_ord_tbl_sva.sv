@@ -35,19 +35,17 @@ module brg_ord_tbl_sva
   logic               frozen_r   [NUM_FLOWS];
   logic               kept_r     [NUM_FLOWS];
   logic [ FLOW_W-1:0] lk1_flow_r;
-  logic [ FLOW_W-1:0] lk2_flow_r;
 
-  // the entry of the lookup result with the events of this cycle applied
-  logic               send_l2;
-  logic [COUNT_W-1:0] out_now;
-  logic               frozen_now;
-  logic               kept_now;
-  logic [ PORT_W-1:0] pin_now;
-  logic               busy_now;
+  // the entry as it stood after the events of the request cycle
+  logic               busy_snap_r;
+  logic               frozen_snap_r;
+  logic [ PORT_W-1:0] pin_snap_r;
 
   always_ff @(posedge i_clk) begin
     lk1_flow_r <= i_lk_flow;
-    lk2_flow_r <= lk1_flow_r;
+    busy_snap_r <= sent_r[lk1_flow_r] != ret_r[lk1_flow_r] || kept_r[lk1_flow_r];
+    frozen_snap_r <= frozen_r[lk1_flow_r];
+    pin_snap_r <= pin_r[lk1_flow_r];
     if (!i_rst_n) begin
       for (int f = 0; f < NUM_FLOWS; f++) begin
         sent_r[f]   <= '0;
@@ -80,20 +78,6 @@ module brg_ord_tbl_sva
     end
   end
 
-  always_comb begin
-    send_l2 = i_upd_valid && i_upd_send && i_upd_flow == lk2_flow_r;
-    out_now = sent_r[lk2_flow_r] - ret_r[lk2_flow_r] + COUNT_W'(send_l2)
-        - COUNT_W'(i_dec_valid && i_dec_flow == lk2_flow_r);
-    frozen_now = (i_upd_valid && i_upd_freeze && i_upd_flow == lk2_flow_r)
-        || (i_dec_valid && i_dec_timeout && i_dec_flow == lk2_flow_r)
-        || (frozen_r[lk2_flow_r] && !(i_resume_valid && i_resume_flow == lk2_flow_r));
-    kept_now = (i_dec_valid && i_dec_timeout && i_dec_flow == lk2_flow_r)
-        || (kept_r[lk2_flow_r]
-        && !(i_resume_valid && i_resume_repin && i_resume_flow == lk2_flow_r));
-    pin_now = send_l2 ? i_upd_port : pin_r[lk2_flow_r];
-    busy_now = out_now != '0 || kept_now;
-  end
-
   // a lookup answers two cycles after its request
   a_lk_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lk_valid |-> ##2 o_lk_valid)
@@ -101,22 +85,18 @@ module brg_ord_tbl_sva
 
   // a flow is free to move only at count zero and without a kept pin
   a_lk_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lk_valid |-> o_lk_busy == busy_now)
-  else $error("brg_ord_tbl_sva: flow %0d busy %0b, expected %0b", lk2_flow_r, o_lk_busy, busy_now);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lk_valid |-> o_lk_busy == busy_snap_r)
+  else $error("brg_ord_tbl_sva: busy %0b, expected %0b", o_lk_busy, busy_snap_r);
 
   // a busy flow keeps the port of its newest send
   a_lk_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_lk_valid && busy_now |-> o_lk_port == pin_now)
-  else
-    $error("brg_ord_tbl_sva: flow %0d pinned to %0d, expected %0d", lk2_flow_r, o_lk_port, pin_now);
+      o_lk_valid && busy_snap_r |-> o_lk_port == pin_snap_r)
+  else $error("brg_ord_tbl_sva: pinned to %0d, expected %0d", o_lk_port, pin_snap_r);
 
   a_lk_frozen :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lk_valid |-> o_lk_frozen == frozen_now)
-  else
-    $error(
-        "brg_ord_tbl_sva: flow %0d frozen %0b, expected %0b", lk2_flow_r, o_lk_frozen, frozen_now
-    );
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lk_valid |-> o_lk_frozen == frozen_snap_r)
+  else $error("brg_ord_tbl_sva: frozen %0b, expected %0b", o_lk_frozen, frozen_snap_r);
 
 endmodule
 

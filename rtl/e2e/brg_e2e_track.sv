@@ -59,6 +59,12 @@ module brg_e2e_track
     logic [GEN_W-1:0] gen;
   } free_entry_t;
 
+  typedef struct packed {
+    logic             fresh;
+    logic [ID_W-1:0]  id;
+    logic [GEN_W-1:0] gen;
+  } offer_entry_t;
+
   typedef logic [FREE_LANES-1:0][GEN_W-1:0] free_word_t;
 
   // init sweep
@@ -68,6 +74,7 @@ module brg_e2e_track
   // allocation
   logic         [                  ID_W:0]               fresh_r;
   logic                                                  fresh_valid;
+  logic         [                  ID_W:0]               handed_r;
   logic                                                  recycled_valid;
   free_entry_t                                           recycled_head;
   logic                                                  recycled_push;
@@ -77,6 +84,15 @@ module brg_e2e_track
   logic                                                  take;
   logic         [                ID_W-1:0]               take_id;
   logic         [               GEN_W-1:0]               take_gen;
+
+  // offered IDs, taken from the pool ahead of the dispatch
+  offer_entry_t [                     1:0]               offer_r;
+  offer_entry_t [                     1:0]               offer_nxt;
+  logic         [                     1:0]               offer_count_r;
+  logic         [                     1:0]               offer_count_nxt;
+  logic                                                  offer_valid_r;
+  logic                                                  offer_fill;
+  offer_entry_t                                          offer_source;
   logic         [              PKT_ID_W:0]               ids_free_r;
   rec_entry_t                                            rec_wr_data;
   scan_entry_t                                           scan_wr_data;
@@ -97,6 +113,7 @@ module brg_e2e_track
   // allocations of the last two cycles: the first is written now, and
   // reads of the cycle before missed both
   logic                                                  aprev_valid_r;
+  logic                                                  aprev_fresh_r;
   logic         [                ID_W-1:0]               aprev_id_r;
   rec_entry_t                                            aprev_entry_r;
   scan_entry_t                                           aprev_scan_r;
@@ -188,10 +205,46 @@ module brg_e2e_track
   assign o_init_done = !init_busy_r;
 
   // allocation: fresh IDs first, then recycled ones with their generation
+  // Two IDs wait in flops for the dispatch. The queue is refilled whenever it
+  // has a free place, whatever is taken in the cycle, so a take only shifts
+  // these flops and never reaches the fresh counter or the recycled queue.
   assign fresh_valid = (fresh_r != (ID_W + 1)'(NUM_IDS));
-  assign o_id_valid = i_alloc_enable && (fresh_valid || recycled_valid);
-  assign take_id = fresh_valid ? fresh_r[ID_W-1:0] : recycled_head.id;
-  assign take_gen = fresh_valid ? '0 : recycled_head.gen;
+  assign offer_fill  = (offer_count_r != 2'd2) && (fresh_valid || recycled_valid);
+
+  always_comb begin
+    offer_source.fresh = fresh_valid;
+    offer_source.id    = fresh_valid ? fresh_r[ID_W-1:0] : recycled_head.id;
+    offer_source.gen   = fresh_valid ? '0 : recycled_head.gen;
+  end
+
+  // the take selects between the two shifts formed without it
+  always_comb begin
+    offer_nxt[1] = offer_fill ? offer_source : offer_r[1];
+    if (take) begin
+      offer_nxt[0] = (offer_count_r == 2'd1) ? offer_source : offer_r[1];
+    end else begin
+      offer_nxt[0] = (offer_count_r == 2'd0) ? offer_source : offer_r[0];
+    end
+    offer_count_nxt = offer_count_r + 2'(offer_fill) - 2'(take);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      offer_count_r <= '0;
+      offer_valid_r <= 1'b0;
+    end else begin
+      offer_count_r <= offer_count_nxt;
+      offer_valid_r <= (offer_count_nxt != '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    offer_r <= offer_nxt;
+  end
+
+  assign o_id_valid = i_alloc_enable && offer_valid_r;
+  assign take_id = offer_r[0].id;
+  assign take_gen = offer_r[0].gen;
   assign o_id = PKT_ID_W'(take_id);
   assign o_id_gen = take_gen;
   assign take = i_id_take;
@@ -206,21 +259,28 @@ module brg_e2e_track
       .o_push_ready(recycled_ready),
       .i_push_data (recycled_entry),
       .o_pop_valid (recycled_valid),
-      .i_pop_ready (take && !fresh_valid),
+      .i_pop_ready (offer_fill && !fresh_valid),
       .o_pop_data  (recycled_head),
       .o_count     (recycled_count)
   );
 
+  // Fresh IDs below handed_r have been taken, and those between it and
+  // fresh_r wait in the offer flops. handed_r counts a take a cycle late,
+  // from a register, so that the take does not run into its carry chain.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fresh_r    <= '0;
+      handed_r   <= '0;
       ids_free_r <= (PKT_ID_W + 1)'(NUM_IDS);
     end else begin
-      if (take && fresh_valid) begin
+      if (offer_fill && fresh_valid) begin
         fresh_r <= fresh_r + 1'b1;
       end
+      if (aprev_fresh_r) begin
+        handed_r <= handed_r + 1'b1;
+      end
       ids_free_r <= (PKT_ID_W + 1)'(NUM_IDS) - (PKT_ID_W + 1)'(fresh_r)
-          + (PKT_ID_W + 1)'(recycled_count);
+          + (PKT_ID_W + 1)'(recycled_count) + (PKT_ID_W + 1)'(offer_count_r);
     end
   end
 
@@ -309,9 +369,11 @@ module brg_e2e_track
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       aprev_valid_r  <= 1'b0;
+      aprev_fresh_r  <= 1'b0;
       aprev2_valid_r <= 1'b0;
     end else begin
       aprev_valid_r  <= take;
+      aprev_fresh_r  <= take && offer_r[0].fresh;
       aprev2_valid_r <= aprev_valid_r;
     end
   end
@@ -363,7 +425,9 @@ module brg_e2e_track
     end
   end
 
-  assign f1_handed_out = (ID_W + 1)'(f1_id_r) < fresh_r;
+  // a fresh ID taken in the cycle before is the one at handed_r
+  assign f1_handed_out = ((ID_W + 1)'(f1_id_r) < handed_r) ||
+      (aprev_fresh_r && (ID_W + 1)'(f1_id_r) == handed_r);
   assign f1_live = f1_handed_out && f1_entry.gen == f1_word[f1_id_r[FREE_LANE_W-1:0]];
 
   // only an op that frees stalls, and its ID cannot be allocated meanwhile
@@ -490,7 +554,9 @@ module brg_e2e_track
     end
   end
 
-  assign s1_live = (ID_W + 1)'(s1_id_r) < fresh_r
+  // an ID taken in the cycle before is not yet below handed_r, and is
+  // left out of the candidates in any case
+  assign s1_live = (ID_W + 1)'(s1_id_r) < handed_r
       && scan_rdata.gen == s1_word[s1_id_r[FREE_LANE_W-1:0]];
 
   assign scan_age = limit_r - scan_rdata.stamp;
@@ -576,6 +642,18 @@ module brg_e2e_track
   // assertions
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_id_take |-> o_id_valid)
   else $error("brg_e2e_track: ID taken while none is offered");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (offer_count_r <= 2'd2) && (offer_valid_r == (offer_count_r != '0)) && (handed_r <= fresh_r))
+  else $error("brg_e2e_track: offer queue out of range");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      offer_fill && !fresh_valid |-> recycled_valid)
+  else $error("brg_e2e_track: recycled ID taken from an empty queue");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (offer_count_r == 2'd2) |-> (offer_r[0].id != offer_r[1].id))
+  else $error("brg_e2e_track: one ID offered twice");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       init_busy_r |-> !o_id_valid && !sel_valid && !scan_step)

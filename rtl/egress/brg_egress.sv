@@ -171,6 +171,8 @@ module brg_egress
   logic [7:0] discard_r;
   logic [7:0] discard_nxt;
   logic abandon_tail;
+  logic alloc_r;
+  logic alloc_down_r;
 
   // link, registered; i_run low counts as a link down
   always_ff @(posedge i_clk) begin
@@ -532,9 +534,20 @@ module brg_egress
   // all of them at once and the counter pulses once for each afterwards
   assign abandon_tail = drop_pop && q_last[drop_idx];
 
+  // an allocation is counted a cycle late, before its tail can be sent
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alloc_r      <= 1'b0;
+      alloc_down_r <= 1'b0;
+    end else begin
+      alloc_r      <= i_alloc_valid;
+      alloc_down_r <= i_alloc_valid && flush;
+    end
+  end
+
   always_comb begin
     pkts_open_nxt = pkts_open_r;
-    if (i_alloc_valid) begin
+    if (alloc_r && !alloc_down_r) begin
       pkts_open_nxt = pkts_open_nxt + 1'b1;
     end
     if ((issue_data && q_last[data_grant_idx]) || abandon_tail) begin
@@ -542,7 +555,9 @@ module brg_egress
     end
     discard_nxt = discard_r - 8'(discard_r != '0) + 8'(abandon_tail);
     if (flush) begin
-      discard_nxt = discard_nxt + pkts_open_r + 8'(i_alloc_valid);
+      discard_nxt = discard_nxt + pkts_open_r + 8'(alloc_r);
+    end else if (alloc_down_r) begin
+      discard_nxt = discard_nxt + 1'b1;
     end
   end
 

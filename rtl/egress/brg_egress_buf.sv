@@ -52,11 +52,23 @@ module brg_egress_buf
 
   // reserved room, counted from allocation until the flit leaves
   logic [NUM_DATA_VCS-1:0][CNT_W-1:0] occ_r;
+  logic [NUM_DATA_VCS-1:0][CNT_W-1:0] occ_kept;
+  logic [NUM_DATA_VCS-1:0][CNT_W-1:0] occ_alloc;
   logic [NUM_DATA_VCS-1:0][CNT_W-1:0] occ_nxt;
   logic [NUM_DATA_VCS-1:0][7:0] room_r;
+  logic [NUM_DATA_VCS-1:0][7:0] room_kept;
+  logic [NUM_DATA_VCS-1:0][7:0] room_alloc;
   logic [NUM_DATA_VCS-1:0][7:0] room_nxt;
-  logic [CNT_W-1:0] rsp_held;
+  logic [7:0] req_cap_kept;
+  logic [7:0] req_cap_alloc;
   logic [7:0] depth_r;
+  logic [7:0] depth_kept;
+  logic [7:0] depth_alloc;
+  logic [7:0] depth_nxt;
+
+  // allocation of the previous cycle, not yet in the packet counts
+  logic alloc_r;
+  logic alloc_down_r;
 
   // packets allocated and not yet complete
   logic [PEND_W-1:0] keep_pkts_r;
@@ -80,16 +92,29 @@ module brg_egress_buf
   logic [NUM_DATA_VCS-1:0] pop_vc_hit;
   logic [NUM_DATA_VCS-1:0] wr_vc_hit;
 
+  // The allocation is counted a cycle late. Its first flit comes a cycle
+  // after it at the earliest, so the counts are exact for every write.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alloc_r      <= 1'b0;
+      alloc_down_r <= 1'b0;
+    end else begin
+      alloc_r      <= i_alloc_valid;
+      alloc_down_r <= i_alloc_valid && i_flush;
+    end
+  end
+
   // write side: a packet allocated while the link is down, or still being
   // written when it drops, is taken from the engine and thrown away
   always_comb begin
     keep_eff = keep_pkts_r;
     drop_eff = drop_pkts_r;
     if (i_flush) begin
-      drop_eff = drop_pkts_r + keep_pkts_r + PEND_W'(i_alloc_valid);
+      drop_eff = drop_pkts_r + keep_pkts_r + PEND_W'(alloc_r);
       keep_eff = '0;
     end else begin
-      keep_eff = keep_pkts_r + PEND_W'(i_alloc_valid);
+      keep_eff = keep_pkts_r + PEND_W'(alloc_r && !alloc_down_r);
+      drop_eff = drop_pkts_r + PEND_W'(alloc_down_r);
     end
   end
 
@@ -193,23 +218,35 @@ module brg_egress_buf
     end
   end
 
-  // room: the last RSP_RESERVE flits are kept for responses
+  // room: the last RSP_RESERVE flits are kept for responses, so the request
+  // room is the smaller of the response room and the request cap
   always_comb begin
     for (int v = 0; v < NUM_DATA_VCS; v++) begin
-      occ_nxt[v] = occ_r[v] - CNT_W'(pop_vc_hit[v]);
-      if (i_alloc_valid && !i_flush && (i_alloc_vc == VC_W'(v))) begin
-        occ_nxt[v] = occ_nxt[v] + CNT_W'(i_alloc_flits);
+      occ_kept[v]  = occ_r[v] - CNT_W'(pop_vc_hit[v]);
+      occ_alloc[v] = occ_kept[v];
+      if (i_alloc_vc == VC_W'(v)) begin
+        occ_alloc[v] = occ_kept[v] + CNT_W'(i_alloc_flits);
       end
     end
-    rsp_held = (occ_nxt[VC_RSP] > RSP_COUNT) ? occ_nxt[VC_RSP] : RSP_COUNT;
-    for (int v = 0; v < NUM_DATA_VCS; v++) begin
-      if (VC_W'(v) == VC_RSP) begin
-        room_nxt[v] = 8'(BUF_COUNT - occ_nxt[VC_REQ] - occ_nxt[VC_RSP]);
-      end else begin
-        room_nxt[v] = 8'(BUF_COUNT - occ_nxt[VC_REQ] - rsp_held);
-      end
+
+    depth_kept = 8'(occ_kept[VC_REQ] + occ_kept[VC_RSP]);
+    depth_alloc = depth_kept + 8'(i_alloc_flits);
+    req_cap_kept = 8'(BUF_COUNT - RSP_COUNT - occ_kept[VC_REQ]);
+    req_cap_alloc = req_cap_kept;
+    if (i_alloc_vc == VC_REQ) begin
+      req_cap_alloc = req_cap_kept - 8'(i_alloc_flits);
     end
+
+    room_kept[VC_RSP]  = 8'(BUF_COUNT) - depth_kept;
+    room_alloc[VC_RSP] = room_kept[VC_RSP] - 8'(i_alloc_flits);
+    room_kept[VC_REQ]  = (room_kept[VC_RSP] < req_cap_kept) ? room_kept[VC_RSP] : req_cap_kept;
+    room_alloc[VC_REQ] = (room_alloc[VC_RSP] < req_cap_alloc) ? room_alloc[VC_RSP] : req_cap_alloc;
   end
+
+  // the allocation only selects among values formed without it
+  assign occ_nxt   = i_alloc_valid ? occ_alloc : occ_kept;
+  assign room_nxt  = i_alloc_valid ? room_alloc : room_kept;
+  assign depth_nxt = i_alloc_valid ? depth_alloc : depth_kept;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -222,7 +259,7 @@ module brg_egress_buf
     end else begin
       occ_r       <= occ_nxt;
       keep_pkts_r <= keep_pkts_nxt;
-      depth_r     <= 8'(occ_nxt[VC_REQ] + occ_nxt[VC_RSP]);
+      depth_r     <= depth_nxt;
       room_r      <= room_nxt;
     end
   end
@@ -280,5 +317,12 @@ module brg_egress_buf
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       occ_r[VC_REQ] <= BUF_COUNT - RSP_COUNT)
   else $error("brg_egress_buf: requests hold the response reserve");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (32'(room_r[VC_RSP]) == 32'(BUF_COUNT) - 32'(occ_r[VC_REQ]) - 32'(occ_r[VC_RSP])) &&
+      (32'(room_r[VC_REQ]) == 32'(BUF_COUNT) - 32'(occ_r[VC_REQ]) -
+      ((occ_r[VC_RSP] > RSP_COUNT) ? 32'(occ_r[VC_RSP]) : 32'(RSP_COUNT))) &&
+      (32'(depth_r) == 32'(occ_r[VC_REQ]) + 32'(occ_r[VC_RSP])))
+  else $error("brg_egress_buf: room or depth does not match the occupancy");
 
 endmodule

@@ -109,6 +109,20 @@ module brg_host_tx_dispatch
   logic pick_valid_r;
   logic [PORT_W-1:0] pick_port_r;
 
+  // own updates that the flow lookup leaves out
+  logic same_flow_1_r;
+  logic same_flow_2_r;
+  logic fwd_1_send;
+  logic fwd_1_freeze;
+  logic fwd_2_send_r;
+  logic fwd_2_freeze_r;
+  logic [PORT_W-1:0] fwd_2_port_r;
+  logic fwd_send;
+  logic [PORT_W-1:0] fwd_port;
+  logic flow_busy;
+  logic flow_frozen;
+  logic [PORT_W-1:0] flow_port;
+
   // stage 3: decision
   cand_t y;
   logic [STREAM_W-1:0] y_other;
@@ -117,6 +131,8 @@ module brg_host_tx_dispatch
   logic engine_free;
   logic pinned;
   logic pin_down;
+  logic other_holds;
+  logic [NUM_PORTS-1:0] port_free;
   logic port_ok;
   logic [PORT_W-1:0] send_port;
   logic port_held;
@@ -288,6 +304,33 @@ module brg_host_tx_dispatch
     end
   end
 
+  // The flow lookup leaves out the updates of the two choices ahead. Their
+  // flows are compared with this choice's while it is in stages 1 and 2, and the
+  // registered match is combined with the update.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      same_flow_1_r  <= 1'b0;
+      same_flow_2_r  <= 1'b0;
+      fwd_2_send_r   <= 1'b0;
+      fwd_2_freeze_r <= 1'b0;
+      fwd_2_port_r   <= '0;
+    end else begin
+      same_flow_1_r  <= s3_r.desc.flow[FLOW_W-1:0] == s2_r.desc.flow[FLOW_W-1:0];
+      same_flow_2_r  <= s3_r.desc.flow[FLOW_W-1:0] == s1_r.desc.flow[FLOW_W-1:0];
+      fwd_2_send_r   <= same_flow_2_r && upd_valid_r && upd_send_r;
+      fwd_2_freeze_r <= same_flow_2_r && upd_valid_r && upd_freeze_r;
+      fwd_2_port_r   <= upd_port_r;
+    end
+  end
+
+  assign fwd_1_send = same_flow_1_r && upd_valid_r && upd_send_r;
+  assign fwd_1_freeze = same_flow_1_r && upd_valid_r && upd_freeze_r;
+  assign fwd_send = fwd_1_send || fwd_2_send_r;
+  assign fwd_port = fwd_1_send ? upd_port_r : fwd_2_port_r;
+  assign flow_busy = i_flow_lk_busy || fwd_send;
+  assign flow_port = fwd_send ? fwd_port : i_flow_lk_port;
+  assign flow_frozen = i_flow_lk_frozen || fwd_1_freeze || fwd_2_freeze_r;
+
   // stage 3: decision on the flow lookup result, the id and the engines
   assign y = s3_r;
   assign y_other = ~y.stream;
@@ -297,10 +340,9 @@ module brg_host_tx_dispatch
       (i_eng_rem[y.stream] == FLITS_W'(1) && i_eng_go[y.stream]);
 
   // the pinned port of a busy flow, otherwise the port checked in stage 2
-  assign pinned = y.desc.ordered && i_flow_lk_busy;
-  assign send_port = pinned ? i_flow_lk_port : pick_port_r;
-  assign port_ok = pinned ? usable_r[PORT_IDX_W'(i_flow_lk_port)] : pick_valid_r;
-  assign pin_down = pinned && i_port_down[PORT_IDX_W'(i_flow_lk_port)];
+  assign pinned = y.desc.ordered && flow_busy;
+  assign send_port = pinned ? flow_port : pick_port_r;
+  assign pin_down = pinned && i_port_down[PORT_IDX_W'(flow_port)];
 
   // the other engine still on the port reads its last flit in this cycle
   assign port_held = (i_eng_rem[y_other] != '0) && !i_eng_drop[y_other] &&
@@ -308,11 +350,23 @@ module brg_host_tx_dispatch
   assign port_last = (i_eng_rem[y_other] == FLITS_W'(1)) && i_eng_go[y_other];
   assign delay = port_held;
 
+  // every port is checked before the lookup result picks one
+  assign other_holds = (i_eng_rem[y_other] != '0) && !i_eng_drop[y_other] && !port_last;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_free[p] = usable_r[p] && !i_port_down[p] &&
+          !(other_holds && i_eng_port[y_other] == PORT_W'(p));
+    end
+  end
+
+  assign port_ok = pinned ? port_free[PORT_IDX_W'(flow_port)] :
+      pick_valid_r && port_free[PORT_IDX_W'(pick_port_r)];
+
   assign send = y_live && engine_free && i_id_valid && port_ok &&
-      !(y.desc.ordered && (i_flow_lk_frozen || pin_down)) &&
-      !i_port_down[PORT_IDX_W'(send_port)] && (!port_held || port_last);
+      !(y.desc.ordered && flow_frozen);
   assign drop = y_live && engine_free && !evt_valid_r && y.desc.ordered &&
-      (i_flow_lk_frozen || pin_down);
+      (flow_frozen || pin_down);
   assign commit = send || drop;
   assign fail = y_live && !commit;
 
@@ -469,7 +523,7 @@ module brg_host_tx_dispatch
     evt_body.detail = 32'(y.desc.dst_nid);
     evt_body.cookie = y.desc.cookie;
     evt_body.source = 4'(y.stream);
-    evt_body.code   = i_flow_lk_frozen ? ERR_FROZEN_DROP : ERR_PIN_DOWN_DROP;
+    evt_body.code   = flow_frozen ? ERR_FROZEN_DROP : ERR_PIN_DOWN_DROP;
   end
 
   always_ff @(posedge i_clk) begin
@@ -509,6 +563,14 @@ module brg_host_tx_dispatch
       send |-> !i_port_down[PORT_IDX_W'(send_port)] &&
       i_egr_room[PORT_IDX_W'(send_port)][y.desc.rsp] >= 8'(y.desc.flits))
   else $error("brg_host_tx_dispatch: packet sent to a port that cannot take it");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      y.valid && y.desc.ordered && fwd_1_send && fwd_2_send_r |-> upd_port_r == fwd_2_port_r)
+  else $error("brg_host_tx_dispatch: two forwarded sends of one flow on different ports");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      y.valid && y.desc.ordered && i_flow_lk_busy && fwd_send |-> fwd_port == i_flow_lk_port)
+  else $error("brg_host_tx_dispatch: forwarded send off the pinned port of a busy flow");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(send && drop))
   else $error("brg_host_tx_dispatch: packet both sent and dropped");

@@ -34,7 +34,7 @@ module brg_host_tx_front
     output logic                       o_cur_busy,
     output logic     [     SLOT_W-1:0] o_cur_hdr,
     output logic     [    FLITS_W-1:0] o_cur_count,
-    // class queue
+    // class queue, registered
     output logic                       o_enq_valid,
     output logic     [    CLASS_W-1:0] o_enq_cls,
     output desc_t                      o_enq_desc,
@@ -52,6 +52,12 @@ module brg_host_tx_front
   localparam int CNT_W = $clog2(BUF_FLITS + 1);
   localparam int SUM_W = CNT_W + 2;
   localparam logic [FLITS_W-1:0] ONE_FLIT = FLITS_W'(1);
+  localparam int SLOT_CACHE = 3;
+  localparam logic [1:0] CACHE_FULL = 2'(SLOT_CACHE);
+
+  // register block copies
+  logic [NID_W-1:0] local_nid_r;
+  logic [NUM_CLASSES-1:0] class_rsp_r;
 
   // handshake side
   cmd_t hs_cmd;
@@ -62,14 +68,12 @@ module brg_host_tx_front
   beat_t push_beat;
   logic push_ready;
 
-  // skid buffer
-  beat_t head;
-  logic head_valid;
+  // skid buffer, the head and one entry behind it
+  beat_t head_r;
+  beat_t skid_r;
+  logic head_valid_r;
+  logic skid_valid_r;
   logic pop;
-  // occupancy is not needed, tready comes from the push side
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [1:0] skid_count;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // space accounting
   logic [NUM_CLASSES-1:0][TAKE_CLASS_W-1:0] class_used_r;
@@ -80,12 +84,28 @@ module brg_host_tx_front
   logic [TAKE_POOL_W-1:0] pool_used_nxt;
   logic [CNT_W-1:0] shared_used_nxt;
   logic [CNT_W-1:0] pend_nxt;
-  logic [TAKE_CLASS_W-1:0] class_free;
+  logic [NUM_CLASSES-1:0][CNT_W-1:0] class_free;
+  logic [NUM_CLASSES-1:0][CNT_W-1:0] class_pool_free;
+  logic [NUM_CLASSES-1:0][SUM_W-1:0] avail;
+  logic [NUM_CLASSES-1:0][TAKE_CLASS_W-1:0] class_base;
+  logic [CNT_W-1:0] pool_free;
+  logic [TAKE_POOL_W-1:0] pool_base;
+  logic [CNT_W-1:0] shared_base;
+  logic [CNT_W-1:0] pend_base;
+  logic [CNT_W-1:0] head_flits;
+  logic [CNT_W-1:0] head_class_free;
+  logic [CNT_W-1:0] head_class_pool_free;
+  logic fits_class;
+  logic fits_class_pool;
+  logic [FLITS_W-1:0] over_class;
+  logic [FLITS_W-1:0] over_class_pool;
   logic [TAKE_CLASS_W-1:0] take_class;
-  logic [FLITS_W-1:0] after_class;
-  logic [TAKE_POOL_W-1:0] pool_free;
   logic [TAKE_POOL_W-1:0] take_pool;
   logic [FLITS_W-1:0] take_shared;
+  logic [TAKE_CLASS_W-1:0] class_taken;
+  logic [TAKE_POOL_W-1:0] pool_taken;
+  logic [CNT_W-1:0] shared_taken;
+  logic [CNT_W-1:0] pend_taken;
   logic head_rsp;
   logic admit_ok;
   logic admit;
@@ -101,8 +121,6 @@ module brg_host_tx_front
   logic [COOKIE_W-1:0] cookie_r;
   logic [LEN_W-1:0] len_r;
   logic [OPCODE_W-1:0] opcode_r;
-  logic [SLOT_W-1:0] spare_r;
-  logic spare_valid_r;
   logic act_nxt;
   logic [FLITS_W-1:0] pay_idx_nxt;
   logic [FLITS_W-1:0] pay_total_nxt;
@@ -113,16 +131,27 @@ module brg_host_tx_front
   logic [COOKIE_W-1:0] cookie_nxt;
   logic [LEN_W-1:0] len_nxt;
   logic [OPCODE_W-1:0] opcode_nxt;
-  logic [SLOT_W-1:0] spare_nxt;
-  logic spare_valid_nxt;
   logic wr;
-  logic wr_last;
   logic wr_link;
-  logic [FLIT_W-1:0] wr_flit;
   logic last_flit;
   logic head_single;
   logic head_op_ok;
   hdr_t hdr;
+
+  // free slots taken ahead, entry 0 the spare the next flit goes to
+  logic [SLOT_CACHE-1:0][SLOT_W-1:0] slot_r;
+  logic [SLOT_CACHE-1:0][SLOT_W-1:0] slot_nxt;
+  logic [1:0] slot_count_r;
+  logic [1:0] slot_count_nxt;
+  logic [1:0] slot_kept;
+  logic spare_valid;
+  logic link_valid;
+
+  // enqueue register
+  logic enq_valid_r;
+  logic [CLASS_W-1:0] enq_cls_r;
+  desc_t enq_desc_r;
+  desc_t enq_desc;
 
   // events
   logic evt_valid_r;
@@ -134,6 +163,13 @@ module brg_host_tx_front
   logic [LEN_W-1:0] evt_len;
   logic [OPCODE_W-1:0] evt_opcode;
   evt_error_t evt_body;
+
+  // Copy the class mapping and node ID every cycle, in reset as well, so that the
+  // fanout of the register block stays off the admission. The copies need no reset.
+  always_ff @(posedge i_clk) begin
+    local_nid_r <= i_local_nid;
+    class_rsp_r <= i_class_rsp;
+  end
 
   // handshake and order tag
   assign hs_cmd = cmd_t'(i_tuser);
@@ -164,71 +200,107 @@ module brg_host_tx_front
     end
   end
 
-  // two-entry skid buffer keeps tready a register output
-  brg_fifo #(
-      .WIDTH($bits(beat_t)),
-      .DEPTH(2)
-  ) u_skid (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_push_valid(hs),
-      .o_push_ready(push_ready),
-      .i_push_data (push_beat),
-      .o_pop_valid (head_valid),
-      .i_pop_ready (pop),
-      .o_pop_data  (head),
-      .o_count     (skid_count)
-  );
+  // Two-entry skid buffer keeps tready a register output. It is written out here
+  // with the head in its own register, so that the admission starts at a flop.
+  assign push_ready = !skid_valid_r;
 
-  // admission: class reserve first, then the response pool, then shared space
-  assign head_rsp = i_class_rsp[head.cmd.cls];
-  assign class_free = TAKE_CLASS_W'(CLASS_RESERVE) - class_used_r[head.cmd.cls];
-  assign take_class = (head.flits < FLITS_W'(class_free)) ? TAKE_CLASS_W'(head.flits) : class_free;
-  assign after_class = head.flits - FLITS_W'(take_class);
-  assign pool_free = TAKE_POOL_W'(RSP_RESERVE) - pool_used_r;
-  assign take_pool = !head_rsp ? '0 : (after_class < pool_free) ? after_class : pool_free;
-  assign take_shared = after_class - take_pool;
-  assign admit_ok = CNT_W'(take_shared) + shared_used_r <= CNT_W'(SHARED);
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_valid_r <= 1'b0;
+      skid_valid_r <= 1'b0;
+    end else if (pop) begin
+      head_valid_r <= skid_valid_r || hs;
+      skid_valid_r <= 1'b0;
+    end else if (hs) begin
+      head_valid_r <= 1'b1;
+      skid_valid_r <= head_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pop) begin
+      head_r <= skid_valid_r ? skid_r : push_beat;
+    end else if (hs && !head_valid_r) begin
+      head_r <= push_beat;
+    end
+    if (hs && head_valid_r && !pop) begin
+      skid_r <= push_beat;
+    end
+  end
+
+  // free space per class: its reserve, the response pool and shared space
+  assign pool_free = CNT_W'(RSP_RESERVE) - CNT_W'(pool_used_r);
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      class_free[c] = CNT_W'(CLASS_RESERVE) - CNT_W'(class_used_r[c]);
+      class_pool_free[c] = class_rsp_r[c] ? class_free[c] + pool_free : class_free[c];
+      avail[c] = SUM_W'(class_pool_free[c]) + SUM_W'(SHARED) - SUM_W'(shared_used_r);
+    end
+  end
 
   // room for a maximum-size packet, less the first beats not yet admitted
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      logic [SUM_W-1:0] avail;
-      avail = SUM_W'(CLASS_RESERVE) - SUM_W'(class_used_r[c]) + SUM_W'(SHARED) -
-          SUM_W'(shared_used_r);
-      if (i_class_rsp[c]) begin
-        avail = avail + SUM_W'(RSP_RESERVE) - SUM_W'(pool_used_r);
-      end
-      o_room[c] = i_accept && (avail >= SUM_W'(MAX_PKT_FLITS) + SUM_W'(pend_r));
+      o_room[c] = i_accept && (avail[c] >= SUM_W'(MAX_PKT_FLITS) + SUM_W'(pend_r));
+    end
+  end
+
+  // A packet fits when its class has the flits free in all three pools, which
+  // is the condition the split below meets. The split only updates the counters.
+  assign admit_ok = (avail[head_r.cmd.cls] >= SUM_W'(head_r.flits));
+
+  // Split: class reserve first, then the response pool, then shared space. The
+  // differences to both limits are formed side by side and only selected here.
+  assign head_rsp = class_rsp_r[head_r.cmd.cls];
+  assign head_flits = CNT_W'(head_r.flits);
+  assign head_class_free = class_free[head_r.cmd.cls];
+  assign head_class_pool_free = class_pool_free[head_r.cmd.cls];
+  assign fits_class = (head_flits <= head_class_free);
+  assign fits_class_pool = (head_flits <= head_class_pool_free);
+  assign over_class = FLITS_W'(head_flits - head_class_free);
+  assign over_class_pool = FLITS_W'(head_flits - head_class_pool_free);
+
+  always_comb begin
+    take_class  = fits_class ? TAKE_CLASS_W'(head_flits) : TAKE_CLASS_W'(head_class_free);
+    take_pool   = '0;
+    take_shared = '0;
+    if (!fits_class && !head_rsp) begin
+      take_shared = over_class;
+    end else if (!fits_class && fits_class_pool) begin
+      take_pool = TAKE_POOL_W'(over_class);
+    end else if (!fits_class) begin
+      take_pool   = TAKE_POOL_W'(pool_free);
+      take_shared = over_class_pool;
     end
   end
 
   // header flit
   always_comb begin
     hdr         = '0;
-    hdr.dst_nid = head.cmd.dst_nid;
-    hdr.src_nid = i_local_nid;
-    hdr.cls     = head.cmd.cls;
-    hdr.ordered = head.cmd.ordered;
-    hdr.opcode  = head.cmd.opcode;
-    hdr.ctx     = head.cmd.ctx;
-    hdr.rank    = head.cmd.rank;
-    hdr.tag     = head.cmd.tag;
-    hdr.len     = head.cmd.len;
+    hdr.dst_nid = head_r.cmd.dst_nid;
+    hdr.src_nid = local_nid_r;
+    hdr.cls     = head_r.cmd.cls;
+    hdr.ordered = head_r.cmd.ordered;
+    hdr.opcode  = head_r.cmd.opcode;
+    hdr.ctx     = head_r.cmd.ctx;
+    hdr.rank    = head_r.cmd.rank;
+    hdr.tag     = head_r.cmd.tag;
+    hdr.len     = head_r.cmd.len;
   end
 
-  assign head_single = (head.flits == ONE_FLIT);
-  assign head_op_ok = (head.cmd.opcode == OPC_DATA) || (head.cmd.opcode == OPC_MSG);
+  assign head_single = (head_r.flits == ONE_FLIT);
+  assign head_op_ok = (head_r.cmd.opcode == OPC_DATA) || (head_r.cmd.opcode == OPC_MSG);
   assign last_flit = (pay_idx_r + ONE_FLIT == pay_total_r);
   assign evt_free = !evt_valid_r;
+  assign spare_valid = (slot_count_r != '0);
+  assign link_valid = slot_count_r[1];
 
   // writer
   always_comb begin
     pop           = 1'b0;
     wr            = 1'b0;
-    wr_last       = 1'b0;
     wr_link       = 1'b0;
-    wr_flit       = '0;
     admit         = 1'b0;
     evt_raise     = 1'b0;
     evt_code      = ERR_LEN_MISMATCH;
@@ -248,27 +320,27 @@ module brg_host_tx_front
 
     if (disc_r) begin
       // extra beats after the declared length, or a dropped packet
-      if (head_valid) begin
+      if (head_valid_r) begin
         pop = 1'b1;
-        if (head.last) begin
+        if (head_r.last) begin
           disc_nxt = 1'b0;
         end
       end
     end else if (act_r) begin
       if (src_done_r) begin
         // zero padding after an early tlast
-        if (last_flit || i_slot_valid) begin
+        if (last_flit || link_valid) begin
           wr = 1'b1;
         end
-      end else if (head_valid && (last_flit || i_slot_valid)) begin
-        if (head.last && !last_flit) begin
+      end else if (head_valid_r && (last_flit || link_valid)) begin
+        if (head_r.last && !last_flit) begin
           if (evt_free) begin
             wr = 1'b1;
             pop = 1'b1;
             src_done_nxt = 1'b1;
             evt_raise = 1'b1;
           end
-        end else if (!head.last && last_flit) begin
+        end else if (!head_r.last && last_flit) begin
           if (evt_free) begin
             wr = 1'b1;
             pop = 1'b1;
@@ -279,44 +351,41 @@ module brg_host_tx_front
           wr  = 1'b1;
           pop = 1'b1;
         end
-        wr_flit = head.data;
       end
       if (wr) begin
         pay_idx_nxt   = pay_idx_r + ONE_FLIT;
         cur_count_nxt = cur_count_r + ONE_FLIT;
         if (last_flit) begin
-          wr_last = 1'b1;
           act_nxt = 1'b0;
         end else begin
           wr_link = 1'b1;
         end
       end
-    end else if (head_valid) begin
-      evt_cookie = head.cmd.cookie;
-      evt_len    = head.cmd.len;
-      evt_opcode = head.cmd.opcode;
-      if (!head.good) begin
+    end else if (head_valid_r) begin
+      // the command is kept from every idle cycle, so the admission does not load it
+      cookie_nxt = head_r.cmd.cookie;
+      len_nxt    = head_r.cmd.len;
+      opcode_nxt = head_r.cmd.opcode;
+      evt_cookie = head_r.cmd.cookie;
+      evt_len    = head_r.cmd.len;
+      evt_opcode = head_r.cmd.opcode;
+      if (!head_r.good) begin
         if (evt_free) begin
           pop       = 1'b1;
           evt_raise = 1'b1;
           evt_code  = head_op_ok ? ERR_BAD_LENGTH : ERR_BAD_OPCODE;
-          disc_nxt  = !head.last;
+          disc_nxt  = !head_r.last;
         end
-      end else if (spare_valid_r && admit_ok && (head_single || i_slot_valid) &&
-                   (!head_single || head.last || evt_free)) begin
+      end else if (spare_valid && admit_ok && (head_single || link_valid) &&
+                   (!head_single || head_r.last || evt_free)) begin
         // header flit
         wr            = 1'b1;
         admit         = 1'b1;
-        wr_flit       = FLIT_W'(hdr);
-        cur_hdr_nxt   = spare_r;
+        cur_hdr_nxt   = slot_r[0];
         cur_count_nxt = ONE_FLIT;
-        cookie_nxt    = head.cmd.cookie;
-        len_nxt       = head.cmd.len;
-        opcode_nxt    = head.cmd.opcode;
         if (head_single) begin
-          pop     = 1'b1;
-          wr_last = 1'b1;
-          if (!head.last) begin
+          pop = 1'b1;
+          if (!head_r.last) begin
             evt_raise = 1'b1;
             disc_nxt  = 1'b1;
           end
@@ -324,71 +393,109 @@ module brg_host_tx_front
           wr_link       = 1'b1;
           act_nxt       = 1'b1;
           pay_idx_nxt   = '0;
-          pay_total_nxt = head.flits - ONE_FLIT;
+          pay_total_nxt = head_r.flits - ONE_FLIT;
           src_done_nxt  = 1'b0;
         end
       end
     end
   end
 
-  // spare slot: every write but a packet's last takes the slot of the next flit
+  // Take a slot whenever the cache has room, so that the take into the free list
+  // depends on registers only. A write uses the spare and links to entry 1.
+  assign o_slot_take = i_slot_valid && (slot_count_r != CACHE_FULL);
+  assign slot_kept   = slot_count_r - 2'(wr);
+
   always_comb begin
-    o_slot_take     = 1'b0;
-    spare_nxt       = spare_r;
-    spare_valid_nxt = spare_valid_r;
-    if (wr_link) begin
-      o_slot_take = 1'b1;
-      spare_nxt   = i_slot;
-    end else if (wr_last || !spare_valid_r) begin
-      o_slot_take     = i_slot_valid;
-      spare_nxt       = i_slot;
-      spare_valid_nxt = i_slot_valid;
+    slot_nxt       = slot_r;
+    slot_count_nxt = slot_kept + 2'(o_slot_take);
+    if (wr) begin
+      for (int i = 0; i < SLOT_CACHE - 1; i++) begin
+        slot_nxt[i] = slot_r[i+1];
+      end
+    end
+    for (int i = 0; i < SLOT_CACHE; i++) begin
+      if (o_slot_take && slot_kept == 2'(i)) begin
+        slot_nxt[i] = i_slot;
+      end
     end
   end
 
-  assign o_wr_valid = wr;
-  assign o_wr_slot  = spare_r;
-  assign o_wr_word  = {wr_link ? i_slot : SLOT_W'(0), wr_flit};
+  // Write the spare in every cycle the writer has a flit for it, so that the
+  // write port does not wait for the admission. The spare is neither linked nor
+  // read before a write counts, and the link of a last flit is not used.
+  assign o_wr_valid = spare_valid && (head_valid_r || act_r);
+  assign o_wr_slot  = slot_r[0];
+  assign o_wr_word  = {slot_r[1], act_r ? (src_done_r ? FLIT_W'(0) : head_r.data) : FLIT_W'(hdr)};
 
   // descriptor
   always_comb begin
-    o_enq_desc             = '0;
-    o_enq_desc.hdr         = spare_r;
-    o_enq_desc.flits       = head.flits;
-    o_enq_desc.rsp         = head_rsp;
-    o_enq_desc.ordered     = head.cmd.ordered;
-    o_enq_desc.seq         = head.seq;
-    o_enq_desc.flow        = flow_hash(head.cmd.dst_nid, head.cmd.cls);
-    o_enq_desc.dst_nid     = head.cmd.dst_nid;
-    o_enq_desc.cookie      = head.cmd.cookie;
-    o_enq_desc.take_pool   = take_pool;
-    o_enq_desc.take_shared = take_shared;
+    enq_desc             = '0;
+    enq_desc.hdr         = slot_r[0];
+    enq_desc.flits       = head_r.flits;
+    enq_desc.rsp         = head_rsp;
+    enq_desc.ordered     = head_r.cmd.ordered;
+    enq_desc.seq         = head_r.seq;
+    enq_desc.flow        = flow_hash(head_r.cmd.dst_nid, head_r.cmd.cls);
+    enq_desc.dst_nid     = head_r.cmd.dst_nid;
+    enq_desc.cookie      = head_r.cmd.cookie;
+    enq_desc.take_pool   = take_pool;
+    enq_desc.take_shared = take_shared;
   end
 
-  assign o_enq_valid = admit;
-  assign o_enq_cls   = head.cmd.cls;
-
-  // accounting update
-  always_comb begin
-    class_used_nxt  = class_used_r;
-    pool_used_nxt   = pool_used_r;
-    shared_used_nxt = shared_used_r;
-    pend_nxt        = pend_r;
-    if (admit) begin
-      class_used_nxt[head.cmd.cls] = class_used_nxt[head.cmd.cls] + take_class;
-      pool_used_nxt                = pool_used_nxt + take_pool;
-      shared_used_nxt              = shared_used_nxt + CNT_W'(take_shared);
-      pend_nxt                     = pend_nxt - CNT_W'(head.flits);
+  // the admission decision reaches the class queue a cycle later
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      enq_valid_r <= 1'b0;
+    end else begin
+      enq_valid_r <= admit;
     end
+  end
+
+  // the queue reads the descriptor only with the valid, so it is loaded every cycle
+  always_ff @(posedge i_clk) begin
+    enq_cls_r  <= head_r.cmd.cls;
+    enq_desc_r <= enq_desc;
+  end
+
+  assign o_enq_valid = enq_valid_r;
+  assign o_enq_cls   = enq_cls_r;
+  assign o_enq_desc  = enq_desc_r;
+
+  // Accounting update. Releases and accepted first beats are applied first, the
+  // counters with the admission's take added are formed beside them, and the
+  // admission only selects between the two.
+  always_comb begin
+    class_base  = class_used_r;
+    pool_base   = pool_used_r;
+    shared_base = shared_used_r;
+    pend_base   = pend_r;
     if (i_rel_valid && i_rel.shared) begin
-      shared_used_nxt = shared_used_nxt - CNT_W'(1);
+      shared_base = shared_used_r - CNT_W'(1);
     end else if (i_rel_valid && i_rel.pool) begin
-      pool_used_nxt = pool_used_nxt - TAKE_POOL_W'(1);
+      pool_base = pool_used_r - TAKE_POOL_W'(1);
     end else if (i_rel_valid) begin
-      class_used_nxt[i_rel.cls] = class_used_nxt[i_rel.cls] - TAKE_CLASS_W'(1);
+      class_base[i_rel.cls] = class_used_r[i_rel.cls] - TAKE_CLASS_W'(1);
     end
     if (hs && first_r && hs_good) begin
-      pend_nxt = pend_nxt + CNT_W'(hs_flits);
+      pend_base = pend_r + CNT_W'(hs_flits);
+    end
+  end
+
+  assign class_taken  = class_base[head_r.cmd.cls] + take_class;
+  assign pool_taken   = pool_base + take_pool;
+  assign shared_taken = shared_base + CNT_W'(take_shared);
+  assign pend_taken   = pend_base - head_flits;
+
+  always_comb begin
+    class_used_nxt  = class_base;
+    pool_used_nxt   = pool_base;
+    shared_used_nxt = shared_base;
+    pend_nxt        = pend_base;
+    if (admit) begin
+      class_used_nxt[head_r.cmd.cls] = class_taken;
+      pool_used_nxt                  = pool_taken;
+      shared_used_nxt                = shared_taken;
+      pend_nxt                       = pend_taken;
     end
   end
 
@@ -434,8 +541,8 @@ module brg_host_tx_front
       cookie_r      <= '0;
       len_r         <= '0;
       opcode_r      <= '0;
-      spare_r       <= '0;
-      spare_valid_r <= 1'b0;
+      slot_r        <= '0;
+      slot_count_r  <= '0;
       class_used_r  <= '0;
       pool_used_r   <= '0;
       shared_used_r <= '0;
@@ -451,8 +558,8 @@ module brg_host_tx_front
       cookie_r      <= cookie_nxt;
       len_r         <= len_nxt;
       opcode_r      <= opcode_nxt;
-      spare_r       <= spare_nxt;
-      spare_valid_r <= spare_valid_nxt;
+      slot_r        <= slot_nxt;
+      slot_count_r  <= slot_count_nxt;
       class_used_r  <= class_used_nxt;
       pool_used_r   <= pool_used_nxt;
       shared_used_r <= shared_used_nxt;
@@ -486,16 +593,34 @@ module brg_host_tx_front
 
   // reserved space always has a free slot behind it
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      act_r && !last_flit && (src_done_r || head_valid) |-> i_slot_valid)
+      act_r && !last_flit && (src_done_r || head_valid_r) |-> link_valid || i_slot_valid)
   else $error("brg_host_tx_front: no free slot for a reserved flit");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr |-> spare_valid_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr |-> spare_valid && o_wr_valid)
   else $error("brg_host_tx_front: write without a slot");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_valid && !act_r && !disc_r |-> head.first)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_link |-> link_valid)
+  else $error("brg_host_tx_front: link without a slot");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) act_r |-> spare_valid)
+  else $error("brg_host_tx_front: packet open without a spare slot");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(slot_count_r) <= SLOT_CACHE)
+  else $error("brg_host_tx_front: slot cache overrun");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      admit |-> 32'(take_class) + 32'(take_pool) + 32'(take_shared) == 32'(head_r.flits))
+  else $error("brg_host_tx_front: split does not add up to the packet");
+
+  // the split of an admitted packet stays within the free space
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      admit |-> 32'(take_shared) + 32'(shared_used_r) <= SHARED)
+  else $error("brg_host_tx_front: admitted past the shared space");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_valid_r && !act_r && !disc_r |-> head_r.first)
   else $error("brg_host_tx_front: packet does not start with a first beat");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> head_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> head_valid_r)
   else $error("brg_host_tx_front: pop of an empty skid buffer");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) evt_raise |-> !evt_valid_r)

@@ -6,7 +6,7 @@ module brg_host_tx_queue
 ) (
     input  logic                    i_clk,
     input  logic                    i_rst_n,
-    // new packet from the writer, in the cycle of its header write
+    // new packet from the writer, registered, a cycle after its header write
     input  logic                    i_enq_valid,
     input  logic  [    CLASS_W-1:0] i_enq_cls,
     input  desc_t                   i_enq_desc,
@@ -26,11 +26,6 @@ module brg_host_tx_queue
   localparam int VIEW_DEPTH = 2;
   localparam int CNT_W = $clog2(BUF_FLITS + 1);
   localparam logic [CNT_W-1:0] CNT_ONE = CNT_W'(1);
-
-  // new packet, registered on the way in
-  logic enq_valid_r;
-  logic [CLASS_W-1:0] enq_cls_r;
-  desc_t enq_desc_r;
 
   // prefetched descriptors, entry 0 oldest
   logic [NUM_CLASSES-1:0][VIEW_DEPTH-1:0] view_valid_r;
@@ -68,22 +63,6 @@ module brg_host_tx_queue
 
   logic [NUM_CLASSES-1:0][1:0] view_count;
 
-  // the writer's admission decision reaches the queue a cycle later
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      enq_valid_r <= 1'b0;
-    end else begin
-      enq_valid_r <= i_enq_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_enq_valid) begin
-      enq_cls_r  <= i_enq_cls;
-      enq_desc_r <= i_enq_desc;
-    end
-  end
-
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       view_count[c] = 2'(view_valid_r[c][0]) + 2'(view_valid_r[c][1]);
@@ -111,9 +90,9 @@ module brg_host_tx_queue
       .WIDTH($bits(desc_t))
   ) u_desc (
       .i_clk    (i_clk),
-      .i_wr_en  (enq_valid_r),
-      .i_wr_addr(enq_desc_r.hdr),
-      .i_wr_data(enq_desc_r),
+      .i_wr_en  (i_enq_valid),
+      .i_wr_addr(i_enq_desc.hdr),
+      .i_wr_data(i_enq_desc),
       .i_rd_en  (fetch),
       .i_rd_addr(fetch_hdr),
       .o_rd_data(fetch_data)
@@ -136,8 +115,8 @@ module brg_host_tx_queue
 
   // links are written only behind a live tail, so a freed slot is never touched
   always_ff @(posedge i_clk) begin
-    if (enq_valid_r && qcount_r[enq_cls_r] != '0) begin
-      link_r[tail_r[enq_cls_r]] <= enq_desc_r.hdr;
+    if (i_enq_valid && qcount_r[i_enq_cls] != '0) begin
+      link_r[tail_r[i_enq_cls]] <= i_enq_desc.hdr;
     end
   end
 
@@ -159,7 +138,7 @@ module brg_host_tx_queue
       logic [VIEW_DEPTH-1:0] vv;
       desc_t [VIEW_DEPTH-1:0] vd;
 
-      enq = enq_valid_r && enq_cls_r == CLASS_W'(c);
+      enq = i_enq_valid && i_enq_cls == CLASS_W'(c);
       pop = i_pop_valid && i_pop_cls == CLASS_W'(c);
       ret = fetch_ret && fetch_cls_r == CLASS_W'(c);
       rewind = i_rewind_valid && i_rewind_cls == CLASS_W'(c);
@@ -188,10 +167,10 @@ module brg_host_tx_queue
       if (bypass) begin
         if (!vv[0]) begin
           vv[0] = 1'b1;
-          vd[0] = enq_desc_r;
+          vd[0] = i_enq_desc;
         end else begin
           vv[1] = 1'b1;
-          vd[1] = enq_desc_r;
+          vd[1] = i_enq_desc;
         end
       end
 
@@ -203,14 +182,14 @@ module brg_host_tx_queue
       end
       if (enq && !bypass) begin
         if (left == '0) begin
-          next_hdr_nxt[c] = enq_desc_r.hdr;
+          next_hdr_nxt[c] = i_enq_desc.hdr;
         end
         left = left + CNT_ONE;
       end
       unfetched_nxt[c] = left;
 
       if (enq) begin
-        tail_nxt[c] = enq_desc_r.hdr;
+        tail_nxt[c] = i_enq_desc.hdr;
       end
       qcount_nxt[c] = qcount_r[c] + CNT_W'(enq) - CNT_W'(i_commit_valid && i_commit_cls == CLASS_W'(c));
 

@@ -52,6 +52,8 @@ module brg_ingress_link
   logic [NUM_POOLS-1:0][CREDIT_W-1:0] ret_r;
   logic [NUM_POOLS-1:0][CREDIT_W-1:0] ret_nxt;
   logic [NUM_POOLS-1:0][CREDIT_W-1:0] pool_cap;
+  logic [NUM_POOLS-1:0] over_r;
+  logic [NUM_POOLS-1:0] over_nxt;
   logic [RET_TOTAL_W-1:0] ret_total_r;
   logic [RET_TOTAL_W-1:0] ret_total_nxt;
   logic [RET_TOTAL_W-1:0] ret_new_total;
@@ -86,7 +88,7 @@ module brg_ingress_link
   end
 
   assign pool_idx = i_s2_pool ? POOL_IDX_W'(SHARED_POOL) : POOL_IDX_W'(i_s2_vc);
-  assign o_over = (occ_r[pool_idx] + ret_r[pool_idx]) >= pool_cap[pool_idx];
+  assign o_over = over_r[pool_idx];
 
   // INIT handshake
   // sequence 0 after reset and link-up, 1 to 15 in rotation for a restart
@@ -207,6 +209,37 @@ module brg_ingress_link
     end
   end
 
+  // exhausted pools of the next cycle
+  // A read moves a flit from stored to pending, so a pool sum changes only by the
+  // flit of stage 2 and by the returns a control flit carries away. Both compares
+  // are made from registers and the late signals only select. The flags are not
+  // exact in the cycle after an INIT starts, where no flit is taken.
+  always_comb begin
+    for (int p = 0; p < NUM_POOLS; p++) begin
+      logic [CREDIT_W:0] sum_keep;
+      logic [CREDIT_W:0] sum_flush;
+      logic taken;
+      sum_keep = (CREDIT_W + 1)'(occ_r[p]) + (CREDIT_W + 1)'(ret_r[p]);
+      sum_flush = (CREDIT_W + 1)'(occ_r[p]);
+      taken = (i_wr || i_drop_ret) && (32'(pool_idx) == p);
+      if (cr_flush) begin
+        over_nxt[p] = taken ? (sum_flush >= (CREDIT_W + 1)'(pool_cap[p]) - 1'b1) :
+            (sum_flush >= (CREDIT_W + 1)'(pool_cap[p]));
+      end else begin
+        over_nxt[p] = taken ? (sum_keep >= (CREDIT_W + 1)'(pool_cap[p]) - 1'b1) :
+            (sum_keep >= (CREDIT_W + 1)'(pool_cap[p]));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      over_r <= '0;
+    end else begin
+      over_r <= over_nxt;
+    end
+  end
+
   // control flit contents for the own egress
   // Returns are held while INIT is pending, so free space less pending returns
   // stays at the value of the INIT's start and every copy is the same.
@@ -237,6 +270,10 @@ module brg_ingress_link
   else $error("brg_ingress_link: flit stored without a credit");
 
   for (genvar p = 0; p < NUM_POOLS; p++) begin : g_pool_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !init_wait_r |-> over_r[p] == (32'(occ_r[p]) + 32'(ret_r[p]) >= 32'(pool_cap[p])))
+    else $error("brg_ingress_link: exhausted flag of pool %0d is wrong", p);
+
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         32'(occ_r[p]) + 32'(ret_r[p]) <= 32'(pool_cap[p]))
     else

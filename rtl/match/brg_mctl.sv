@@ -718,6 +718,31 @@ module brg_mctl
       .o_entry_dec         (purge_entry_dec)
   );
 
+  // frees of the purge and the operation
+  // A free pointer fans out to every macro of a free queue in the store, so it
+  // leaves from a register, loaded in the cycle before the free. The purge frees
+  // a cycle after its unlink, in slot 1, and the operation's pointer holds from
+  // its decision in slot 0 to its write.
+  logic purge_post_free_r;
+  logic purge_unexp_free_r;
+  logic [PPTR_W-1:0] post_free_ptr_r;
+  logic [UPTR_W-1:0] unexp_free_ptr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      purge_post_free_r  <= 1'b0;
+      purge_unexp_free_r <= 1'b0;
+    end else begin
+      purge_post_free_r  <= purge_post_free_en;
+      purge_unexp_free_r <= purge_unexp_free_en;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    post_free_ptr_r  <= purge_post_free_en ? purge_post_free_ptr : write_post_free_ptr;
+    unexp_free_ptr_r <= purge_unexp_free_en ? purge_unexp_free_ptr : write_unexp_free_ptr;
+  end
+
   // purge writes in slot 0, operation writes in slot 3
   always_comb begin
     o_post_bin_wr_en = write_post_bin_wr_en | purge_post_bin_wr_en;
@@ -730,8 +755,8 @@ module brg_mctl
     o_post_next_wr_en = write_post_next_wr_en || purge_post_next_wr_en;
     o_post_next_wr_ptr = purge_post_next_wr_en ? purge_post_next_wr_ptr : write_post_next_wr_ptr;
     o_post_next_wr_data = purge_post_next_wr_en ? purge_post_next_wr_data : write_post_next_wr_data;
-    o_post_free_en = write_post_free_en || purge_post_free_en;
-    o_post_free_ptr = purge_post_free_en ? purge_post_free_ptr : write_post_free_ptr;
+    o_post_free_en = write_post_free_en || purge_post_free_r;
+    o_post_free_ptr = post_free_ptr_r;
 
     o_unexp_bin_wr_en = write_unexp_bin_wr_en | purge_unexp_bin_wr_en;
     o_unexp_bin_wr_bin  = (purge_unexp_bin_wr_en != '0) ? purge_unexp_bin_wr_bin : write_unexp_bin_wr_bin;
@@ -747,8 +772,8 @@ module brg_mctl
       o_unexp_next_wr_ptr[l]  = purge_unexp_next_wr_en[l] ? purge_unexp_next_wr_ptr[l] : write_unexp_next_wr_ptr[l];
       o_unexp_next_wr_data[l] = purge_unexp_next_wr_en[l] ? purge_unexp_next_wr_data[l] : write_unexp_next_wr_data[l];
     end
-    o_unexp_free_en  = write_unexp_free_en || purge_unexp_free_en;
-    o_unexp_free_ptr = purge_unexp_free_en ? purge_unexp_free_ptr : write_unexp_free_ptr;
+    o_unexp_free_en  = write_unexp_free_en || purge_unexp_free_r;
+    o_unexp_free_ptr = unexp_free_ptr_r;
   end
 
   // context table updates
@@ -874,5 +899,15 @@ module brg_mctl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_post_alloc_en |-> i_post_place_valid[s2_r.op.index])
   else $error("brg_mctl: posted append without a free entry");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(purge_post_free_r && (write_post_free_en || o_post_alloc_en)) &&
+      !(purge_unexp_free_r && (write_unexp_free_en || o_unexp_alloc_en)))
+  else $error("brg_mctl: purge free meets a free or an allocation of the operation");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (write_post_free_en |-> post_free_ptr_r == write_post_free_ptr) and
+      (write_unexp_free_en |-> unexp_free_ptr_r == write_unexp_free_ptr))
+  else $error("brg_mctl: free pointer of the operation changed before its write");
 
 endmodule

@@ -61,6 +61,19 @@ module brg_ord_tbl
   logic                flags_frozen;
   logic                flags_kept;
 
+  // events, registered at the ports
+  logic                upd_valid_r;
+  logic  [ FLOW_W-1:0] upd_flow_r;
+  logic  [ PORT_W-1:0] upd_port_r;
+  logic                upd_send_r;
+  logic                upd_freeze_r;
+  logic                dec_valid_r;
+  logic  [ FLOW_W-1:0] dec_flow_r;
+  logic                dec_timeout_r;
+  logic                resume_valid_r;
+  logic  [ FLOW_W-1:0] resume_flow_r;
+  logic                resume_repin_r;
+
   // update read-modify-write
   logic                upd_inc;
   logic                u1_valid_r;
@@ -92,13 +105,12 @@ module brg_ord_tbl
   logic  [ PORT_W-1:0] l1_port;
   logic                l1_frozen;
   logic                l1_kept;
+  logic                l1_busy;
   logic                l2_valid_r;
-  logic  [ FLOW_W-1:0] l2_flow_r;
   logic  [COUNT_W-1:0] l2_diff_r;
   logic  [ PORT_W-1:0] l2_port_r;
   logic                l2_frozen_r;
-  logic                l2_kept_r;
-  logic  [COUNT_W-1:0] l2_diff;
+  logic                l2_busy_r;
 
   // events on one flow this cycle
   logic                ev_freeze;
@@ -106,7 +118,31 @@ module brg_ord_tbl
   logic                ev_resume;
   logic                ev_repin;
 
-  assign upd_inc = i_upd_valid && i_upd_send;
+  // events, registered at the ports
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      upd_valid_r    <= 1'b0;
+      dec_valid_r    <= 1'b0;
+      resume_valid_r <= 1'b0;
+    end else begin
+      upd_valid_r    <= i_upd_valid;
+      dec_valid_r    <= i_dec_valid;
+      resume_valid_r <= i_resume_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    upd_flow_r     <= i_upd_flow;
+    upd_port_r     <= i_upd_port;
+    upd_send_r     <= i_upd_send;
+    upd_freeze_r   <= i_upd_freeze;
+    dec_flow_r     <= i_dec_flow;
+    dec_timeout_r  <= i_dec_timeout;
+    resume_flow_r  <= i_resume_flow;
+    resume_repin_r <= i_resume_repin;
+  end
+
+  assign upd_inc = upd_valid_r && upd_send_r;
 
   // init sweep
   always_ff @(posedge i_clk) begin
@@ -138,8 +174,8 @@ module brg_ord_tbl
   end
 
   always_ff @(posedge i_clk) begin
-    u1_flow_r <= i_upd_flow;
-    u1_port_r <= i_upd_port;
+    u1_flow_r <= upd_flow_r;
+    u1_port_r <= upd_port_r;
     uw_flow_r <= u1_flow_r;
     uw_data_r <= u1_new;
   end
@@ -171,7 +207,7 @@ module brg_ord_tbl
       .i_wr_addr(disp_wr_addr),
       .i_wr_data(disp_wr_data.sent),
       .i_rd_en  (upd_inc),
-      .i_rd_addr(i_upd_flow),
+      .i_rd_addr(upd_flow_r),
       .o_rd_data(sent_upd_rdata)
   );
 
@@ -184,13 +220,13 @@ module brg_ord_tbl
       d1_valid_r <= 1'b0;
       dw_valid_r <= 1'b0;
     end else begin
-      d1_valid_r <= i_dec_valid;
+      d1_valid_r <= dec_valid_r;
       dw_valid_r <= d1_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    d1_flow_r <= i_dec_flow;
+    d1_flow_r <= dec_flow_r;
     dw_flow_r <= d1_flow_r;
     dw_data_r <= d1_new;
   end
@@ -220,8 +256,8 @@ module brg_ord_tbl
       .i_wr_en  (ret_wr_en),
       .i_wr_addr(ret_wr_addr),
       .i_wr_data(ret_wr_data),
-      .i_rd_en  (i_dec_valid),
-      .i_rd_addr(i_dec_flow),
+      .i_rd_en  (dec_valid_r),
+      .i_rd_addr(dec_flow_r),
       .o_rd_data(ret_dec_rdata)
   );
 
@@ -233,13 +269,13 @@ module brg_ord_tbl
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_init         (init_busy_r),
-      .i_resume_valid (i_resume_valid),
-      .i_resume_flow  (i_resume_flow),
-      .i_resume_repin (i_resume_repin),
-      .i_freeze_valid (i_upd_valid && i_upd_freeze),
-      .i_freeze_flow  (i_upd_flow),
-      .i_timeout_valid(i_dec_valid && i_dec_timeout),
-      .i_timeout_flow (i_dec_flow),
+      .i_resume_valid (resume_valid_r),
+      .i_resume_flow  (resume_flow_r),
+      .i_resume_repin (resume_repin_r),
+      .i_freeze_valid (upd_valid_r && upd_freeze_r),
+      .i_freeze_flow  (upd_flow_r),
+      .i_timeout_valid(dec_valid_r && dec_timeout_r),
+      .i_timeout_flow (dec_flow_r),
       .i_lk_valid     (i_lk_valid),
       .i_lk_flow      (i_lk_flow),
       .o_lk_frozen    (flags_frozen),
@@ -247,12 +283,12 @@ module brg_ord_tbl
   );
 
   // lookup stage 1: RAM data misses the writes of the previous cycle and
-  // every update or decrement presented since the read
+  // every registered update or decrement since the read
   assign l1_base = (uw_valid_r && uw_flow_r == l1_flow_r) ? uw_data_r : disp_lk_rdata;
   assign l1_ret = (dw_valid_r && dw_flow_r == l1_flow_r) ? dw_data_r : ret_lk_rdata;
-  assign l1_inc = 2'(u1_valid_r && u1_flow_r == l1_flow_r) + 2'(upd_inc && i_upd_flow == l1_flow_r);
+  assign l1_inc = 2'(u1_valid_r && u1_flow_r == l1_flow_r) + 2'(upd_inc && upd_flow_r == l1_flow_r);
   assign l1_dec = 2'(d1_valid_r && d1_flow_r == l1_flow_r)
-      + 2'(i_dec_valid && i_dec_flow == l1_flow_r);
+      + 2'(dec_valid_r && dec_flow_r == l1_flow_r);
   assign l1_diff = l1_base.sent - l1_ret + COUNT_W'(l1_inc) - COUNT_W'(l1_dec);
 
   always_comb begin
@@ -260,18 +296,19 @@ module brg_ord_tbl
     if (u1_valid_r && u1_flow_r == l1_flow_r) begin
       l1_port = u1_port_r;
     end
-    if (upd_inc && i_upd_flow == l1_flow_r) begin
-      l1_port = i_upd_port;
+    if (upd_inc && upd_flow_r == l1_flow_r) begin
+      l1_port = upd_port_r;
     end
   end
 
-  assign ev_freeze = (i_upd_valid && i_upd_freeze && i_upd_flow == l1_flow_r)
-      || (i_dec_valid && i_dec_timeout && i_dec_flow == l1_flow_r);
-  assign ev_timeout = i_dec_valid && i_dec_timeout && i_dec_flow == l1_flow_r;
-  assign ev_resume = i_resume_valid && i_resume_flow == l1_flow_r;
-  assign ev_repin = ev_resume && i_resume_repin;
+  assign ev_freeze = (upd_valid_r && upd_freeze_r && upd_flow_r == l1_flow_r)
+      || (dec_valid_r && dec_timeout_r && dec_flow_r == l1_flow_r);
+  assign ev_timeout = dec_valid_r && dec_timeout_r && dec_flow_r == l1_flow_r;
+  assign ev_resume = resume_valid_r && resume_flow_r == l1_flow_r;
+  assign ev_repin = ev_resume && resume_repin_r;
   assign l1_frozen = ev_freeze || (flags_frozen && !ev_resume);
   assign l1_kept = ev_timeout || (flags_kept && !ev_repin);
+  assign l1_busy = (l1_diff != '0) || l1_kept;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -285,40 +322,20 @@ module brg_ord_tbl
 
   always_ff @(posedge i_clk) begin
     l1_flow_r   <= i_lk_flow;
-    l2_flow_r   <= l1_flow_r;
     l2_diff_r   <= l1_diff;
     l2_port_r   <= l1_port;
     l2_frozen_r <= l1_frozen;
-    l2_kept_r   <= l1_kept;
+    l2_busy_r   <= l1_busy;
   end
 
-  // lookup stage 2: add what is presented in the cycle of the result
-  assign l2_diff = l2_diff_r + COUNT_W'(upd_inc && i_upd_flow == l2_flow_r)
-      - COUNT_W'(i_dec_valid && i_dec_flow == l2_flow_r);
-
-  always_comb begin
-    o_lk_valid  = l2_valid_r;
-    o_lk_port   = l2_port_r;
-    o_lk_frozen = l2_frozen_r;
-    o_lk_busy   = 1'b0;
-    if (upd_inc && i_upd_flow == l2_flow_r) begin
-      o_lk_port = i_upd_port;
-    end
-    if (i_resume_valid && i_resume_flow == l2_flow_r) begin
-      o_lk_frozen = 1'b0;
-    end
-    if ((i_upd_valid && i_upd_freeze && i_upd_flow == l2_flow_r)
-        || (i_dec_valid && i_dec_timeout && i_dec_flow == l2_flow_r)) begin
-      o_lk_frozen = 1'b1;
-    end
-    if (i_dec_valid && i_dec_timeout && i_dec_flow == l2_flow_r) begin
-      o_lk_busy = 1'b1;
-    end else if (i_resume_valid && i_resume_repin && i_resume_flow == l2_flow_r) begin
-      o_lk_busy = (l2_diff != '0);
-    end else begin
-      o_lk_busy = (l2_diff != '0) || l2_kept_r;
-    end
-  end
+  // lookup stage 2
+  // Events of the two cycles after the request are left out so that the result
+  // comes from registers. brg_host_tx forwards its own updates of those cycles,
+  // and a decrement, timeout or resume takes effect from the next lookups on.
+  assign o_lk_valid  = l2_valid_r;
+  assign o_lk_port   = l2_port_r;
+  assign o_lk_busy   = l2_busy_r;
+  assign o_lk_frozen = l2_frozen_r;
 
   // assertions
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -329,7 +346,7 @@ module brg_ord_tbl
   else $error("brg_ord_tbl: update is neither a send nor a freeze, or both");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_lk_valid |-> 32'(l2_diff) <= NUM_PKT_IDS)
-  else $error("brg_ord_tbl: outstanding count %0d out of range", l2_diff);
+      o_lk_valid |-> 32'(l2_diff_r) <= NUM_PKT_IDS)
+  else $error("brg_ord_tbl: outstanding count %0d out of range", l2_diff_r);
 
 endmodule

@@ -116,6 +116,9 @@ module tb_e2e_check;
   int near_races;
   longint ack_taken[int];
   longint quiet_first;
+  bit log_ids;
+  int alloc_log[$];  // IDs in the order they were taken
+  int free_log[$];  // IDs in the order their ack events name them
 
   // knobs
   bit take_enable;
@@ -228,6 +231,7 @@ module tb_e2e_check;
         if (!inst.exists(c)) begin
           fail($sformatf("ACK cookie %0d not outstanding", c));
         end else begin
+          if (log_ids) free_log.push_back(inst[c].id);
           resolve(c, 1'b0);
           ack_frees++;
         end
@@ -309,6 +313,7 @@ module tb_e2e_check;
           fail($sformatf("test reused cookie %0d", id_rec.cookie));
         inst[int'(id_rec.cookie)] = live[int'(id)];
         last_gen[int'(id)] = int'(id_gen);
+        if (log_ids) alloc_log.push_back(int'(id));
         allocs++;
         if (inst.size() > max_live) max_live = inst.size();
         if (ack_delay_max > 0) begin
@@ -403,6 +408,9 @@ module tb_e2e_check;
     got_dec.delete();
     got_dec_to.delete();
     rec_seen_cycle.delete();
+    log_ids = 1'b0;
+    alloc_log.delete();
+    free_log.delete();
     pend.delete();
     coal_out.delete();
     recent.delete();
@@ -1012,6 +1020,7 @@ module tb_e2e_check;
       "e2e_coalesce": coalesce();
       "e2e_coal_race": coal_race();
       "e2e_ack_events_off": ack_events_off();
+      "e2e_id_exhaust": id_exhaust();
       default: fail($sformatf("unknown test %s", test));
     endcase
   endtask

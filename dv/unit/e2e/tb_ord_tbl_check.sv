@@ -1,6 +1,6 @@
 // brg_ord_tbl against a reference model of the flow rules. Inputs change on
-// the falling edge; every result is compared with the model after the events
-// of its own cycle have been applied.
+// the falling edge; every result is compared with the model as it stood after
+// the events of the request cycle had been applied.
 module tb_ord_tbl_check;
   import brg_pkg::*;
 
@@ -62,7 +62,14 @@ module tb_ord_tbl_check;
   int idle_seen;
   int frozen_seen;
   int kept_seen;
-  int lk_hist     [$];  // flow of each cycle's lookup, -1 for none
+  typedef struct {
+    int flow;  // -1 for no lookup
+    bit busy;
+    bit frozen;
+    bit kept;
+    int pin;
+  } snap_t;
+  snap_t lk_hist [$];  // each cycle's lookup with the model entry of that cycle
   int cycle;
 
   function automatic int out_of(int f);
@@ -118,38 +125,49 @@ module tb_ord_tbl_check;
     end
   endtask
 
+  function automatic snap_t snap_of(int f);
+    snap_t e;
+    e.flow = f;
+    e.busy = 1'b0;
+    e.frozen = 1'b0;
+    e.kept = 1'b0;
+    e.pin = 0;
+    if (f >= 0) begin
+      e.kept = m_kept.exists(f) && m_kept[f];
+      e.busy = out_of(f) != 0 || e.kept;
+      e.frozen = m_frozen.exists(f) && m_frozen[f];
+      e.pin = m_pin.exists(f) ? m_pin[f] : 0;
+    end
+    return e;
+  endfunction
+
   task automatic check_result();
-    int f;
-    bit exp_busy;
-    f = lk_hist.size() >= 3 ? lk_hist[lk_hist.size()-3] : -1;
-    if (lk_out_valid !== (f >= 0)) begin
-      fail($sformatf("lookup valid %0b, expected %0b", lk_out_valid, f >= 0));
+    snap_t e;
+    e = lk_hist.size() >= 3 ? lk_hist[lk_hist.size()-3] : snap_of(-1);
+    if (lk_out_valid !== (e.flow >= 0)) begin
+      fail($sformatf("lookup valid %0b, expected %0b", lk_out_valid, e.flow >= 0));
       return;
     end
-    if (f < 0) return;
+    if (e.flow < 0) return;
     checks++;
-    exp_busy = out_of(f) != 0 || (m_kept.exists(f) && m_kept[f]);
-    if (lk_busy !== exp_busy)
-      fail($sformatf("flow %0d busy %0b, expected %0b (count %0d)", f, lk_busy, exp_busy, out_of(f)
-           ));
-    if (lk_frozen !== (m_frozen.exists(f) && m_frozen[f]))
-      fail($sformatf(
-           "flow %0d frozen %0b, expected %0b", f, lk_frozen, m_frozen.exists(f) && m_frozen[f]));
-    if (exp_busy && lk_port !== PORT_W'(m_pin[f]))
-      fail($sformatf("flow %0d port %0d, expected %0d", f, lk_port, m_pin[f]));
-    if (exp_busy) busy_seen++;
+    if (lk_busy !== e.busy) fail($sformatf("flow %0d busy %0b, expected %0b", e.flow, lk_busy, e.busy));
+    if (lk_frozen !== e.frozen)
+      fail($sformatf("flow %0d frozen %0b, expected %0b", e.flow, lk_frozen, e.frozen));
+    if (e.busy && lk_port !== PORT_W'(e.pin))
+      fail($sformatf("flow %0d port %0d, expected %0d", e.flow, lk_port, e.pin));
+    if (e.busy) busy_seen++;
     else idle_seen++;
     if (lk_frozen) frozen_seen++;
-    if (m_kept.exists(f) && m_kept[f]) kept_seen++;
+    if (e.kept) kept_seen++;
   endtask
 
   // one cycle: inputs are already set; the model and the check run before
   // the rising edge
   task automatic step();
     #4;
-    lk_hist.push_back(lk_valid ? int'(lk_flow) : -1);
-    if (lk_hist.size() > 3) void'(lk_hist.pop_front());
     model_apply();
+    lk_hist.push_back(snap_of(lk_valid ? int'(lk_flow) : -1));
+    if (lk_hist.size() > 3) void'(lk_hist.pop_front());
     check_result();
     @(negedge clk);
     cycle++;

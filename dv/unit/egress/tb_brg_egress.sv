@@ -1219,7 +1219,31 @@ module tb_brg_egress;
            ));
     end
     $display("link down discarded %0d packets", discards_seen - seen_before);
-    link_up = 1'b1;
+    // a packet allocated in the last flush cycle, as the link comes up, is
+    // dropped and counted once
+    seen_before = discards_seen;
+    expected_before = discards_expected;
+    wait_cr_ready = 1'b0;
+    fork
+      send_pkt(RSP, 3, t);
+      begin
+        @(posedge clk);
+        link_up <= 1'b1;
+      end
+    join
+    wait_cr_ready = 1'b1;
+    wait_cycles(10);
+    if (discards_expected - expected_before != 1 || discards_seen - seen_before != 1) begin
+      fail($sformatf(
+           "packet allocated as the link came up: %0d discards counted, %0d expected",
+           discards_seen - seen_before,
+           discards_expected - expected_before
+           ));
+    end
+    if (depth != 0 || room[REQ] != 8'(EGRESS_FLITS - EGRESS_RSP_RESERVE) ||
+        room[RSP] != 8'(EGRESS_FLITS)) begin
+      fail("packet allocated as the link came up was kept");
+    end
     wait_cycles(3);
     peer_init_full();
     wait_init_done();

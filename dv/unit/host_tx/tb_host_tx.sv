@@ -349,6 +349,11 @@ module tb_host_tx;
   bit     flow_kept    [int];
   int     lk_due_flow  [$];
   longint lk_due_cycle [$];
+  // the table answers with its state as of the request cycle
+  bit     lk_due_busy  [$];
+  bit     lk_due_frozen[$];
+  int     lk_due_port  [$];
+  longint lk_res_req;  // request cycle of this cycle's result
   int     outstanding  [$];  // taken ordered packets not yet acked
   longint freeze_seen  [int];  // cycle of the last pin-down freeze of a flow
   longint frozen_result[int];  // cycle of the last lookup result showing a flow frozen
@@ -403,9 +408,10 @@ module tb_host_tx;
       f = lk_due_flow.pop_front();
       void'(lk_due_cycle.pop_front());
       flow_lk_res_valid = 1'b1;
-      flow_lk_busy = (fcount(f) != 0) || (flow_kept.exists(f) && flow_kept[f]);
-      flow_lk_frozen = flow_frozen.exists(f) && flow_frozen[f];
-      flow_lk_port = flow_pin.exists(f) ? PORT_W'(flow_pin[f]) : '0;
+      flow_lk_busy = lk_due_busy.pop_front();
+      flow_lk_frozen = lk_due_frozen.pop_front();
+      flow_lk_port = PORT_W'(lk_due_port.pop_front());
+      lk_res_req = cyc - 2;
       if (flow_lk_frozen) frozen_result[f] = cyc;
     end
   endtask
@@ -651,9 +657,16 @@ module tb_host_tx;
         if (!flow_lk_res_valid) begin
           fail($sformatf("ordered packet %0d taken without a flow lookup", pk.num));
         end else begin
-          if (flow_lk_frozen) fail($sformatf("packet %0d of a frozen flow sent", pk.num));
+          // pin-down freezes after the request reach the dispatch by its own forwarding
+          if (flow_lk_frozen || (freeze_seen.exists(f) && freeze_seen[f] > lk_res_req)) begin
+            fail($sformatf("packet %0d of a frozen flow sent", pk.num));
+          end
           if (flow_lk_busy && int'(flow_lk_port) != port) begin
             fail($sformatf("packet %0d of a busy flow left its pinned port", pk.num));
+          end
+          // sends after the request are not in the result but still pin the flow
+          if ((fcount(f) != 0 || (flow_kept.exists(f) && flow_kept[f])) && flow_pin[f] != port) begin
+            fail($sformatf("packet %0d left the port of an earlier packet of its flow", pk.num));
           end
         end
         outstanding.push_back(pk.num);
@@ -711,7 +724,9 @@ module tb_host_tx;
           end
           if (e.code == ERR_FROZEN_DROP && !(frozen_result.exists(
                   f
-              ) && frozen_result[f] >= pk.first_cycle)) begin
+              ) && frozen_result[f] >= pk.first_cycle) && !(freeze_seen.exists(
+                  f
+              ) && freeze_seen[f] >= pk.first_cycle)) begin
             fail($sformatf("frozen drop of packet %0d without a frozen lookup", pk.num));
           end
         end
@@ -742,8 +757,13 @@ module tb_host_tx;
     sample_events();
     adapt_due = adapt_req_valid;
     if (flow_lk_valid) begin
-      lk_due_flow.push_back(int'(flow_lk_flow));
+      int f;
+      f = int'(flow_lk_flow);
+      lk_due_flow.push_back(f);
       lk_due_cycle.push_back(cyc + 2);
+      lk_due_busy.push_back((fcount(f) != 0) || (flow_kept.exists(f) && flow_kept[f]));
+      lk_due_frozen.push_back(flow_frozen.exists(f) && flow_frozen[f]);
+      lk_due_port.push_back(flow_pin.exists(f) ? flow_pin[f] : 0);
     end
   endtask
 
@@ -1040,6 +1060,30 @@ module tb_host_tx;
     for (int p = 0; p < NP; p++) port_down[p] = 0;
   endtask
 
+  // Ordered packets of one flow entry at full rate on both streams, stream 1
+  // under another class through an aliasing destination, while its pinned port
+  // goes down and up. A pin-down drop is followed by the next packets of the
+  // entry one and two cycles later, which must see the freeze.
+  task automatic test_drop_alias();
+    p_gap = 0;
+    p_id = 100;
+    p_evt_ready = 100;
+    p_drain = 100;
+    p_mismatch = 0;
+    p_bad = 0;
+    p_ack = 5;
+    p_resume = 50;
+    p_port_flip = 20;
+    len_mode = 1;
+    for (int i = 0; i < 600; i++) begin
+      void'(make_packet(0, 3, 1'b1, pick_len(), 'h300));
+      void'(make_packet(1, 2, 1'b1, pick_len(), 'h100));
+    end
+    if (flow_hash('h300, 3) != flow_hash('h100, 2)) fail("destinations of the test do not alias");
+    run_until_done(200000);
+    for (int p = 0; p < NP; p++) port_down[p] = 0;
+  endtask
+
   task automatic clear_models();
     foreach (pkts[i]) pkts[i].abandoned = 1;
     for (int s = 0; s < NS; s++) begin
@@ -1055,6 +1099,9 @@ module tb_host_tx;
     flow_kept.delete();
     lk_due_flow.delete();
     lk_due_cycle.delete();
+    lk_due_busy.delete();
+    lk_due_frozen.delete();
+    lk_due_port.delete();
     outstanding.delete();
     last_order_taken.delete();
     adapt_due = 0;
@@ -1132,6 +1179,7 @@ module tb_host_tx;
       "alternate": test_alternate();
       "host_room": test_host_room();
       "drops": test_drops();
+      "drop_alias": test_drop_alias();
       "room_contract": begin
         // buffers run full behind slow egress; a room-aware host never stalls inside a packet
         p_mismatch = 0;
