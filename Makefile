@@ -98,17 +98,30 @@ elab:
 # A test line is "<tb_dir> <test> <seed>", with tb_dir relative to dv/.
 NORMALIZE_LINE := NF { sub(/^dv\//, "", $$1); sub(/\/$$/, "", $$1); $$1 = $$1; if (!seen[$$0]++) print }
 TEST_LINES = $(wildcard $(TEST_LIST) $(KNOWN_FAILING))
-TEST_RESULTS := $(shell cat $(TEST_LINES) /dev/null | sed -e 's/$(HASH).*//' | \
+ALL_RESULTS := $(shell cat $(TEST_LINES) /dev/null | sed -e 's/$(HASH).*//' | \
   awk 'NF == 3 { dir = $$1; sub(/^dv\//, "", dir); sub(/\/$$/, "", dir); \
   print "$(SIM_DIR)/" dir "/" $$2 "." $$3 ".result" }' | sort -u)
+# The longest builds and test runs start first, so that short ones fill the last jobs.
+LONG_TBS := top unit/e2e unit/match_smoke unit/match
+TEST_RESULTS := $(foreach tb,$(LONG_TBS),$(filter $(SIM_DIR)/$(tb)/%,$(ALL_RESULTS))) \
+  $(filter-out $(foreach tb,$(LONG_TBS),$(SIM_DIR)/$(tb)/%),$(ALL_RESULTS))
 # Test builds are instrumented for line, branch and user coverage, so make test also
-# collects what make coverage reports. The C++ is compiled at -O0 because the unit
-# tests run for well under a second and the compile dominates; the top level runs long
-# enough that -O1 pays for itself.
+# collects what make coverage reports. The C++ is compiled at -O0 because most unit
+# tests run for well under a second and the compile dominates. The testbenches below
+# run long enough that -O1 pays for itself, and their Slow files (construction and
+# initial blocks, run once) stay at -O0. The mutant builds take the same levels.
 SIM_CFLAGS ?= -O0
-SIM_CFLAGS_top ?= -O1
+export SIM_CFLAGS_top ?= -O1
+export SIM_CFLAGS_unit_e2e ?= -O1
+export SIM_CFLAGS_unit_match_smoke ?= -O1
 VERILATOR_SIM_FLAGS := --binary --timing --assert --x-initial unique \
   --coverage-line --coverage-user dv/coverage.vlt -j $(VERILATOR_JOBS)
+SIM_LEVEL = $(or $(SIM_CFLAGS_$(subst /,_,$(1))),$(SIM_CFLAGS))
+
+# The compiler output is cached in the build folder, so that Verilator's run-time
+# library is compiled once for each set of flags and not once per testbench.
+export OBJCACHE := $(if $(shell command -v ccache),ccache)
+export CCACHE_DIR := $(abspath $(BUILD_DIR))/ccache
 
 # A testbench is rebuilt only when a file Verilator read for it has changed, as listed
 # in its dependency file after the previous build.
@@ -122,7 +135,8 @@ $(SIM_DIR)/%/build.status: dv/%/tb.f dv/%/top.txt dv/coverage.vlt Makefile
 	echo "building dv/$* ($$top)"; \
 	echo "dv/$* needs tb.f and top.txt" > $(@D)/build.log; \
 	if [ -n "$$top" ] && [ -f dv/$*/tb.f ] && \
-	   verilator $(VERILATOR_SIM_FLAGS) -CFLAGS $(or $(SIM_CFLAGS_$(subst /,_,$*)),$(SIM_CFLAGS)) \
+	   verilator $(VERILATOR_SIM_FLAGS) -MAKEFLAGS OPT_FAST=$(call SIM_LEVEL,$*) \
+	     -MAKEFLAGS OPT_GLOBAL=$(call SIM_LEVEL,$*) -MAKEFLAGS OPT_SLOW=-O0 \
 	     -f dv/$*/tb.f --top-module $$top \
 	     -Mdir $(@D) -o sim.bin > $(@D)/build.log 2>&1; then \
 	  echo ok > $@; \

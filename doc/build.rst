@@ -3,15 +3,7 @@ Build and test flow
 
 The design is described by one file list, ``rtl/brg.f``, with paths relative to
 the repository root in compile order. Every target below is run from the
-repository root and writes only below ``build/``. Continuous integration runs
-``.ci/run``, which installs the Debian packages it needs, checks that
-Verilator, slang, Yosys, SymbiYosys with its solvers and Icarus Verilog are
-present, and then runs ``lint``, ``test`` with ``coverage``, ``elab``,
-``mutants`` and ``formal``. Every step always runs, the script prints the time
-of each, and it fails if any of them fails. On a clean clone the whole script took 769 s on
-8 cores (test and coverage 345 s, mutants 284 s, formal 122 s) and 2,344 s
-when pinned to 2 cores (1,067 s, 791 s and 470 s), both while other builds ran
-on the same machine, so the half-hour aim for 2 cores was not met in that run.
+repository root and writes only below ``build/``.
 
 Make targets
 ------------
@@ -71,16 +63,34 @@ top.txt    Name of the testbench top module.
 
 Each testbench folder is built once into ``build/sim/<tb_dir>`` with
 ``--binary --timing --assert --x-initial unique --coverage-line
---coverage-user`` and at most two compile jobs, and every test of the folder
-runs on that one build. The C++ is compiled at ``-O0`` (``SIM_CFLAGS``),
-because a unit test runs for well under a second and the compile dominates.
-The top level is compiled at ``-O1`` (``SIM_CFLAGS_top``), which takes about
-half again as long to build as ``-O0`` and runs its longest test in 5 s
-instead of 110 s. Different folders can be built in parallel with ``make -j``.
-After a build, the files Verilator read for it are kept in
-``build/sim/<tb_dir>/deps.mk``, and the folder is rebuilt only when one of
-them, its ``tb.f``, its ``top.txt`` or the ``Makefile`` changes. A test is run
-as
+--coverage-user`` and two compile jobs, and every test of the folder runs on
+that one build. The C++ is compiled at ``-O0`` (``SIM_CFLAGS``), because most
+unit tests run for well under a second and the compile dominates. The folders
+whose tests run longer are compiled at ``-O1``, set per folder in
+``SIM_CFLAGS_<tb_dir>`` with ``/`` written as ``_``. Their Slow files, which
+hold construction and initial code that runs once, stay at ``-O0``. The table
+gives the processor time (user and system) of one build and of the longest
+test run of each such folder.
+
+====================  =========  =========  ===================  =======  =======
+Folder                Build -O0  Build -O1  Test and seed        Run -O0  Run -O1
+====================  =========  =========  ===================  =======  =======
+``top``               not run    131 s      unexp_full 1         not run  7.6 s
+``unit/e2e``          27 s       44 s       e2e_event_stall 1    57 s     11 s
+``unit/match_smoke``  46 s       95 s       purge 2              20 s     3.6 s
+====================  =========  =========  ===================  =======  =======
+
+With its Slow files at ``-O1`` as well, the top-level build took 312 s, and
+unexp_full ran no faster.
+
+The mutant builds of ``make mutants`` use the same levels. When ``ccache`` is
+installed, the compiler output is cached in ``build/ccache``, so Verilator's
+run-time library is compiled once for each set of flags and not once per
+folder. Different folders are built in parallel with ``make -j``, and the
+folders with the longest builds and tests start first. After a build, the
+files Verilator read for it are kept in ``build/sim/<tb_dir>/deps.mk``, and
+the folder is rebuilt only when one of them, its ``tb.f``, its ``top.txt`` or
+the ``Makefile`` changes. A test is run as
 
 .. code-block:: none
 
@@ -125,3 +135,34 @@ Points that no test should reach are listed in ``dv/coverage_exclusions.tsv``
 as file, line or line range, and reason, one per line. A cover point is
 excluded with ``cover`` in the first column and a regular expression over its
 name in the second. Every exclusion needs its reason.
+
+Continuous integration
+----------------------
+
+CI runs ``.ci/run``. It installs the Debian packages it needs, checks that
+Verilator, slang, Yosys, SymbiYosys with its solvers and Icarus Verilog are
+present, and runs ``lint``, ``test`` with ``coverage``, ``elab``, ``mutants``
+and ``formal`` one after another. It gives make one job per core, or fewer
+when the free memory is below 2 GB per job, because a Verilator build runs two
+compiler processes and the largest of them peaked at about 1 GB. Every step
+always runs, the script prints the wall time and the processor time (user and
+system) of each, and it fails if any of them fails.
+
+The proofs are not run beside the mutants. When they were, on two cores of a
+loaded machine, the ingress and matching proofs ran past their 300 s limit.
+
+One run on a clean clone with an empty home folder, pinned to two cores with
+``taskset -c 6,7`` while other builds shared the machine (load average 6 to
+12 on its 8 cores), gave the times below with two jobs. The aim is about half
+an hour on two cores.
+
+=================  =========  ==============
+Step               Wall time  Processor time
+=================  =========  ==============
+lint               3 s        4 s
+test and coverage  344 s      661 s
+elab               9 s        10 s
+mutants            363 s      693 s
+formal             236 s      437 s
+whole script       955 s      1,804 s
+=================  =========  ==============

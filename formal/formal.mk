@@ -1,9 +1,10 @@
-# SymbiYosys proofs, one folder per proof under formal/, outside CI. Each runs
+# SymbiYosys proofs, one folder per proof under formal/, run by CI. Each runs
 # from its own folder, whose sby file takes the RTL folder from there. A proof
 # passes only when sby reports PASS within the time limit; a missing proof, a
 # counterexample, an error or a time-out fails the target.
 FORMAL_DIR := $(or $(BUILD_DIR),build)/formal
-FORMAL_PROOFS := order credit ingress match eject
+# longest first, so that make -j ends with the short ones
+FORMAL_PROOFS := match ingress credit eject order
 FORMAL_TIMEOUT ?= 300
 FORMAL_RESULTS := $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(FORMAL_PROOFS)))
 

@@ -264,8 +264,11 @@ def top_of(copy, tb):
 
 
 def build(copy, tb, extra=()):
+    # the optimization level of the testbench's test build, when make passes one
+    opt = os.environ.get("SIM_CFLAGS_" + tb.replace("/", "_")) or CFLAGS
     command = ["verilator", "--binary", "--timing", "--assert", "--x-initial", "unique",
-               "-Wno-fatal", "-CFLAGS", CFLAGS, "-j", "2", *extra, "-f", f"dv/{tb}/tb.f",
+               "-Wno-fatal", "-MAKEFLAGS", f"OPT_FAST={opt}", "-MAKEFLAGS", f"OPT_GLOBAL={opt}",
+               "-MAKEFLAGS", "OPT_SLOW=-O0", "-j", "2", *extra, "-f", f"dv/{tb}/tb.f",
                "--top-module", top_of(copy, tb), "--Mdir", "obj", "-o", "sim"]
     with open(os.path.join(copy, "build.log"), "w") as log:
         try:
@@ -277,7 +280,7 @@ def build(copy, tb, extra=()):
 
 
 def run_test(copy, test, seed, mutant):
-    log_path = os.path.join(copy, f"run_{test}_{mutant}.log")
+    log_path = os.path.join(copy, f"run_{test}_{seed}_{mutant}.log")
     with open(log_path, "w") as log:
         try:
             done = subprocess.run(["obj/sim", f"+test={test}", f"+seed={seed}", f"+mutant={mutant}",
@@ -373,13 +376,13 @@ def main():
             for row in planted:
                 run_alone(row)
             return
-        for key in sorted({(r["tests"], r["seed"]) for r in planted}):
-            for test in key[0].split(","):
-                result = run_test(copy, test, key[1], 0)
-                if result != "passed":
-                    for row in planted:
-                        if (row["tests"], row["seed"]) == key:
-                            row["baseline"] = f"{test} {result}"
+        runs = sorted({(test, r["seed"]) for r in planted for test in r["tests"].split(",")})
+        with ThreadPoolExecutor(max_workers=2) as pool:
+            baseline = dict(zip(runs, pool.map(lambda run: run_test(copy, *run, 0), runs)))
+        for row in planted:
+            for test in row["tests"].split(","):
+                if "baseline" not in row and baseline[(test, row["seed"])] != "passed":
+                    row["baseline"] = f"{test} {baseline[(test, row['seed'])]}"
         with ThreadPoolExecutor(max_workers=2) as pool:
             for row, (verdict, detail) in zip(planted, pool.map(
                     lambda r: ("baseline", "unchanged RTL: " + r["baseline"]) if "baseline" in r
@@ -402,8 +405,11 @@ def main():
         record(row, verdict, detail + " (built alone)", row["at"])
         shutil.rmtree(copy, ignore_errors=True)
 
+    # the testbenches with the most test runs start first
+    order = sorted((tb for tb in shared if shared[tb]),
+                   key=lambda tb: -sum(len(r["tests"].split(",")) for r in shared[tb]))
     with ThreadPoolExecutor(max_workers=JOBS) as pool:
-        jobs = [pool.submit(run_shared, tb) for tb in shared if shared[tb]]
+        jobs = [pool.submit(run_shared, tb) for tb in order]
         jobs += [pool.submit(run_alone, row) for row in alone]
         for job in jobs:
             job.result()

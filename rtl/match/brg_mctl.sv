@@ -906,8 +906,11 @@ module brg_mctl
   else $error("brg_mctl: purge free meets a free or an allocation of the operation");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (write_post_free_en |-> post_free_ptr_r == write_post_free_ptr) and
-      (write_unexp_free_en |-> unexp_free_ptr_r == write_unexp_free_ptr))
-  else $error("brg_mctl: free pointer of the operation changed before its write");
+      write_post_free_en |-> post_free_ptr_r == write_post_free_ptr)
+  else $error("brg_mctl: posted free pointer of the operation changed before its write");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      write_unexp_free_en |-> unexp_free_ptr_r == write_unexp_free_ptr)
+  else $error("brg_mctl: unexpected free pointer of the operation changed before its write");
 
 endmodule

@@ -8,64 +8,66 @@ packets with coalesced acks and timeouts, and an MPI tag-matching engine with
 8,192 posted receives and 8,192 unexpected headers. It runs on one 575 MHz
 clock.
 
-```
-              host DMA                                   MAC/PCS x4
-   injection x2 ──► brg_host_tx ──► brg_egress x4 ──────────► tx
-                     │      ▲  ▲         ▲
-             brg_ord_tbl  brg_adapt   brg_e2e (ids, acks, timeouts)
-                                         ▲
-   ejection x2 ◄── brg_eject ◄──── brg_ingress x4 ◄────────── rx
-                     ▲                   │
-                     └──── brg_mctl ◄────┘  (brg_mpost, brg_munexp)
-   commands ───────────────►┘
-   AXI4-Lite, events, irq ── brg_csr
-```
+The RTL carries release number 1.0, and its VERSION register reads
+0x00010000. Every unit is instantiated in `brg_top` and passes its own unit
+tests, and the two-instance top-level testbench carries traffic end to end
+through a fabric model with sixteen remote nodes, with acks back to the
+sender. The release still waits on timing closure of the full design, a
+layout and the gate-level check (see Known issues).
 
-## Status
+## Block diagram
 
-Every unit is instantiated in `brg_top` and passes its own unit tests, and the
-two-instance top-level testbench carries traffic end to end: host injection,
-egress, the fabric model with sixteen remote nodes, ingress, matching,
-ejection, and acks back to the sender. Matching handles exact and wildcard
-posts, messages, cancel, context enable and disable with its purge, hand-off
-at the chain limit or a full store with its completion, and context and flow
-resume. The register block has per-port and per-context counters, the context
-window and error logging. Every unit meets 575 MHz when synthesized alone on
-ASAP7 (`make synth UNIT=...`, outside CI). The full design, synthesized
-hierarchically by `make synth`, has 989,374 cells and 839 macros and misses
-575 MHz by 674 ps, on paths that cross units through ports driven by logic.
-Layout of a reduced-size top level and the gate-level check have not been
-run. The full list of what is missing or weak is in
-[doc/known_issues.rst](doc/known_issues.rst).
-
-## Documents
-
-| Document | Contents |
-|---|---|
-| [doc/interface.rst](doc/interface.rst) | specification: ports, formats, link protocol, registers, reset, targets |
-| [doc/units/](doc/units/) | microarchitecture of each unit |
-| [doc/design_review.rst](doc/design_review.rst) | review cases, fixes and the tests that cover them |
-| [doc/verification.rst](doc/verification.rst), [doc/verification_match.rst](doc/verification_match.rst) | testbenches, reference models, test lists |
-| [doc/build.rst](doc/build.rst) | make targets and the test list format |
-| [doc/synthesis.rst](doc/synthesis.rst) | synthesis and layout flow, RAM mapping, per-unit timing |
-| [doc/known_issues.rst](doc/known_issues.rst) | features not built, failing tests, missed targets |
-
-Software sees the block through the register header `sw/brg_regs.h`.
-
-## Build and test
+Packets from the host are dispatched to an egress port chosen by the flow
+table or by port choice, and each one is tracked until its ack arrives.
+Arriving packets are buffered per port, matched against posted receives when
+they are messages, and ejected to the host stream of their source.
 
 ```
-make lint test coverage elab mutants formal
+  host DMA                                                         MAC/PCS
+
+                 +-------------------------+         +----------------+
+  injection x2 ->| brg_host_tx             |-------->| brg_egress x4  |-> tx x4
+                 | front, queues, dispatch |         | flit buffers,  |
+                 +-------------------------+         | ack flits      |
+                    |          |          |          +----------------+
+               brg_ord_tbl  brg_adapt  brg_e2e --ack records--^     ^
+               ordered      port       packet IDs,                  | credits,
+               flows        choice     acks, timeouts               | INIT
+                                        ^        ^                  |
+                              delivered |        | acks             |
+                 +-------------------------+     |   +----------------+
+  ejection x2 <--| brg_eject               |<----+---| brg_ingress x4 |<- rx x4
+                 | two engines             |         | flit buffers   |
+                 +-------------------------+         +----------------+
+                     ^                                      |
+                     | match results        match requests  |
+                 +---------------------------------------------+
+  commands ----->| brg_match: brg_mctl, brg_mpost, brg_munexp  |
+                 +---------------------------------------------+
+
+  AXI4-Lite, events, irq <-> brg_csr: registers, counters, event merge
 ```
 
-Continuous integration runs these targets one after another (`.ci/run`). They
-need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with the
-Bitwuzla solver, Python 3 and GNU make. `make model` runs the Murphi models
-of the link protocol and the free pipeline (needs the Debian package rumur); `make synth` runs the
-OpenROAD flow's synthesis on ASAP7 for the whole design or one unit
-(`UNIT=<module>`), and `make pnr` lays out one unit, since the whole
-design is far above the 40,000 cells a layout run takes. None of these three
-is part of CI.
+## Features
+
+- Host injection on two AXI4-Stream streams with a send command per packet,
+  per-class room signals and dispatch of one packet per cycle.
+- Four fabric ports with 512-bit flits, three virtual channels, credit flow
+  control, the INIT exchange, header CRC and link-down handling.
+- Adaptive port choice by egress depth, credit deficit and congestion hint,
+  for packets and for ack flits.
+- 4,096 ordered flows, each pinned to one port while packets are in flight,
+  frozen on a drop or a timeout and resumed by software.
+- End-to-end tracking of 4,096 packet IDs with generations, acks coalesced up
+  to eight per flit, timeouts, and ACK and TIMEOUT events.
+- Ejection on two AXI4-Stream streams chosen by source and class, where
+  responses and acks never wait behind stalled requests, and packets with a
+  lost tail are delivered with a framing error.
+- MPI tag matching over 256 contexts with exact and wildcard posts, cancel,
+  context enable and disable with purge, hand-off to software at a chain of 16
+  or a full store, and resume.
+- AXI4-Lite registers with per-port and per-context counters, error logging,
+  an event stream and a level interrupt.
 
 ## Measured results
 
@@ -90,3 +92,48 @@ stated).
 | mutants, deliberate one-line test bugs | every row killed, at most two waived | 38 rows: 34 killed, 3 proved equivalent, 1 waived | `make mutants` |
 | worst setup slack of the full design at 575 MHz, slow corner, after synthesis | 0 ps or more | -674 ps (missed) | `make synth` |
 | proofs at the formal configuration | each passes at its stated depth | 5 of 5 pass, all bounded (depths in the verification document) | `make formal` |
+
+## Known issues
+
+The main open points of this release are below. The full list, with the
+limits of each proof, the weaknesses found in review and any failing test, is
+in [doc/known_issues.rst](doc/known_issues.rst).
+
+- The full design misses 575 MHz after synthesis, on paths that cross units
+  through ports driven by logic. Every unit meets the clock when synthesized
+  alone.
+- Only brg_adapt has been laid out. A reduced-size top level has not been laid
+  out, and the gate-level check of a synthesized netlist has not been run.
+- All five proofs are bounded.
+
+## Build and test
+
+```
+make lint test coverage elab mutants formal
+```
+
+Continuous integration runs these targets with `.ci/run`, which prints the
+wall and processor time of each step. They need Verilator 5.052, slang, Yosys
+with `read_slang`, SymbiYosys with the Bitwuzla solver, Python 3 and GNU make,
+and they use ccache when it is installed. `make -j` builds testbenches and runs
+tests in parallel. `make model` runs the Murphi models of the link protocol
+and the free pipeline (needs the Debian package rumur). `make synth` runs the
+OpenROAD flow's synthesis on ASAP7 for the whole design or one unit
+(`UNIT=<module>`), and `make pnr` lays out one unit, since the whole design is
+far above the 40,000 cells a layout run takes. None of these three is part of
+CI. The targets, the test list, the pass rules and the CI times are described
+in [doc/build.rst](doc/build.rst).
+
+## Documents
+
+| Document | Contents |
+|---|---|
+| [doc/interface.rst](doc/interface.rst) | specification: ports, formats, link protocol, registers, reset, targets |
+| [doc/units/](doc/units/) | microarchitecture of each unit |
+| [doc/design_review.rst](doc/design_review.rst) | review cases, fixes and the tests that cover them |
+| [doc/verification.rst](doc/verification.rst), [doc/verification_match.rst](doc/verification_match.rst) | testbenches, reference models, test lists |
+| [doc/build.rst](doc/build.rst) | make targets, test list format, CI steps and times |
+| [doc/synthesis.rst](doc/synthesis.rst) | synthesis and layout flow, RAM mapping, per-unit timing |
+| [doc/known_issues.rst](doc/known_issues.rst) | features not built, failing tests, missed targets |
+
+Software sees the block through the register header `sw/brg_regs.h`.
