@@ -21,9 +21,9 @@ File                            Contents
 ``syn/config.mk``               flow configuration, selects the top by
                                 ``UNIT``
 ``syn/constraint.sdc``          clock and port delays
-``syn/syn.mk``                  the ``synth``, ``pnr``, ``pnr_report`` and
-                                ``ram_equiv`` targets, included by the top
-                                ``Makefile``
+``syn/syn.mk``                  the ``synth``, ``pnr``, ``pnr_report``,
+                                ``ram_equiv`` and ``gate`` targets, included
+                                by the top ``Makefile``
 ``syn/synth_timing.tcl``        timing after synthesis with high-fanout nets
                                 buffered, per instance of the top, and the
                                 list of failing endpoints
@@ -36,6 +36,8 @@ File                            Contents
 ``syn/macros/``                 simulation models of the macros
 ``syn/test/``                   equivalence testbench of the RAM wrappers and
                                 small synthesis tops for library blocks
+``syn/gate/``                   gate-level testbench, netlist renaming and
+                                flop models for Verilator
 ==============================  ==============================================
 
 RAM mapping
@@ -229,9 +231,86 @@ refuses a top of more than 40,000 cells. After layout,
 ``syn/pnr_report.tcl`` loads the routed design with its extracted parasitics
 and propagated clocks, counts the signal nets with two or more pins that carry
 wires, and reports the worst setup and hold slack at each corner. The target
-fails on an unrouted net, a router DRC violation (the last count in the detailed
-route log), a missing figure, or a negative slack at either corner.
+fails on an unrouted net, a count of no nets, a router DRC violation (the last
+count in the detailed route log), a missing figure, a line of the timing
+report it cannot read, or a negative slack at either corner.
 ``make pnr_report`` takes the same report again from a finished layout.
+
+Gate-level check
+----------------
+
+``make gate`` simulates the netlist of the full design that ``make synth`` left
+in its build folder, ``results/asap7/brg_top/base/1_2_yosys.v`` below
+``build/syn/brg_top``, and fails at once if there is none. It runs
+``make gate_xcheck`` and ``make gate_top``, which can also be run alone, and
+passes only if both pass. Like synthesis it is outside CI. Both read the PDK's
+cell models where the flow installs them, and the macro models in
+``syn/macros``, which read an unwritten word as unknown. The pin names and
+widths of the models match the macros' Liberty and LEF files.
+
+``make gate_xcheck`` builds ``syn/gate/brg_gate_xcheck_tb.sv`` with the netlist
+in Icarus, where every flop and macro word starts unknown. The testbench holds
+``i_rst_n`` low for 64 cycles with every input idle (valids low, readies high,
+every link up), releases it and runs ``GATE_XCHECK_CYCLES`` idle cycles, 6,000 by
+default. It fails on any unknown bit of a control output in the last 16 cycles
+of reset or in any cycle after it, and names the output. It also fails if no
+control output is unknown before the first clock edge, since the simulation
+would then not have started from an unknown state. The init sweep after reset
+takes up to 5,000 cycles, so the check also covers the outputs once it has
+ended. The build fails on a port whose width differs from
+the testbench. The control outputs are
+``o_inj_tready``, ``o_inj_room``, ``o_ej_tvalid``, ``o_cmd_tready``,
+``o_evt_tvalid``, ``o_irq``, ``o_tx_valid`` and the AXI4-Lite ``awready``,
+``wready``, ``bvalid``, ``arready`` and ``rvalid``.
+
+``make gate_top`` runs one test of the top-level testbench, ``GATE_TEST`` with
+seed ``GATE_SEED`` (``smoke`` and 1 by default), with instance ``u_top_a`` taken
+from the netlist and ``u_top_b`` from the RTL, so that the netlist works
+against an RTL peer and the scoreboard. The cover bind files are left out. The
+netlist's modules are renamed with the prefix ``gate_`` in the build folder, so
+that the two tops can share one simulation. Verilator cannot read the PDK's
+flop tables, so the flops are the flow's plain models and
+``syn/gate/brg_gate_flops.v``, and they start at random values, not unknown.
+A single Verilator run of the whole netlist had taken 7.7 GB before it had
+finished reading it, when it was stopped for lack of memory. So each module of
+the netlist goes to a file of its own, each unit below the top of
+``GATE_BLOCK_CELLS`` cells or more (10,000) is verilated alone into a library,
+and the testbench build links the libraries and reads the rest of the netlist.
+The C++ is compiled at ``-O0``.
+
+The netlist below is that of the full design from ``make synth``, with 989,374
+cells including 839 macros. The build machine was shared with other jobs, so the
+times are only a guide.
+
+.. list-table:: ``make gate`` on the full design
+   :header-rows: 1
+
+   * - Target and test
+     - Build
+     - Run
+     - Result
+   * - ``make gate_top``, ``smoke`` seed 1
+     - 15 libraries in about 22 min, two at a time, at most 2.2 GB each, then the
+       testbench in 94 to 110 s and 1.3 GB
+     - 36 to 74 s, 72 MB
+     - passed
+   * - ``make gate_top GATE_TEST=data_random``, seed 1
+     - testbench in 94 s and 1.3 GB
+     - 125 s, 72 MB
+     - passed, 600 packets in both directions delivered and acked
+   * - ``make gate_xcheck GATE_XCHECK_CYCLES=400``
+     - 185 s, 10.0 GB
+     - 107 s, 3.5 GB
+     - passed, 27 control output bits unknown before the first edge and none
+       in the last 16 cycles of reset or after it
+   * - the same build run for 6,000 idle cycles
+     - as above
+     - stopped by a time limit of 840 s, 3.5 GB
+     - failed, ``o_cmd_tready`` unknown from cycle 4,100 after reset and
+       ``o_evt_tvalid`` from cycle 4,106
+
+Icarus needs about 10 kB per cell to build and 3.5 kB per cell to run, so the
+X check only runs on a machine with about 11 GB free.
 
 Results
 -------
@@ -522,6 +601,13 @@ of the ingress buffer (-37 ps).
      - 98
      - 851
      - 22
+   * - brg_csr
+     - 42,495 of 42,495
+     - 0
+     - 139
+     - 71
+     - 675
+     - -20
 
 What was run and what was not
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -535,10 +621,31 @@ each on the RTL present when it was run. The units ``brg_egress``,
 ``brg_ingress`` and ``brg_match`` were synthesized before the
 target took the second timing figure, and for them ``syn/synth_timing.tcl`` was
 run afterwards on the same netlist. ``make synth`` with ``PARAMS`` was run once,
-on a 1,024 by 64 ``brg_syn_fifo_ram``. ``make pnr`` passed on ``brg_adapt``,
-which is the only layout that has finished. An earlier layout of ``brg_adapt``
-without the hold margin missed hold by 13 ps at the fast corner, on the output
-``o_sel_port[0]``.
+on a 1,024 by 64 ``brg_syn_fifo_ram``. ``make pnr`` passed on ``brg_adapt``.
+An earlier layout of ``brg_adapt`` without the hold margin missed hold by 13 ps
+at the fast corner, on the output ``o_sel_port[0]``.
+
+``make pnr UNIT=brg_csr NUM_CORES=4`` finished and failed. Synthesis gave
+35,493 cells and 24 fakeregfile_128x64 macros, and the layout is routed
+without DRC violations and meets setup at both corners and hold at the slow
+corner. It misses hold at the fast corner by 20 ps on 127 outputs, among them
+``o_axil_rdata`` and ``o_cfg``, each driven by a flop through its output
+buffer. Hold repair after clock tree synthesis and after global routing saw
+no violation, so the extraction after detailed routing finds these paths at
+least 50 ps faster than the estimate the repair used, more than the 30 ps
+margin.
+The tree reaches the flops of these outputs in about 186 ps at the fast corner
+and 310 ps at the slow corner, against the 250 ps of ``io_clock``. The run
+took 1 hour 48 minutes on a shared machine, 76 minutes of it in detailed
+routing, which needed 16 GB of memory with four threads and cleared the
+9,662 violations left by its first pass in six more passes.
+
+A second layout of ``brg_csr`` with ``HOLD_SLACK_MARGIN=80`` stopped in clock
+tree synthesis. With that margin the hold repair found 6,004 endpoints short,
+inserted 8,146 buffers and stopped at the flow's buffer limit (RSZ-0060), with
+the worst endpoint, ``a_ctx_r`` of a delivery lane of the context counters,
+still 219 ps short of the margin. The first layout,
+with the 30 ps margin, is the best result.
 
 The following were not run to the end:
 
@@ -546,7 +653,9 @@ The following were not run to the end:
   4,382 violations left after the first pass and had no hold margin,
 * layout of any unit of more than 30,000 cells, or of the full design, which
   is far above 40,000 cells, and layout at reduced size,
-* layout of ``brg_csr`` (22,352 cells), which is small enough but was left out
-  for time,
-* the gate-level simulation of a synthesized netlist in Icarus from an unknown
-  state, for which the macro models are ready.
+* layout of ``brg_ord_tbl`` (8,760 cells, 140 macros) and ``brg_e2e``
+  (23,613 cells, 100 macros), which are small enough but were left out for
+  time, so no macro placement setting beyond the flow's defaults and the 2 um
+  halo has been tried on a unit with many macros,
+* the X check to the full 6,000 cycles, and the search for the source of the
+  unknown ``o_cmd_tready`` and ``o_evt_tvalid`` after the init sweep.

@@ -255,198 +255,223 @@ Failures print ``FAIL`` and end with ``$fatal``.
 Tests
 -----
 
-=================  ===========================================================
-Test               Stimulus and checks
-=================  ===========================================================
-smoke              One DATA packet from A to B. It must be delivered and acked.
-data_random        600 DATA packets in both directions on both streams, all
-                   classes, 30% ordered, lengths 0 to 4,096 bytes, 20% idle
-                   injection beats, 60% ejection tready, random hints, and
-                   stream 1 of B offering packets without looking at the room
-                   bits. Every
-                   port of both instances must carry traffic, and every packet
-                   must be delivered and acked.
-ordered            Ordered flows A to B (classes 0, 1, 5, 2), A to C (class 0,
-                   an alias of B class 0) and B to A, offered on alternating
-                   streams, with a 4 KiB packet on stream 0 ahead of an empty
-                   one of the same flow on stream 1.
-csr                Reset value of every register, read-write masks (all ones,
-                   then zero), read-only registers unchanged by writes, byte
-                   strobes, SLVERR and zero data at unlisted addresses, an
-                   access presented in the first cycle after reset, and the
-                   IRQ cause: ERROR raised by a bad receive command sets bit
-                   12, drives ``o_irq`` when enabled, ERR_COUNT and ERR_LAST
-                   follow the record, and a write of one clears the bit.
-lat_inject         Injection latency, below.
-lat_eject          Ejection latency, below.
-errors             Header CRC and destination NID faults on the way to B (the
-                   packets are dropped, counted in CRC_ERR and NID_ERR, raise
-                   ERROR at B and time out at A), a packet padded (tlast early)
-                   and one cut (tlast late), a bad opcode and a length of
-                   5,000. ERR_COUNT is 4 at A and 2 at B.
-link_down          An ordered flow of A keeps sending while its pinned port
-                   goes down: PORT_DOWN, PIN_DOWN_DROP, then FROZEN_DROP for
-                   the rest, and TIMEOUT for the discarded packets. After the
-                   link is up again (PORT_UP) and RESUME_FLOW with re-pin, 10
-                   new packets are delivered and acked. Then a link of B drops
-                   in the middle of a 4 KiB packet, which must be delivered
-                   with tuser set, raise FRAMING, and time out at A.
-reset_traffic      Traffic in both directions, then B is reset while the
-                   fabric ends facing A restart with it. An ID read is
-                   presented in the first cycle after the reset and must
-                   complete. No packet is delivered twice, lost packets time
-                   out, and after the quiet time and RESUME_FLOW of the flows
-                   of A, 100 new packets each way are delivered and acked.
-                   A must answer the restart of its fabric ends with a fresh
-                   INIT, and the fabric answers the INIT of B after its reset
-                   with a fresh INIT of its own.
-ack_timeout        B holds stream 0 ejection low. Six ordered packets of A time
-                   out with their ID and generation, later ones are dropped
-                   FROZEN_DROP, the late acks raise no ACK event, and after
-                   RESUME_FLOW without re-pin new packets use the kept port.
-stall_response     B holds stream 0 low in the middle of a 4 KiB request.
-                   Requests and responses for stream 1 are delivered and B's
-                   own packets are acked during the stall. Stream 0 responses
-                   follow once it is released.
-adaptive           Adaptive injection, below.
-eject_rate         Ejection rate, below.
-lat_match_short    Matched ejection latency at chains of 2, below.
-lat_match_long     Matched ejection latency at chains of 16, below.
-match_exact        Exact matching at B: a post then its message (MATCHED with
-                   the post cookie), a message then its post (UNEXPECTED, then
-                   MATCH with the delivered stamp), and a message to a disabled
-                   context (NOT_MATCHED).
-axil_same_cycle    A write and a read of one RW register presented in the same
-                   cycle, 28 times over seven registers. Because the write is
-                   performed first, the read must return the written value,
-                   whichever cycle each is accepted in. The log gives the
-                   cycles of the AW, W and AR handshakes.
-init_drop          Each of the eight links is dropped three times inside its
-                   INIT handshake: the cycle after the fabric sends INIT, the
-                   cycle after the instance's INIT arrives (its INIT_ACK never
-                   leaves), and the cycle after the fabric sends INIT_ACK. Then
-                   every port must come up with credits, 200 packets are
-                   delivered and acked, credits are conserved, and PORT_DOWN
-                   and PORT_UP are raised once per falling and rising edge.
-dispatch_rate      Dispatch rate, below.
-overrun            B holds stream 0 while port 0 of B receives 4 KiB requests
-                   for it, until the fabric has no credit left for the request
-                   VC in the middle of a packet. The fabric then sends one body
-                   flit on the reserved pool without a credit and cuts the rest
-                   of that packet. B must raise OVERRUN and FRAMING on port 0,
-                   count one of each, return no credit for the dropped flit,
-                   and deliver the cut packet with tuser set once the stream
-                   is released. A sees that packet time out and every other
-                   packet acked.
-handoff_chain      Seventeen exact posts with one key in context 12 of B: the
-                   last is POST_REJECTED with a HANDOFF (reason 1). A message
-                   of context 12 is then HANDED_OFF and a further post is
-                   rejected, while context 13 still matches. Seventeen
-                   messages of one key to context 14 on one ordered flow: 16
-                   are UNEXPECTED and the last is HANDED_OFF with a HANDOFF.
-ack_burst          Sixty bursts of 6 to 10 short DATA packets from A to B on
-                   both streams, with idle time between bursts, so that B
-                   fills ack records of eight IDs as well as records flushed
-                   by ACK_TIMER. Every packet must be delivered and acked,
-                   with each ack pair sent once.
-seq_wrap           Contexts 30 and 31 of B are enabled with first post
-                   sequences 0xFFFFFFF9 and 0x7FFFFFF9, and each takes twelve
-                   posts that rotate over the four indexes (exact, ANY_SOURCE,
-                   ANY_TAG, both), so the sequence wraps while older posts are
-                   live, and CTX_NEXT_SEQ must read the model's next
-                   sequence. Twenty-four messages on one ordered flow, each
-                   eligible for every live post or for the wildcard ones,
-                   must all be MATCHED with the cookie of the oldest.
-wild_older         Context 32 of B. ANY_SOURCE, ANY_TAG and both-wildcard
-                   posts ahead of exact posts of the same key, and an exact
-                   post ahead of an ANY_SOURCE one: each message takes the
-                   older. Then three stored headers and three wildcard posts,
-                   each of which must take the oldest eligible header.
-handoff_inflight   Context 40 of B, with stream 1 ejection of B held low.
-                   Twenty messages on one ordered flow (sixteen stored with
-                   one key, four that match posts), then a seventeenth of the
-                   key that cuts at the chain limit and six more. Once they
-                   are at B the stream is released. The sixteen must be
-                   UNEXPECTED and the four MATCHED, the rest HANDED_OFF, one
-                   HANDOFF event is raised, and HANDOFF_DONE is taken after the
-                   last of the twenty results was delivered. Then context 41
-                   gets seventeen messages of one key and nothing after them:
-                   it must be handed off and raise HANDOFF_DONE within 5,000
-                   cycles of the last delivery.
-alias_timeout      Timeout 4 ticks. Ordered packets of A on flows (B, 0) and
-                   (C, 0), which share a flow table entry, interleaved and all
-                   acked. Then C holds its acks for 14,000 cycles: its three
-                   packets time out, packets to B on the alias are dropped
-                   FROZEN_DROP, and the three late acks raise STALE_ACK to 3
-                   without an ACK event. After RESUME_FLOW of (C, 0) without
-                   re-pin, packets of both flows are acked and leave on the
-                   kept port.
-reset_channels     As reset_traffic, and in the first cycle after B's reset
-                   ends, an ID_STATUS read, the first beat of a packet on
-                   stream 0 of B (room bits ignored), a CANCEL for the
-                   disabled context 5, and a one-flit DATA packet for B on
-                   port 2 with a correct CRC are presented. None may be taken
-                   at the edge at which ``i_rst_n`` is first sampled high or
-                   at the next one, and the log gives the cycle each was
-                   taken in. The read must return the swept
-                   value 0x1000, the command must raise CANCEL_MISS, the packet
-                   must be delivered and acked, and the flit must be ignored
-                   (never delivered, no credit returned for it).
-ctx_counters       Contexts 50 to 52 of B enabled, 53 left disabled. Posts,
-                   wildcard posts, matched, stored and NOT_MATCHED messages,
-                   posts that take stored headers, cancels that hit and
-                   miss, seventeen posts to context 52 that hand it off, a
-                   message and a post while it is handed off, RESUME_CTX,
-                   CTX_ENABLE of an enabled and RESUME_CTX of a running
-                   context (CTX_STATE), and CTX_DISABLE of context 51 followed
-                   by a message and a post. Every counter, the state and the
-                   next post sequence of the four contexts are compared with
-                   the model. Then nine NOT_MATCHED messages of context 53
-                   are each held at the head of their ejection stream, and a
-                   window read of the NOT_MATCHED counter is presented from
-                   four cycles before the release of the beat to four cycles
-                   after it. A read taken in cycle a must include exactly the
-                   deliveries counted before a (the cycle after their last
-                   beat), and at least one read must be taken in the counting
-                   cycle itself. Then 24 NOT_MATCHED messages of context 53
-                   wait on both ejection streams of B, which are released in
-                   one cycle while six posts to context 53 are rejected, so
-                   that both streams count a delivery of one context in the
-                   same cycle. The counters of context 53 must match the
-                   model. Nine CLEAR writes of context 53 are then presented
-                   from four cycles before to four cycles after the release
-                   of a NOT_MATCHED beat: the delivery must be kept exactly
-                   when its counting cycle is not before the write handshake,
-                   and one write must meet the counting cycle. A CLEAR
-                   without byte 3 must leave the counters, and a window read
-                   presented with a CTX_SELECT write must read the context
-                   selected in the cycle of its address handshake. Last,
-                   CTX_SELECT with CLEAR zeroes context 50, whose counters
-                   must then match the model after one post. Every window
-                   read must return its data four cycles after the address
-                   handshake for a counter, one to ten for CTX_STATE and
-                   CTX_NEXT_SEQ, and two for ID.
-evt_lost           B's event tready is held low while 48 header-only packets
-                   from A reach port 1 of B with a corrupted header CRC, back
-                   to back. IRQ_CAUSE bit 15 (EVT_LOST) must be set and drive
-                   ``o_irq``. After the stream is released, the ERROR
-                   events taken plus EVT_LOST of port 1 must equal 48, with at
-                   least one lost, CRC_ERR of port 1 must be 48, ERR_COUNT
-                   must equal the ERROR events taken, and EVT_LOST of the
-                   other ports must be zero. The bit clears on a write of one.
-posted_full        Contexts 100 to 163 of B enabled. 8,192 exact posts with
-                   random keys, no bin holding more than 15, fill the posted
-                   store with no rejection, and STORE_STATUS must read 0
-                   free posted and 8,192 free unexpected. One more post must
-                   raise HANDOFF with reason 2 (posted full), POST_REJECTED
-                   and then HANDOFF_DONE for its context.
-unexp_full         Contexts 100 to 163 of B enabled. 8,192 header-only
-                   messages from A with random keys, no bin of the three
-                   header indexes holding more than 15, must all be delivered
-                   UNEXPECTED, and STORE_STATUS must read 0 free unexpected.
-                   One more message must be delivered HANDED_OFF, with
-                   HANDOFF reason 3 (unexpected full) and HANDOFF_DONE.
-=================  ===========================================================
+==================  ===========================================================
+Test                Stimulus and checks
+==================  ===========================================================
+smoke               One DATA packet from A to B. It must be delivered and acked.
+data_random         600 DATA packets in both directions on both streams, all
+                    classes, 30% ordered, lengths 0 to 4,096 bytes, 20% idle
+                    injection beats, 60% ejection tready, random hints, and
+                    stream 1 of B offering packets without looking at the room
+                    bits. Every
+                    port of both instances must carry traffic, and every packet
+                    must be delivered and acked.
+ordered             Ordered flows A to B (classes 0, 1, 5, 2), A to C (class 0,
+                    an alias of B class 0) and B to A, offered on alternating
+                    streams, with a 4 KiB packet on stream 0 ahead of an empty
+                    one of the same flow on stream 1.
+csr                 Reset value of every register, read-write masks (all ones,
+                    then zero), read-only registers unchanged by writes, byte
+                    strobes, SLVERR and zero data at unlisted addresses, an
+                    access presented in the first cycle after reset, and the
+                    IRQ cause: ERROR raised by a bad receive command sets bit
+                    12, drives ``o_irq`` when enabled, ERR_COUNT and ERR_LAST
+                    follow the record, and a write of one clears the bit.
+lat_inject          Injection latency, below.
+lat_eject           Ejection latency, below.
+errors              Header CRC and destination NID faults on the way to B (the
+                    packets are dropped, counted in CRC_ERR and NID_ERR, raise
+                    ERROR at B and time out at A), a packet padded (tlast early)
+                    and one cut (tlast late), a bad opcode and a length of
+                    5,000. ERR_COUNT is 4 at A and 2 at B.
+link_down           An ordered flow of A keeps sending while its pinned port
+                    goes down: PORT_DOWN, PIN_DOWN_DROP, then FROZEN_DROP for
+                    the rest, and TIMEOUT for the discarded packets. After the
+                    link is up again (PORT_UP) and RESUME_FLOW with re-pin, 10
+                    new packets are delivered and acked. Then a link of B drops
+                    in the middle of a 4 KiB packet, which must be delivered
+                    with tuser set, raise FRAMING, and time out at A.
+reset_traffic       Traffic in both directions, then B is reset while the
+                    fabric ends facing A restart with it. An ID read is
+                    presented in the first cycle after the reset and must
+                    complete. No packet is delivered twice, lost packets time
+                    out, and after the quiet time and RESUME_FLOW of the flows
+                    of A, 100 new packets each way are delivered and acked.
+                    A must answer the restart of its fabric ends with a fresh
+                    INIT, and the fabric answers the INIT of B after its reset
+                    with a fresh INIT of its own.
+ack_timeout         B holds stream 0 ejection low. Six ordered packets of A time
+                    out with their ID and generation, later ones are dropped
+                    FROZEN_DROP, the late acks raise no ACK event, and after
+                    RESUME_FLOW without re-pin new packets use the kept port.
+stall_response      B holds stream 0 low in the middle of a 4 KiB request.
+                    Requests and responses for stream 1 are delivered and B's
+                    own packets are acked during the stall. Stream 0 responses
+                    follow once it is released.
+adaptive            Adaptive injection, below.
+eject_rate          Ejection rate, below.
+lat_match_short     Matched ejection latency at chains of 2, below.
+lat_match_long      Matched ejection latency at chains of 16, below.
+match_exact         Exact matching at B: a post then its message (MATCHED with
+                    the post cookie), a message then its post (UNEXPECTED, then
+                    MATCH with the delivered stamp), and a message to a disabled
+                    context (NOT_MATCHED).
+axil_same_cycle     A write and a read of one RW register presented in the same
+                    cycle, 28 times over seven registers. Because the write is
+                    performed first, the read must return the written value,
+                    whichever cycle each is accepted in. The log gives the
+                    cycles of the AW, W and AR handshakes.
+init_drop           Each of the eight links is dropped three times inside its
+                    INIT handshake: the cycle after the fabric sends INIT, the
+                    cycle after the instance's INIT arrives (its INIT_ACK never
+                    leaves), and the cycle after the fabric sends INIT_ACK. Then
+                    every port must come up with credits, 200 packets are
+                    delivered and acked, credits are conserved, and PORT_DOWN
+                    and PORT_UP are raised once per falling and rising edge.
+dispatch_rate       Dispatch rate, below.
+overrun             B holds stream 0 while port 0 of B receives 4 KiB requests
+                    for it, until the fabric has no credit left for the request
+                    VC in the middle of a packet. The fabric then sends one body
+                    flit on the reserved pool without a credit and cuts the rest
+                    of that packet. B must raise OVERRUN and FRAMING on port 0,
+                    count one of each, return no credit for the dropped flit,
+                    and deliver the cut packet with tuser set once the stream
+                    is released. A sees that packet time out and every other
+                    packet acked.
+handoff_chain       Seventeen exact posts with one key in context 12 of B: the
+                    last is POST_REJECTED with a HANDOFF (reason 1). A message
+                    of context 12 is then HANDED_OFF and a further post is
+                    rejected, while context 13 still matches. Seventeen
+                    messages of one key to context 14 on one ordered flow: 16
+                    are UNEXPECTED and the last is HANDED_OFF with a HANDOFF.
+ack_burst           Sixty bursts of 6 to 10 short DATA packets from A to B on
+                    both streams, with idle time between bursts, so that B
+                    fills ack records of eight IDs as well as records flushed
+                    by ACK_TIMER. Every packet must be delivered and acked,
+                    with each ack pair sent once.
+seq_wrap            Contexts 30 and 31 of B are enabled with first post
+                    sequences 0xFFFFFFF9 and 0x7FFFFFF9, and each takes twelve
+                    posts that rotate over the four indexes (exact, ANY_SOURCE,
+                    ANY_TAG, both), so the sequence wraps while older posts are
+                    live, and CTX_NEXT_SEQ must read the model's next
+                    sequence. Twenty-four messages on one ordered flow, each
+                    eligible for every live post or for the wildcard ones,
+                    must all be MATCHED with the cookie of the oldest.
+wild_older          Context 32 of B. ANY_SOURCE, ANY_TAG and both-wildcard
+                    posts ahead of exact posts of the same key, and an exact
+                    post ahead of an ANY_SOURCE one: each message takes the
+                    older. Then three stored headers and three wildcard posts,
+                    each of which must take the oldest eligible header.
+handoff_inflight    Context 40 of B, with stream 1 ejection of B held low.
+                    Twenty messages on one ordered flow (sixteen stored with
+                    one key, four that match posts), then a seventeenth of the
+                    key that cuts at the chain limit and six more. Once they
+                    are at B the stream is released. The sixteen must be
+                    UNEXPECTED and the four MATCHED, the rest HANDED_OFF, one
+                    HANDOFF event is raised, and HANDOFF_DONE is taken after the
+                    last of the twenty results was delivered. Then context 41
+                    gets seventeen messages of one key and nothing after them:
+                    it must be handed off and raise HANDOFF_DONE within 5,000
+                    cycles of the last delivery.
+alias_timeout       Timeout 4 ticks. Ordered packets of A on flows (B, 0) and
+                    (C, 0), which share a flow table entry, interleaved and all
+                    acked. Then C holds its acks for 14,000 cycles: its three
+                    packets time out, packets to B on the alias are dropped
+                    FROZEN_DROP, and the three late acks raise STALE_ACK to 3
+                    without an ACK event. After RESUME_FLOW of (C, 0) without
+                    re-pin, packets of both flows are acked and leave on the
+                    kept port.
+reset_channels      As reset_traffic, and in the first cycle after B's reset
+                    ends, an ID_STATUS read, the first beat of a packet on
+                    stream 0 of B (room bits ignored), a CANCEL for the
+                    disabled context 5, and a one-flit DATA packet for B on
+                    port 2 with a correct CRC are presented. None may be taken
+                    at the edge at which ``i_rst_n`` is first sampled high or
+                    at the next one, and the log gives the cycle each was
+                    taken in. The read must return the swept
+                    value 0x1000, the command must raise CANCEL_MISS, the packet
+                    must be delivered and acked, and the flit must be ignored
+                    (never delivered, no credit returned for it).
+ctx_counters        Contexts 50 to 52 of B enabled, 53 left disabled. Posts,
+                    wildcard posts, matched, stored and NOT_MATCHED messages,
+                    posts that take stored headers, cancels that hit and
+                    miss, seventeen posts to context 52 that hand it off, a
+                    message and a post while it is handed off, RESUME_CTX,
+                    CTX_ENABLE of an enabled and RESUME_CTX of a running
+                    context (CTX_STATE), and CTX_DISABLE of context 51 followed
+                    by a message and a post. Every counter, the state and the
+                    next post sequence of the four contexts are compared with
+                    the model. Then nine NOT_MATCHED messages of context 53
+                    are each held at the head of their ejection stream, and a
+                    window read of the NOT_MATCHED counter is presented from
+                    four cycles before the release of the beat to four cycles
+                    after it. A read taken in cycle a must include exactly the
+                    deliveries counted before a (the cycle after their last
+                    beat), and at least one read must be taken in the counting
+                    cycle itself. Then 24 NOT_MATCHED messages of context 53
+                    wait on both ejection streams of B, which are released in
+                    one cycle while six posts to context 53 are rejected, so
+                    that both streams count a delivery of one context in the
+                    same cycle. The counters of context 53 must match the
+                    model. Nine CLEAR writes of context 53 are then presented
+                    from four cycles before to four cycles after the release
+                    of a NOT_MATCHED beat: the delivery must be kept exactly
+                    when its counting cycle is not before the write handshake,
+                    and one write must meet the counting cycle. A CLEAR
+                    without byte 3 must leave the counters, and a window read
+                    presented with a CTX_SELECT write must read the context
+                    selected in the cycle of its address handshake. Last,
+                    CTX_SELECT with CLEAR zeroes context 50, whose counters
+                    must then match the model after one post. Every window
+                    read must return its data four cycles after the address
+                    handshake for a counter, one to ten for CTX_STATE and
+                    CTX_NEXT_SEQ, and two for ID.
+evt_lost            B's event tready is held low while 48 header-only packets
+                    from A reach port 1 of B with a corrupted header CRC, back
+                    to back. IRQ_CAUSE bit 15 (EVT_LOST) must be set and drive
+                    ``o_irq``. After the stream is released, the ERROR
+                    events taken plus EVT_LOST of port 1 must equal 48, with at
+                    least one lost, CRC_ERR of port 1 must be 48, ERR_COUNT
+                    must equal the ERROR events taken, and EVT_LOST of the
+                    other ports must be zero. The bit clears on a write of one.
+posted_full         Contexts 100 to 163 of B enabled. 8,192 exact posts with
+                    random keys, no bin holding more than 15, fill the posted
+                    store with no rejection, and STORE_STATUS must read 0
+                    free posted and 8,192 free unexpected. One more post must
+                    raise HANDOFF with reason 2 (posted full), POST_REJECTED
+                    and then HANDOFF_DONE for its context.
+unexp_full          Contexts 100 to 163 of B enabled. 8,192 header-only
+                    messages from A with random keys, no bin of the three
+                    header indexes holding more than 15, must all be delivered
+                    UNEXPECTED, and STORE_STATUS must read 0 free unexpected.
+                    One more message must be delivered HANDED_OFF, with
+                    HANDOFF reason 3 (unexpected full) and HANDOFF_DONE.
+egress_room_edge    PORT_ENABLE leaves A one port, whose credit returns are
+                    cut to a quarter in three of four phases. 640 packets of
+                    0 to 4 KiB, 30% ordered, of every class, go from both
+                    streams to B, C and remote nodes, so the egress buffer
+                    runs at its room limit with dispatches back to back. Every
+                    packet must be delivered and acked once, in flow order.
+id_churn            Acks to A are held in the fabric model and released in
+                    bursts, three rounds. Each round must reach ID_STATUS 0
+                    with exactly 4,096 packets in flight, every reuse of an ID
+                    must advance its generation by one and come after the
+                    delivery of its previous packet, every released ID must be
+                    used again, and ID_STATUS must read 4,096 at rest.
+ordered_burst       Five flows, one an alias of another, with first beats of
+                    one flow on both streams in the same cycle; ADAPT_WEIGHT
+                    and the slowed port change in each phase. Flow order must
+                    hold, and no flow may take a new port before the acks of
+                    all its earlier packets could have reached A.
+class_reserve_edge  With no port enabled, each class is filled to 66, 65 and
+                    64 free flits on both streams, with a packet that does not
+                    fit, a CLASS_VC change and a drain. ``o_inj_room`` must
+                    match the model's pool count in every cycle.
+purge_traffic       Both stores are filled to 2,048 free, then context 70 is
+                    purged three times while posts and messages of it and of
+                    three other contexts keep arriving. Every event and the
+                    final STORE_STATUS must match the model.
+==================  ===========================================================
 
 Corner cases
 ------------

@@ -22,19 +22,28 @@ foreach net [[ord::get_db_block] getNets] {
 puts "pnr nets: $routed of $nets routed"
 
 # slack per corner
-# The worst slack of a corner is the smallest over its path groups.
+# The worst slack of a corner is the smallest over its path groups. A line of the
+# report that is neither its heading nor a group with its slack stops the report.
 proc worst_slack { corner delay } {
   sta::redirect_string_begin
   report_checks -path_delay $delay -scenes $corner -format slack_only
   set text [sta::redirect_string_end]
   set worst ""
   foreach line [split $text "\n"] {
-    if {[llength $line] == 2 && [string is double -strict [lindex $line 1]]} {
-      set slack [lindex $line 1]
-      if {$worst == "" || $slack < $worst} {
-        set worst $slack
-      }
+    set line [string trim $line]
+    if {$line == "" || [regexp {^Group\s+Slack$} $line] || [regexp {^-+$} $line]} {
+      continue
     }
+    if {[llength $line] != 2 || ![string is double -strict [lindex $line 1]]} {
+      error "pnr: unparsed line in the $delay report at $corner: $line"
+    }
+    set slack [lindex $line 1]
+    if {$worst == "" || $slack < $worst} {
+      set worst $slack
+    }
+  }
+  if {$worst == ""} {
+    error "pnr: no $delay slack at $corner"
   }
   return $worst
 }

@@ -114,6 +114,7 @@ define SYN_PNR_REPORT
 	  echo "routed nets   $${1:-?} of $${2:-?}"; \
 	  echo "router DRC    $${drc:-?}"; \
 	  awk '/^pnr slack/ { printf "%-13s %s ps\n", $$3 " " $$4, $$5 }' $$report 2>/dev/null; } | tee $(SYN_WORK)/pnr_summary.txt; \
+	[ "$${2:-0}" -gt 0 ] 2>/dev/null || { echo "pnr: no signal nets counted"; status=1; }; \
 	[ "$${1:-x}" = "$${2:-y}" ] || { echo "pnr: unrouted nets"; status=1; }; \
 	[ "$${drc:-x}" = 0 ] || { echo "pnr: router DRC violations"; status=1; }; \
 	[ "$$(awk '/^pnr slack/ && $$5 ~ /^-?[0-9.]+$$/' $$report 2>/dev/null | wc -l)" -eq 4 ] || \
@@ -160,3 +161,132 @@ ram_equiv:
 	if [ $$rc -eq 0 ] && grep -qx 'TEST PASSED' $(SYN_EQUIV_DIR)/sim.log && \
 	   ! grep -qE '^(%Error|%Fatal|FAIL)' $(SYN_EQUIV_DIR)/sim.log; then echo "ram_equiv passed"; \
 	else echo "ram_equiv FAILED"; exit 1; fi
+
+# gate-level check of the synthesized top, outside CI
+# The netlist of make synth is simulated twice: from X in Icarus, with idle inputs
+# through reset, and in Verilator as instance u_top_a of the top testbench, beside an
+# RTL u_top_b. Its modules are renamed in the build folder so that the RTL ones of
+# u_top_b can share the simulation. The cover bind files are left out.
+GATE_DIR := $(SYN_BUILD_DIR)/gate
+GATE_NETLIST := $(abspath $(SYN_BUILD_DIR))/brg_top/results/asap7/brg_top/base/1_2_yosys.v
+GATE_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_COMB_CELLS := $(addprefix $(GATE_CELLS)/asap7sc7p5t_, \
+  SIMPLE_RVT_TT_201020.v AO_RVT_TT_201020.v OA_RVT_TT_201020.v INVBUF_RVT_TT_201020.v)
+GATE_MACROS := $(sort $(wildcard syn/macros/*.v))
+GATE_XCHECK_CYCLES ?= 6000
+GATE_XCHECK_TIMEOUT ?= 3600
+GATE_TEST ?= smoke
+GATE_SEED ?= 1
+GATE_JOBS ?= 2
+GATE_BUILD_TIMEOUT ?= 7200
+GATE_TEST_TIMEOUT ?= 3600
+GATE_TIME = /usr/bin/time -f "%e s %M kB" -o
+
+# pass when a log has a TEST PASSED line and no failure, as in make test
+GATE_VERDICT = if [ $$rc -eq 124 ]; then echo "$(1): FAIL time-out"; status=1; \
+  elif [ $$rc -ne 0 ]; then echo "$(1): FAIL exit code $$rc, see $(2)"; status=1; \
+  elif grep -qE '^(%Error|%Fatal|FAIL)' $(2); then echo "$(1): FAIL error in $(2)"; status=1; \
+  elif ! grep -qx 'TEST PASSED' $(2); then echo "$(1): FAIL no TEST PASSED line in $(2)"; status=1; \
+  else echo "$(1): passed"; fi
+
+.PHONY: gate gate_xcheck gate_top gate_netlist
+
+gate_netlist:
+	@if [ -z "$(FLOW_HOME)" ] || [ ! -d "$(GATE_CELLS)" ]; then echo "gate: FLOW_HOME is not set"; exit 1; fi
+	@if [ ! -s $(GATE_NETLIST) ]; then echo "gate: no netlist at $(GATE_NETLIST), run make synth first"; exit 1; fi
+	@mkdir -p $(GATE_DIR)
+
+# X check
+# Icarus reads the PDK's own cell models, whose flops start unknown. A port whose width
+# differs from the testbench fails the build.
+gate_xcheck: gate_netlist
+	@status=0; log=$(GATE_DIR)/xcheck_build.log; \
+	echo "gate_xcheck: building, log $$log"; \
+	$(GATE_TIME) $(GATE_DIR)/xcheck_build.time iverilog -g2012 -s brg_gate_xcheck_tb \
+	  -o $(GATE_DIR)/xcheck.vvp syn/gate/brg_gate_xcheck_tb.sv $(GATE_NETLIST) $(GATE_COMB_CELLS) \
+	  $(GATE_CELLS)/asap7sc7p5t_SEQ_RVT_TT_220101.v $(GATE_CELLS)/empty.v $(GATE_MACROS) > $$log 2>&1 || \
+	  { echo "gate_xcheck: build failed, see $$log"; status=1; }; \
+	if grep -E 'Port .* expects|: error|syntax error' $$log; then echo "gate_xcheck: port mismatch or error in $$log"; status=1; fi; \
+	echo "gate_xcheck: build $$(tail -1 $(GATE_DIR)/xcheck_build.time)"; \
+	if [ $$status -eq 0 ]; then \
+	  sim=$(GATE_DIR)/xcheck.log; \
+	  $(GATE_TIME) $(GATE_DIR)/xcheck_run.time timeout $(GATE_XCHECK_TIMEOUT) \
+	    vvp -n $(GATE_DIR)/xcheck.vvp +cycles=$(GATE_XCHECK_CYCLES) > $$sim 2>&1; rc=$$?; \
+	  grep -E '^(start|checked|idle|FAIL)' $$sim | head -50; \
+	  echo "gate_xcheck: run $$(tail -1 $(GATE_DIR)/xcheck_run.time)"; \
+	  $(call GATE_VERDICT,gate_xcheck,$$sim); \
+	fi; \
+	exit $$status
+
+# top-level test
+# Verilator cannot read the PDK's flop tables, so the flops come from the flow's dff.v
+# and syn/gate/brg_gate_flops.v. The cell files set a timescale, so they follow the
+# testbench, whose delays are in the default unit.
+# One Verilator run of the whole netlist was stopped for lack of memory at 7.7 GB while
+# still reading it. So each module of the netlist goes to a file of its own in a
+# library folder, and each unit below the netlist top of GATE_BLOCK_CELLS cells or more
+# is verilated alone into a library. The testbench build reads the library wrappers,
+# the netlist top and the smaller units. A library is built again only when it is older
+# than the netlist, a model or the renaming script.
+# Verilator orders whole vectors, and many vectors of the netlist feed back into
+# themselves through other bits. It reports these as combinational loops (UNOPTFLAT),
+# which cost speed, not correctness. The C++ is compiled at -O0, because the build
+# takes far longer than the test.
+GATE_BLOCK_CELLS ?= 10000
+GATE_BLOCK_JOBS ?= 2
+GATE_BLOCK_DEPS := $(GATE_NETLIST) $(GATE_MACROS) syn/gate/brg_gate_flops.v syn/gate/brg_gate_rename.py
+GATE_VERILATOR_FLAGS := --x-initial unique --timescale 1ps/1ps -Wno-SPECIFYIGN -Wno-UNOPTFLAT -CFLAGS -O0
+GATE_MODELS := $(GATE_COMB_CELLS) $(GATE_CELLS)/dff.v syn/gate/brg_gate_flops.v $(GATE_CELLS)/empty.v $(GATE_MACROS)
+
+gate_top: gate_netlist
+	@status=0; \
+	rm -rf $(GATE_DIR)/netlist $(GATE_DIR)/top; mkdir -p $(GATE_DIR)/blocks; \
+	python3 syn/gate/brg_gate_rename.py gate_ brg_top $(GATE_NETLIST) $(GATE_DIR)/netlist \
+	  $(GATE_BLOCK_CELLS) > $(GATE_DIR)/blocks.txt || status=1; \
+	grep -v -e '^dv/cover/' -e '^dv/top/brg_top_tb.sv' dv/top/tb.f > $(GATE_DIR)/tb.f; \
+	sed -e 's/^\( *\)brg_top u_top_a (/\1gate_brg_top u_top_a (/' dv/top/brg_top_tb.sv > $(GATE_DIR)/brg_gate_top_tb.sv; \
+	if [ "$$(grep -c '^ *gate_brg_top u_top_a (' $(GATE_DIR)/brg_gate_top_tb.sv)" != 1 ]; then \
+	  echo "gate_top: instance u_top_a not found in dv/top/brg_top_tb.sv"; status=1; fi; \
+	if [ $$status -eq 0 ]; then \
+	  echo "gate_top: building $$(wc -l < $(GATE_DIR)/blocks.txt) blocks, logs in $(GATE_DIR)/blocks"; \
+	  $(GATE_TIME) $(GATE_DIR)/blocks_build.time timeout $(GATE_BUILD_TIMEOUT) \
+	    xargs -P $(GATE_BLOCK_JOBS) -I {} sh -c 'for f in $(GATE_BLOCK_DEPS); do \
+	        [ $(GATE_DIR)/blocks/{}/lib{}.a -nt $$f ] || { rm -rf $(GATE_DIR)/blocks/{}; break; }; done; \
+	      [ -f $(GATE_DIR)/blocks/{}/lib{}.a ] && exit 0; \
+	      $(GATE_TIME) $(GATE_DIR)/blocks/{}.time \
+	      verilator --cc --build --lib-create {} --top-module {} -j 2 $(GATE_VERILATOR_FLAGS) \
+	      $(GATE_DIR)/netlist/{}.v $(GATE_MODELS) -y $(GATE_DIR)/netlist -Mdir $(GATE_DIR)/blocks/{} \
+	      > $(GATE_DIR)/blocks/{}.log 2>&1 || { echo "gate_top: build of {} failed"; exit 255; }' \
+	    < $(GATE_DIR)/blocks.txt || { echo "gate_top: block build failed"; status=1; }; \
+	  echo "gate_top: blocks $$(tail -1 $(GATE_DIR)/blocks_build.time), largest \
+	    $$(cat $(GATE_DIR)/blocks/*.time | awk '{ print $$3 }' | sort -n | tail -1) kB"; \
+	fi; \
+	if [ $$status -eq 0 ]; then \
+	  log=$(GATE_DIR)/top_build.log; \
+	  echo "gate_top: building the testbench, log $$log"; \
+	  $(GATE_TIME) $(GATE_DIR)/top_build.time timeout $(GATE_BUILD_TIMEOUT) \
+	    verilator --binary --timing --assert -j $(GATE_JOBS) $(GATE_VERILATOR_FLAGS) \
+	    -f $(GATE_DIR)/tb.f $(GATE_DIR)/brg_gate_top_tb.sv $(GATE_DIR)/netlist/gate_brg_top.v $(GATE_MODELS) \
+	    $$(sed 's|.*|$(GATE_DIR)/blocks/&/&.sv|' $(GATE_DIR)/blocks.txt) \
+	    $$(sed 's|.*|$(abspath $(GATE_DIR))/blocks/&/lib&.a|' $(GATE_DIR)/blocks.txt) -y $(GATE_DIR)/netlist \
+	    --top-module brg_top_tb -Mdir $(GATE_DIR)/top -o sim.bin > $$log 2>&1 || \
+	    { echo "gate_top: build failed, see $$log"; status=1; }; \
+	  echo "gate_top: testbench build $$(tail -1 $(GATE_DIR)/top_build.time)"; \
+	fi; \
+	if [ $$status -eq 0 ]; then \
+	  sim=$(GATE_DIR)/top_$(GATE_TEST).$(GATE_SEED).log; \
+	  $(GATE_TIME) $(GATE_DIR)/top_run.time timeout $(GATE_TEST_TIMEOUT) $(GATE_DIR)/top/sim.bin \
+	    +test=$(GATE_TEST) +seed=$(GATE_SEED) +verilator+rand+reset+2 +verilator+seed+$(GATE_SEED) \
+	    > $$sim 2>&1; rc=$$?; \
+	  grep -E '^(scoreboard|test |FAIL)' $$sim | head -30; \
+	  echo "gate_top: run $$(tail -1 $(GATE_DIR)/top_run.time)"; \
+	  $(call GATE_VERDICT,gate_top $(GATE_TEST) $(GATE_SEED),$$sim); \
+	fi; \
+	exit $$status
+
+gate:
+	@status=0; \
+	$(MAKE) --no-print-directory gate_xcheck || status=1; \
+	$(MAKE) --no-print-directory gate_top || status=1; \
+	if [ $$status -ne 0 ]; then echo "gate FAILED"; else echo "gate passed"; fi; \
+	exit $$status

@@ -1,0 +1,11 @@
+// flops of the ASAP7 library that the flow's dff.v lacks, for Verilator
+
+module DFFHQx4_ASAP7_75t_R (
+    output reg Q,
+    input      D,
+    input      CLK
+);
+
+  always @(posedge CLK) Q <= D;
+
+endmodule
