@@ -95,6 +95,11 @@ Weaknesses
   INIT on the egress's INIT_ACK flit; the ingress and the top-level tests
   cover both. The free pipeline model covers one entry of a flow-table flag
   word, one cookie per ACK event and a one-entry candidate queue.
+- The table and tracker runs of the Murphi models describe the design before
+  the flow lookup answered from registers and before the packet-ID offer
+  queue. They were not updated, so the forwarding now done by the dispatch,
+  the offer queue and its delayed count of fresh IDs rest on the unit tests,
+  the top-level tests and the order proof.
 - Mutants (``make mutants``, deliberate one-line test bugs in
   ``dv/mutants/mutants.tsv``): rows 16, 18 and 43 survive and are proved
   equivalent to the design by Yosys in every mutant run (reasons in
