@@ -4,29 +4,46 @@ Known issues
 Features not yet built
 ----------------------
 
-- ``make pnr`` has completed only for brg_adapt. A reduced-size top level and
-  the other units have not been laid out, and the gate-level check of a
-  synthesized netlist (one top-level test, and leaving reset from unknown
-  state in Icarus) has not been run. Release 1.0 waits on both.
+- Layout is done unit by unit. The top is about a million cells at full
+  size. A reduced-size top was neither built nor synthesized, because the
+  table sizes are package constants that the RTL does not take as
+  parameters, and because the tables are macros while most cells are 512-bit
+  datapath and control, smaller tables were judged not to bring the top near
+  the 40,000 cells that ``make pnr`` takes (a judgement, not a measurement).
+  ``make pnr`` passes on brg_adapt only. brg_ord_tbl and brg_e2e (140 and
+  100 macros) have not been laid out, and the units above 40,000 cells
+  (brg_host_tx, brg_egress, brg_ingress, brg_eject, brg_match) cannot be laid
+  out by the target.
+- The gate-level X check (``make gate_xcheck``) fails: from an unknown start
+  in Icarus, the synthesized top drives an unknown ``o_cmd_tready`` from
+  cycle 4,100 after reset and an unknown ``o_evt_tvalid`` from cycle 4,106,
+  with idle inputs. Its cause has not been found. The 400-cycle check and the
+  top-level tests ``smoke`` and ``data_random`` on the netlist against an RTL
+  peer (``make gate_top``) pass. Both ran on the netlist of the RTL before the
+  cross-unit paths were cut. Release 1.0 waits on this check and on layout.
 
 Missed targets
 --------------
 
-- The full design misses 575 MHz. ``make synth`` (hierarchical synthesis of
-  the full-size brg_top on ASAP7) gives a worst setup slack of -674 ps after
-  fanout repair, with 10,261 failing endpoints (989,374 cells, 839 macros).
-  Every unit meets the period when synthesized alone, so the failing paths
-  cross units through ports driven by logic: the host dispatch flow update
-  through the flow table's busy answer into the dispatch start and the
-  allocation in the four egress buffers (-674 ps), the same cone into the
-  tracker's ID take (-562 ps and -191 ps) and the flow table (-350 ps), the
-  host skid buffer through class decode into its free list (-576 ps), the
-  matching purge into the free lists of both stores (-236 ps and -149 ps), the
-  register block's class map into the host free list (-73 ps), and the
-  ingress header stage into its link tables (-37 ps). Each of these paths
-  has since been cut in the RTL (the unit documents' Timing sections say how),
-  and the full design has not been synthesized again since. Paths from ``i_rst_n`` are timed apart (135 ps), because the
-  reset tree is built at placement.
+- The full design misses 575 MHz by 33 ps. ``make synth`` (hierarchical
+  synthesis of the full-size brg_top on ASAP7) gives a worst setup slack of
+  -33 ps after fanout repair, with 83 failing endpoints (990,455 cells, 839
+  macros), down from -674 ps and 10,261 endpoints before the cross-unit paths
+  were cut. Every failing endpoint is on one path: an ingress buffer's queue
+  count, through its read grant to the ejection engines and their read
+  request, which depends on the grant, back into the buffer's head and queue
+  registers. Every unit meets the period when synthesized alone. Paths from
+  ``i_rst_n`` are timed apart (95 ps), because the reset tree is built at
+  placement.
+
+- The layout of brg_csr (``make pnr UNIT=brg_csr``) misses hold at the fast
+  corner by 20 ps on 127 outputs (``o_cfg``, ``o_axil_*``, ``o_irq``), each a
+  flop through its output buffer. It is routed with no DRC violation and
+  meets setup at both corners (139 and 675 ps) and hold at the slow corner
+  (71 ps). The flow's hold repair saw no violation, so the extraction after
+  routing finds these paths at least 50 ps faster than its estimate. A second
+  layout with a hold margin of 80 ps stopped in clock tree synthesis at the
+  flow's limit of hold buffers.
 
 Formal proofs
 -------------

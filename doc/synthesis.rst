@@ -278,8 +278,10 @@ the netlist goes to a file of its own, each unit below the top of
 and the testbench build links the libraries and reads the rest of the netlist.
 The C++ is compiled at ``-O0``.
 
-The netlist below is that of the full design from ``make synth``, with 989,374
-cells including 839 macros. The build machine was shared with other jobs, so the
+The netlist below is that of the full design from ``make synth`` on the RTL
+before the cross-unit paths were cut (the -674 ps run below), with 989,374
+cells including 839 macros. The netlist of the current RTL has not been
+simulated. The build machine was shared with other jobs, so the
 times are only a guide.
 
 .. list-table:: ``make gate`` on the full design
@@ -319,14 +321,13 @@ Each figure below was measured by the target named in its row, on the RTL
 present when it was run. Slack is the worst setup slack at the slow corner
 against the 1,739 ps period.
 
-The rows for brg_ingress and brg_syn_hdr_crc were measured with a bit-serial
-header CRC function. The function is now written as one constant XOR mask per
-CRC bit (the same CRC, checked equal on random inputs), and those units have
-not been synthesized again. brg_eject has changed since its row was measured
-and has not been synthesized again either.
-Rows measured before paths from ``i_rst_n`` were set apart include them, and
-the worst path of the brg_egress row is one. The full design is in the second
-table.
+The row for brg_syn_hdr_crc was measured with a bit-serial header CRC
+function. The function is now written as one constant XOR mask per CRC bit
+(the same CRC, checked equal on random inputs), and that top has not been
+synthesized again. The rows of brg_e2e, brg_egress, brg_host_tx, brg_ingress,
+brg_match and brg_ord_tbl were measured after the cross-unit paths were cut,
+and the rows of brg_adapt and brg_csr on RTL that has not changed since. The
+full design is in the second table.
 
 .. list-table:: ``make synth UNIT=<top>``
    :header-rows: 1
@@ -344,53 +345,53 @@ table.
      - 720
      - ``i_req_vc[0]`` to ``sel_ptr_r[1]``
    * - brg_csr
-     - 22,352
-     - 3,083
-     - none
-     - 633
-     - ``i_evt_valid[0]`` to ``u_evt_fifo.data_r[1121]``
+     - 35,493
+     - 11,305
+     - 24 fakeregfile_128x64
+     - 521
+     - ``i_evt_valid[6]`` to ``err_last_r[118]``
    * - brg_e2e
-     - 23,613
-     - 30,560
+     - 24,799
+     - 30,631
      - 100 fakeregfile_128x64
-     - 77
-     - ``i_dlv_valid[0]`` to ``o_dlv_ready[1]``
+     - 169
+     - ``i_dlv_valid[0]`` to ``o_dlv_ready[0]``
    * - brg_egress
-     - 48,434
-     - 10,932
+     - 48,768
+     - 10,954
      - 16 fakeregfile_128x64
-     - 430
-     - ``i_rst_n`` to ``u_buf.o_room[7]``
+     - 346
+     - ``i_cr_due`` to ``u_buf.o_room[3]``
    * - brg_eject
-     - 75,222
-     - 13,201
-     - 8 fakeregfile_128x64
-     - 239
-     - ``i_q_meta[108]`` to ``g_engine[1].u_engine.u_order.wr_ptr_r[3]``
+     - 77,951
+     - 15,674
+     - 16 fakeregfile_128x64
+     - 344
+     - ``i_q_meta[163]`` to ``o_rd_req[5]``
    * - brg_host_tx
-     - 103,879
-     - 26,185
+     - 105,695
+     - 26,429
      - 44 fakeregfile_128x64
-     - 119
-     - ``i_port_down[0]`` to ``u_dispatch.room_hint_r[5]``
+     - 287
+     - ``g_stream[0].u_front.pool_used_r[1]`` to ``o_inj_room[5]``
    * - brg_ingress
-     - 58,150
-     - 13,634
-     - 20 fakeregfile_128x64
-     - -2,407
-     - ``s1_data_r[254]`` through ``hdr_crc`` to ``s2_crc_ok_r``
+     - 92,969
+     - 21,746
+     - 36 fakeregfile_128x64
+     - 652
+     - ``i_ej_rd_vc[0]`` to ``u_buf.head_r[23]``
    * - brg_match
-     - 121,302
-     - 268,550
-     - 56 fakeram7_2048x39, 1 fakeram7_256x32, 240 fakeregfile_128x64
-     - 243
-     - ``i_mreq[66]`` to ``o_cmd_tready``
+     - 132,506
+     - 297,656
+     - 64 fakeram7_2048x39, 1 fakeram7_256x32, 242 fakeregfile_128x64
+     - 330
+     - ``i_run`` to a posted bin macro of ``u_mpost``
    * - brg_ord_tbl
-     - 8,760
-     - 39,408
+     - 8,628
+     - 39,423
      - 140 fakeregfile_128x64
-     - 319
-     - ``i_upd_flow[8]`` to ``o_lk_busy``
+     - 338
+     - ``init_busy_r`` to the address of a ``u_disp_lk`` macro
    * - brg_syn_fifo_ram
      - 8,944
      - 5,481
@@ -425,164 +426,171 @@ the unit, so it takes both port budgets.
      - Register to output
    * - ``u_host_tx``
      - brg_host_tx
-     - 108,120
+     - 108,704
      - 44
-     - -674
-     - 317
-     - 395
+     - 77
+     - 404
+     - 291
    * - ``u_ord_tbl``
      - brg_ord_tbl
-     - 7,800
+     - 7,848
      - 140
-     - -350
+     - 182
      - none
      - none
    * - ``u_adapt``
      - brg_adapt
-     - 3,740
+     - 3,748
      - 0
-     - 253
+     - 489
      - none
      - none
    * - ``g_port[0].u_egress``
      - brg_egress
-     - 49,254
+     - 49,178
      - 16
-     - -488
+     - 196
      - 1,177
      - 998
    * - ``g_port[1].u_egress``
      - brg_egress
-     - 49,386
+     - 49,118
      - 16
-     - -421
+     - 280
      - 1,177
      - 998
    * - ``g_port[2].u_egress``
      - brg_egress
-     - 49,386
+     - 49,118
      - 16
-     - -537
+     - 280
      - 1,177
      - 998
    * - ``g_port[3].u_egress``
      - brg_egress
-     - 49,448
+     - 49,569
      - 16
-     - -674
+     - 227
      - 1,177
      - 998
    * - ``g_port[0].u_ingress``
      - brg_ingress
-     - 93,852
+     - 93,920
      - 36
-     - -37
+     - -1
      - 1,349
      - none
    * - ``g_port[1].u_ingress``
      - brg_ingress
-     - 95,849
+     - 95,918
      - 36
-     - 20
+     - -24
      - 1,349
      - none
    * - ``g_port[2].u_ingress``
      - brg_ingress
-     - 95,849
+     - 95,918
      - 36
-     - 22
+     - -33
      - 1,349
      - none
    * - ``g_port[3].u_ingress``
      - brg_ingress
-     - 96,456
+     - 96,525
      - 36
-     - 0
+     - -22
      - 1,349
      - none
    * - ``u_e2e``
      - brg_e2e
-     - 23,040
+     - 23,293
      - 100
-     - -562
+     - 237
      - none
      - none
    * - ``u_eject``
      - brg_eject
-     - 81,872
+     - 81,894
      - 16
-     - 298
+     - 294
      - 884
-     - 897
+     - 909
    * - ``u_match``
      - brg_match
-     - 146,929
+     - 147,658
      - 307
-     - -236
-     - 852
+     - 235
+     - 817
      - 905
    * - ``u_match/u_mctl``
      - brg_mctl
-     - 119,406
+     - 120,103
      - 1
-     - -236
-     - 852
+     - 382
+     - 817
      - 905
    * - ``u_match/u_mpost``
      - brg_mpost
-     - 16,944
+     - 17,049
      - 148
-     - -149
+     - 235
      - none
      - none
    * - ``u_match/u_munexp``
      - brg_munexp
-     - 10,579
+     - 10,506
      - 158
-     - -236
+     - 606
      - none
      - none
    * - ``u_csr``
      - brg_csr
-     - 36,965
+     - 36,717
      - 24
-     - -73
-     - 878
-     - 704
+     - 121
+     - 911
+     - 949
    * - logic of the top itself
      - brg_top
-     - 1,428
+     - 1,329
      - 0
      - none
      - none
      - none
    * - whole design
      -
-     - 989,374
+     - 990,455
      - 839
-     - -674
-     - 317
-     - 395
+     - -33
+     - 404
+     - 291
 
 An instance with none in a column has no path of that class. The full design
-has 989,374 cells, 557,655 um2 and 839 macros (64
-fakeram7_2048x39, 1 fakeram7_256x32, 774 fakeregfile_128x64). It misses
-575 MHz. Its worst setup slack after repair is -674 ps, with 10,261 failing
-endpoints, and -1,637 ps before repair. The worst path from ``i_rst_n`` has
-135 ps of slack and the worst path from an input to an output 805 ps. The run
-took 44 minutes, 34 of them in Yosys, with a peak of 6 GB in the flow's report.
+has 990,455 cells, 558,039 um2 and 839 macros (64 fakeram7_2048x39, 1
+fakeram7_256x32, 774 fakeregfile_128x64). It misses 575 MHz by 33 ps. Its
+worst setup slack after repair is -33 ps, with 83 failing endpoints, and
+-1,023 ps before repair. The worst path from ``i_rst_n`` has 95 ps of slack and
+the worst path from an input to an output 833 ps. The run took 44 minutes, 32
+of them in Yosys.
 
-Most failing endpoints lie on paths that cross units through ports driven by
-logic rather than by a register, where each unit alone meets its port budget.
-The worst runs from the flow update register of the host dispatch through the
-ordering table's busy answer and the host's start and egress allocation into
-the free list and room counters of the egress buffers (-674 ps). The others are
-the host stream's skid buffer through the slot take into its free list
-(-576 ps), the purge state of the matching control into the free lists of the
-unexpected and posted stores (-236 ps and -149 ps), the same dispatch register
-into the ID free list of the end-to-end tracker (-191 ps), a CSR register into
-the host free list (-73 ps), and the ingress header stage into the link tables
-of the ingress buffer (-37 ps).
+Every failing endpoint lies on one path that crosses two units twice. It starts
+at a queue count of an ingress buffer, whose zero test gives the read grant to
+the ejection engines, goes through the engine's read request, which depends on
+the grant, and ends in the buffer's head and queue registers that the read
+updates. The register to register slack of the four ingress instances is -1,
+-24, -33 and -22 ps, and every other instance meets the period.
+
+The previous run, on the RTL before the cross-unit paths were cut, had -674 ps
+with 10,261 failing endpoints. Its worst paths ran from the flow update
+register of the host dispatch through the ordering table's busy answer and the
+host's start and egress allocation into the free list and room counters of the
+egress buffers (-674 ps), from the host stream's skid buffer through the slot
+take into its free list (-576 ps), from the purge state of the matching control
+into the free lists of the unexpected and posted stores (-236 ps and -149 ps),
+from the same dispatch register into the ID free list of the end-to-end tracker
+(-191 ps), from a CSR register into the host free list (-73 ps), and from the
+ingress header stage into the link tables of the ingress buffer (-37 ps). The
+Timing sections of the unit documents describe how each was cut.
 
 .. list-table:: ``make pnr UNIT=<top>``
    :header-rows: 1
@@ -612,9 +620,11 @@ of the ingress buffer (-37 ps).
 What was run and what was not
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make synth`` on the full design was run twice with hierarchical synthesis,
-and the table above is from the second run. The first, on RTL that differed
-only in ``brg_eject``, gave the same worst slack. The per-instance step was
+``make synth`` on the full design was run four times with hierarchical
+synthesis. Three runs on the RTL before the cross-unit paths were cut (two of
+them on RTL that differed only in ``brg_eject``) each gave -674 ps. The table
+above is from the fourth run, on the RTL before the ingress buffer took
+registered non-empty flags for the path that still fails there. The per-instance step was
 also run on ``brg_adapt`` alone. ``make ram_equiv`` passed with seeds 1 and 7. ``make synth`` was run on every
 unit in the tables and on the two tops in ``syn/test``, one unit at a time and
 each on the RTL present when it was run. The units ``brg_egress``,
