@@ -5,12 +5,12 @@ between a host DMA engine and four MAC/PCS blocks: two 512-bit host streams in
 each direction, four 512-bit flit ports with three virtual channels and
 credit flow control, adaptive port choice, 4,096 ordered flows, 4,096 tracked
 packets with coalesced acks and timeouts, and an MPI tag-matching engine with
-8,192 posted receives and 8,192 unexpected headers. It runs on one 575 MHz
-clock.
+8,192 posted receives and 8,192 unexpected headers. It is designed for one
+575 MHz clock.
 
 The RTL carries release number 1.0, and its VERSION register reads
-0x00010000. Every unit is instantiated in `brg_top` and passes its own unit
-tests, and the two-instance top-level testbench carries traffic end to end
+0x00010000. Every unit is instantiated in `brg_top` and has its own unit
+tests, of which one is a known failure, and the two-instance top-level testbench carries traffic end to end
 through a fabric model with sixteen remote nodes, with acks back to the
 sender. The release still waits on timing closure of the full design, a
 layout and the gate-level check (see Known issues).
@@ -86,24 +86,29 @@ stated).
 | matched ejection latency at chains of 16 | 36 cycles | 30 | `make test` (top lat_match_long) |
 | adaptive injection, uniform destinations, one port's credit return at a quarter | 95% of 588.8 Gb/s | 99.8% (ports 30.6, 8.5, 30.5 and 30.5% of flits, port 1 slow) | `make test` (top adaptive) |
 | ejection efficiency, all traffic of both host streams to one node | none | 96.2% | `make test` (top eject_rate) |
-| line coverage of the RTL (source lines of procedural blocks) | 90% | 100% of 1,767, 1 line excluded | `make coverage` |
-| branch coverage of the RTL | 90% | 100% of 1,148, 6 branches excluded | `make coverage` |
+| line coverage of the RTL (source lines of procedural blocks) | 90% | 100% of 1,847 | `make coverage` |
+| branch coverage of the RTL | 90% | 100% of 1,202, with 5 line and branch points excluded with reasons | `make coverage` |
 | cover points of the test plan | all hit | 56 of 56 | `make coverage` |
-| mutants, deliberate one-line test bugs | every row killed, at most two waived | 38 rows: 34 killed, 3 proved equivalent, 1 waived | `make mutants` |
-| worst setup slack of the full design at 575 MHz, slow corner, after synthesis | 0 ps or more | -674 ps (missed) | `make synth` |
+| mutants, deliberate one-line test bugs | every row killed, at most two waived | 49 rows: 45 killed, 3 proved equivalent, 1 waived | `make mutants` |
+| worst setup slack of the full design at 575 MHz, slow corner, after synthesis | 0 ps or more | -33 ps, 83 failing endpoints on one path (missed) | `make synth` |
+| layout, routed, no DRC violation, setup and hold met at both corners | each unit | brg_adapt passes; brg_csr misses fast-corner hold by 20 ps; the others not laid out | `make pnr UNIT=<unit>` |
+| gate-level check of the synthesized top | passes | `smoke` and `data_random` pass on the netlist; the X check fails after 4,100 idle cycles | `make gate` |
 | proofs at the formal configuration | each passes at its stated depth | 5 of 5 pass, all bounded (depths in the verification document) | `make formal` |
 
 ## Known issues
 
 The main open points of this release are below. The full list, with the
-limits of each proof, the weaknesses found in review and any failing test, is
+limits of each proof, the weaknesses found in review and the failing test, is
 in [doc/known_issues.rst](doc/known_issues.rst).
 
-- The full design misses 575 MHz after synthesis, on paths that cross units
-  through ports driven by logic. Every unit meets the clock when synthesized
-  alone.
-- Only brg_adapt has been laid out. A reduced-size top level has not been laid
-  out, and the gate-level check of a synthesized netlist has not been run.
+- The full design misses 575 MHz after synthesis by 33 ps, on one path from
+  the ingress buffers' queue state through the ejection engines' read request
+  and back. Every unit meets the clock when synthesized alone.
+- Layout passes for brg_adapt only, and the gate-level X check finds unknown
+  `o_cmd_tready` and `o_evt_tvalid` after the init sweep, cause not found.
+- The ordered-dispatch rate test of the host injection unit
+  (`unit/host_tx throughput_ordered`) fails; it passed before the flow
+  lookup was registered for timing.
 - All five proofs are bounded.
 
 ## Build and test
