@@ -17,10 +17,22 @@ Features not yet built
 - The gate-level X check (``make gate_xcheck``) fails: from an unknown start
   in Icarus, the synthesized top drives an unknown ``o_cmd_tready`` from
   cycle 4,100 after reset and an unknown ``o_evt_tvalid`` from cycle 4,106,
-  with idle inputs. Its cause has not been found. The 400-cycle check and the
-  top-level tests ``smoke`` and ``data_random`` on the netlist against an RTL
-  peer (``make gate_top``) pass. Both ran on the netlist of the RTL before the
-  cross-unit paths were cut. Release 1.0 waits on this check and on layout.
+  with idle inputs. The source is bit 4 of ``ram_count_r`` in the
+  match-request FIFO of each ingress port (``u_pkt.u_mreq``, a
+  ``brg_fifo_ram``), a register with a synchronous reset whose reset logic
+  the synthesis merged into its data input so that the reset value 0 comes
+  out only through the flop's own output and its inverse. For either value of
+  the flop the input is 0 in reset, so the register resets in hardware, but a
+  flop that starts unknown stays unknown in simulation. The unknown reaches
+  the matching engine's issue stage when the engine starts, 4,100 cycles
+  after reset, and from there the two outputs. A three-valued evaluation of
+  every register of the netlist with a low-active synchronous reset found no
+  other such register; registers whose reset passes an enable were not
+  screened. The check has no way yet to tell this case apart, so it fails.
+  The 400-cycle check and the top-level tests ``smoke`` and ``data_random`` on
+  the netlist against an RTL peer (``make gate_top``) pass. All of these ran on
+  the netlist of the RTL before the cross-unit paths were cut. Release 1.0
+  waits on this check and on layout.
 
 Missed targets
 --------------

@@ -667,5 +667,9 @@ The following were not run to the end:
   (23,613 cells, 100 macros), which are small enough but were left out for
   time, so no macro placement setting beyond the flow's defaults and the 2 um
   halo has been tried on a unit with many macros,
-* the X check to the full 6,000 cycles, and the search for the source of the
-  unknown ``o_cmd_tready`` and ``o_evt_tvalid`` after the init sweep.
+* the X check to the full 6,000 cycles. A run to cycle 4,115 with a dump of
+  the cone of ``o_cmd_tready`` traced its unknown to bit 4 of ``ram_count_r``
+  in the match-request FIFO of each ingress port, whose synthesized reset
+  logic clears it only through its own output, so it stays unknown in
+  simulation although it resets in hardware (the known-issues list has the
+  details).
