@@ -44,7 +44,10 @@ Missed targets
   were cut. Every failing endpoint is on one path: an ingress buffer's queue
   count, through its read grant to the ejection engines and their read
   request, which depends on the grant, back into the buffer's head and queue
-  registers. Every unit meets the period when synthesized alone. Paths from
+  registers. A registered non-empty flag per queue for the grant made it
+  worse (-176 ps, because the grant shares its net with about 200 queue
+  selects) and was taken back. Every unit meets the period when synthesized
+  alone. Paths from
   ``i_rst_n`` are timed apart (95 ps), because the reset tree is built at
   placement.
 

@@ -375,11 +375,11 @@ full design is in the second table.
      - 287
      - ``g_stream[0].u_front.pool_used_r[1]`` to ``o_inj_room[5]``
    * - brg_ingress
-     - 92,969
-     - 21,746
+     - 93,030
+     - 21,938
      - 36 fakeregfile_128x64
-     - 652
-     - ``i_ej_rd_vc[0]`` to ``u_buf.head_r[23]``
+     - 616
+     - ``i_ej_rd_vc[0]`` to ``u_buf.o_q_meta[9]``
    * - brg_match
      - 132,506
      - 297,656
@@ -620,11 +620,16 @@ Timing sections of the unit documents describe how each was cut.
 What was run and what was not
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make synth`` on the full design was run four times with hierarchical
+``make synth`` on the full design was run five times with hierarchical
 synthesis. Three runs on the RTL before the cross-unit paths were cut (two of
 them on RTL that differed only in ``brg_eject``) each gave -674 ps. The table
-above is from the fourth run, on the RTL before the ingress buffer took
-registered non-empty flags for the path that still fails there. The per-instance step was
+above is from the fourth run, on the current RTL. For the fifth run the
+ingress buffer kept a registered non-empty flag per queue for the grant and
+formed its queue state with and without a read. It gave -176 ps with 44
+failing endpoints, from the flag of one port through the ejection engines
+into the phantom free bits of another, because the grant shares its net with
+about 200 queue selects and leaves behind a tree of buffers. That change was
+taken back, so the -33 ps of the fourth run is the best result. The per-instance step was
 also run on ``brg_adapt`` alone. ``make ram_equiv`` passed with seeds 1 and 7. ``make synth`` was run on every
 unit in the tables and on the two tops in ``syn/test``, one unit at a time and
 each on the RTL present when it was run. The units ``brg_egress``,

@@ -329,11 +329,7 @@ clock:
 
 The path that remains from brg_eject into the ingress runs from the request
 and its VC through the queue select into the queue state and the RAM read
-address. Each queue keeps a registered non-empty flag beside its count, and
-the grant, ``o_ej_q_valid`` and the link write enables use the flag, so no
-count compare lies between a queue register and brg_eject. The next count,
-head and head descriptor of a queue are formed both with and without a read,
-and the request and its VC only select between them.
+address.
 
 .. list-table:: ``make synth UNIT=brg_ingress``
    :header-rows: 1
@@ -342,37 +338,30 @@ and the request and its VC only select between them.
      - One read port
      - Two read ports
      - Registered credit check
-     - Registered queue flags
    * - cells
      - 59,168
      - 98,141
      - 93,030
-     - 92,969
    * - area (um2)
      - 13,706
      - 22,179
      - 21,938
-     - 21,746
    * - macros (fakeregfile_128x64)
      - 20
-     - 36
      - 36
      - 36
    * - worst setup slack after fanout repair (ps)
      - 514
      - 569
      - 616
-     - 652
    * - worst path after repair
      - ``i_ej_rd_vc`` to the RAM of the slot free queue
      - ``i_ej_rd_vc`` to the head descriptor register of a queue
      - ``i_ej_rd_vc`` to the head descriptor register of a queue
-     - ``i_ej_rd_vc`` to the head register of a queue
    * - stage 2 VC register to the link tables
      - not reported
      - 610
      - 806
-     - 796
 
 The second flit RAM copy and the second slot free queue are most of the
 growth. All columns were measured with the same flow, the first on the block

@@ -64,8 +64,6 @@ module brg_ingress_buf
   // queue state
   logic [NUM_QUEUES-1:0][COUNT_W-1:0] count_r;
   logic [NUM_QUEUES-1:0][COUNT_W-1:0] count_nxt;
-  logic [NUM_QUEUES-1:0] nonempty_r;
-  logic [NUM_QUEUES-1:0] nonempty_nxt;
   logic [NUM_QUEUES-1:0][COUNT_W-1:0] tails_r;
   logic [NUM_QUEUES-1:0][COUNT_W-1:0] tails_nxt;
   logic [NUM_QUEUES-1:0][SLOT_W-1:0] head_r;
@@ -187,7 +185,8 @@ module brg_ingress_buf
   // Read ports: the ack queue takes a port whose engine did not read in the
   // last cycle, else the ports in turn, and the engines the rest. The grant
   // comes from registers only, so it is known before the request.
-  assign ack_read = nonempty_r[ACK_QUEUE] && (32'(ack_count) + 32'(ack_inflight_r) < ACK_OUT_DEPTH);
+  assign ack_read = (count_r[ACK_QUEUE] != '0) &&
+      (32'(ack_count) + 32'(ack_inflight_r) < ACK_OUT_DEPTH);
 
   always_comb begin
     ack_port = ack_port_r;
@@ -243,22 +242,21 @@ module brg_ingress_buf
     for (int q = 0; q < NUM_QUEUES; q++) begin
       succ_slot[q] = link_slot_r[head_r[q]];
       succ_info[q] = link_info_r[head_r[q]];
-    end
-  end
-
-  // queues read this cycle, the ack queue from registers only
-  always_comb begin
-    queue_rd[ACK_QUEUE] = |ack_on;
-    for (int v = 0; v < NUM_DATA_VCS; v++) begin
+      queue_rd[q]  = 1'b0;
       for (int s = 0; s < NUM_STREAMS; s++) begin
-        queue_rd[v*NUM_STREAMS+s] = engine_read[s] && (32'(i_rd_vc[s]) == v);
+        if (rd_fire[s] && (32'(rd_queue[s]) == q)) begin
+          queue_rd[q] = 1'b1;
+        end
       end
     end
   end
 
-  // Queue update. Every value is formed both with and without a read, and the
-  // read only selects, so the request from the engines stays a mux deep.
+  // queue update
   always_comb begin
+    count_nxt = count_r;
+    tails_nxt = tails_r;
+    head_nxt = head_r;
+    head_info_nxt = head_info_r;
     tail_nxt = tail_r;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       logic app_close;
@@ -266,48 +264,21 @@ module brg_ingress_buf
       logic rd;
       logic [SLOT_W-1:0] first_slot;
       info_t first_info;
-      logic [COUNT_W-1:0] count_keep;
-      logic [COUNT_W-1:0] count_read;
-      logic [COUNT_W-1:0] tails_keep;
-      logic [COUNT_W-1:0] tails_read;
-      logic [SLOT_W-1:0] head_keep;
-      logic [SLOT_W-1:0] head_read;
-      info_t head_info_keep;
-      info_t head_info_read;
       app_close = close_fire && (32'(i_close_queue) == q);
       app_flit = i_app_valid && (32'(i_app_queue) == q);
       rd = queue_rd[q];
       first_slot = app_close ? close_slot : app_slot;
       first_info = app_close ? PHANTOM_INFO : app_info;
-
-      count_keep = count_r[q] + COUNT_W'(app_close) + COUNT_W'(app_flit);
-      count_read = count_keep - COUNT_W'(1);
-      tails_keep = tails_r[q] + COUNT_W'(app_close) + COUNT_W'(app_flit && i_app_meta.tail);
-      tails_read = tails_keep - COUNT_W'(head_info_r[q].meta.tail);
-
-      head_keep = head_r[q];
-      head_info_keep = head_info_r[q];
-      if (!nonempty_r[q] && (app_close || app_flit)) begin
-        head_keep = first_slot;
-        head_info_keep = first_info;
+      count_nxt[q] = count_r[q] + COUNT_W'(app_close) + COUNT_W'(app_flit) - COUNT_W'(rd);
+      tails_nxt[q] = tails_r[q] + COUNT_W'(app_close) + COUNT_W'(app_flit && i_app_meta.tail) -
+          COUNT_W'(rd && head_info_r[q].meta.tail);
+      if (rd && (count_r[q] != COUNT_W'(1))) begin
+        head_nxt[q] = succ_slot[q];
+        head_info_nxt[q] = succ_info[q];
+      end else if ((rd || (count_r[q] == '0)) && (app_close || app_flit)) begin
+        head_nxt[q] = first_slot;
+        head_info_nxt[q] = first_info;
       end
-
-      head_read = head_r[q];
-      head_info_read = head_info_r[q];
-      if (count_r[q] != COUNT_W'(1)) begin
-        head_read = succ_slot[q];
-        head_info_read = succ_info[q];
-      end else if (app_close || app_flit) begin
-        head_read = first_slot;
-        head_info_read = first_info;
-      end
-
-      count_nxt[q] = rd ? count_read : count_keep;
-      nonempty_nxt[q] = rd ? (count_read != '0) : (count_keep != '0);
-      tails_nxt[q] = rd ? tails_read : tails_keep;
-      head_nxt[q] = rd ? head_read : head_keep;
-      head_info_nxt[q] = rd ? head_info_read : head_info_keep;
-
       if (app_flit) begin
         tail_nxt[q] = app_slot;
       end else if (app_close) begin
@@ -318,9 +289,9 @@ module brg_ingress_buf
 
   // link writes: the synthetic tail after the queue tail, the flit after the
   // queue tail or after the synthetic tail written in the same cycle
-  assign link_close_we = close_fire && nonempty_r[i_close_queue];
+  assign link_close_we = close_fire && (count_r[i_close_queue] != '0);
   assign link_close_addr = tail_r[i_close_queue];
-  assign link_app_we = i_app_valid && (same_queue || nonempty_r[i_app_queue]);
+  assign link_app_we = i_app_valid && (same_queue || (count_r[i_app_queue] != '0));
   assign link_app_addr = same_queue ? close_slot : tail_r[i_app_queue];
 
   always_ff @(posedge i_clk) begin
@@ -337,7 +308,6 @@ module brg_ingress_buf
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_r <= '0;
-      nonempty_r <= '0;
       tails_r <= '0;
       head_r <= '0;
       head_info_r <= '0;
@@ -350,7 +320,6 @@ module brg_ingress_buf
       rd_meta_r <= '0;
     end else begin
       count_r <= count_nxt;
-      nonempty_r <= nonempty_nxt;
       tails_r <= tails_nxt;
       head_r <= head_nxt;
       head_info_r <= head_info_nxt;
@@ -372,7 +341,7 @@ module brg_ingress_buf
   always_comb begin
     for (int v = 0; v < NUM_DATA_VCS; v++) begin
       for (int s = 0; s < NUM_STREAMS; s++) begin
-        o_q_valid[v][s] = nonempty_r[v*NUM_STREAMS+s];
+        o_q_valid[v][s] = (count_r[v*NUM_STREAMS+s] != '0);
         o_q_done[v][s]  = (tails_r[v*NUM_STREAMS+s] != '0);
         o_q_meta[v][s]  = head_info_r[v*NUM_STREAMS+s].meta;
       end
@@ -454,9 +423,6 @@ module brg_ingress_buf
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue_check
     assert property (@(posedge i_clk) disable iff (!i_rst_n) tails_r[q] <= count_r[q])
     else $error("brg_ingress_buf: queue %0d holds more tails than flits", q);
-
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) nonempty_r[q] == (count_r[q] != '0))
-    else $error("brg_ingress_buf: queue %0d non-empty flag disagrees with its count", q);
   end
 
 endmodule
