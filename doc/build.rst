@@ -169,5 +169,5 @@ whole script       955 s      1,804 s
 
 A later run of the same script on a clean clone of the current design, on all
 8 cores of the same machine while a synthesis and a gate-level simulation
-shared it, took 511 s with 8 jobs: 115 s for test and coverage, 247 s for the
-mutants and 138 s for the proofs.
+shared it, took 550 s with 8 jobs: 142 s for test and coverage, 247 s for the
+mutants and 147 s for the proofs.

@@ -86,8 +86,8 @@ stated).
 | matched ejection latency at chains of 16 | 36 cycles | 30 | `make test` (top lat_match_long) |
 | adaptive injection, uniform destinations, one port's credit return at a quarter | 95% of 588.8 Gb/s | 99.8% (ports 30.6, 8.5, 30.5 and 30.5% of flits, port 1 slow) | `make test` (top adaptive) |
 | ejection efficiency, all traffic of both host streams to one node | none | 96.2% | `make test` (top eject_rate) |
-| line coverage of the RTL (source lines of procedural blocks) | 90% | 100% of 1,847 | `make coverage` |
-| branch coverage of the RTL | 90% | 100% of 1,202, with 5 line and branch points excluded with reasons | `make coverage` |
+| line coverage of the RTL (source lines of procedural blocks) | 90% | 100% of 1,830 | `make coverage` |
+| branch coverage of the RTL | 90% | 100% of 1,192, with 5 line and branch points excluded with reasons | `make coverage` |
 | cover points of the test plan | all hit | 56 of 56 | `make coverage` |
 | mutants, deliberate one-line test bugs | every row killed, at most two waived | 49 rows: 45 killed, 3 proved equivalent, 1 waived | `make mutants` |
 | worst setup slack of the full design at 575 MHz, slow corner, after synthesis | 0 ps or more | -33 ps, 83 failing endpoints on one path (missed) | `make synth` |
