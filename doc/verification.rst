@@ -786,15 +786,14 @@ points not hit per file.
 =============  ==========  ======  ======  ======
 Measure        Hit         Total   Figure  Target
 =============  ==========  ======  ======  ======
-line points    1,767       1,767   100%    90%
-branch points  1,148       1,148   100%    90%
+line points    1,830       1,830   100%    90%
+branch points  1,192       1,192   100%    90%
 cover points   56          56      all     all
 =============  ==========  ======  ======  ======
 
-All 181 test runs of the list passed and wrote their data. A line point is a
-source line of a block that Verilator counts. Seven points on the four lines
-listed below are excluded. Without the exclusions the figures are 1,767 of
-1,768 lines (99.9%) and 1,151 of 1,154 branches (99.7%).
+All 191 test runs of the two lists wrote their data, and all but the one
+known failure passed. A line point is a source line of a block that
+Verilator counts. Five points on the four lines listed below are excluded.
 
 The tests below were written for points that the other tests missed. Their
 expected values come from the unit documents and the testbench models.
