@@ -22,8 +22,9 @@ File                            Contents
                                 ``UNIT``
 ``syn/constraint.sdc``          clock and port delays
 ``syn/syn.mk``                  the ``synth``, ``pnr``, ``pnr_report``,
-                                ``ram_equiv`` and ``gate`` targets, included
-                                by the top ``Makefile``
+                                ``ram_equiv``, ``dff_map_equiv`` and ``gate``
+                                targets, included by the top ``Makefile``
+``syn/brg_dff_map.v``           flop mapping with the reset gate at the D pin
 ``syn/synth_timing.tcl``        timing after synthesis with high-fanout nets
                                 buffered, per instance of the top, and the
                                 list of failing endpoints
@@ -34,8 +35,9 @@ File                            Contents
 ``syn/ram/``                    synthesis RAM wrappers, macro selection
                                 package and macro shells
 ``syn/macros/``                 simulation models of the macros
-``syn/test/``                   equivalence testbench of the RAM wrappers and
-                                small synthesis tops for library blocks
+``syn/test/``                   equivalence testbenches of the RAM wrappers
+                                and the flop map, and small synthesis tops
+                                for library blocks
 ``syn/gate/``                   gate-level testbench, netlist renaming and
                                 flop models for Verilator
 ==============================  ==============================================
@@ -121,6 +123,32 @@ Port    Size       Tiling
 2p      100x50     fakeregfile_128x64, 1 macro
 2p      32x200     fakeregfile_32x46, 5 columns
 ======  =========  ====================================================
+
+Flop mapping
+------------
+
+ASAP7 has no flop with a synchronous reset. The flow's stock mapping turns a
+reset into logic in front of a plain flop and lets technology mapping merge it
+into the data cone, where it can end up taking the reset value through the
+flop's own output. Such a flop resets in hardware, but in a gate-level
+simulation that starts unknown it stays unknown through reset. So
+``syn/brg_dff_map.v`` maps every flop whose synchronous set or reset acts
+whatever its enable to a library gate (AND2, OR2, NAND2 or NOR2) in front of
+the D pin, with the reset on one input. Technology mapping does not
+restructure library cells, so with the reset asserted the gate drives the
+reset value whatever the data logic gives. The gate adds one cell to the data
+path of each such flop. A set or reset that acts only while the flop is
+enabled stays generic logic, as in the stock flow. The RTL writes its reset
+ahead of every enable, so the synthesis tool infers that form only from clear
+terms of the data path, such as zeros shifted into a register. A library gate
+on those as well cost 18 percent more cells and 97 ps of slack in
+``make synth UNIT=brg_ingress``, against 1 percent more cells and 36 ps with
+the mapping as it is.
+
+``make dff_map_equiv`` runs each of the 21 flop types of the map beside the
+synthesis tool's own model of the same cell in Icarus, on the PDK's cell
+models, for 4,000 cycles of random data, enable and reset, and fails on any
+difference in the flop's output.
 
 Constraints
 -----------

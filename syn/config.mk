@@ -76,3 +76,9 @@ export MACRO_PLACE_HALO = 2 2
 # Hold is repaired with a margin, because the estimate used during repair differs from
 # the extraction after routing by a few picoseconds.
 export HOLD_SLACK_MARGIN ?= 30
+
+# flops
+# A flop whose synchronous set or reset acts whatever its enable gets a library gate at
+# its D pin, so that technology mapping cannot merge the reset into the data cone (the
+# reason is at the top of the map file).
+export DFF_MAP_FILE = $(BRG_SYN_DIR)/brg_dff_map.v

@@ -162,6 +162,26 @@ ram_equiv:
 	   ! grep -qE '^(%Error|%Fatal|FAIL)' $(SYN_EQUIV_DIR)/sim.log; then echo "ram_equiv passed"; \
 	else echo "ram_equiv FAILED"; exit 1; fi
 
+# equivalence of the flop map with the synthesis tool's models of the same cells
+# The map's modules carry the tool's cell names, so they are renamed in the build folder.
+SYN_MAP_DIR := $(SYN_BUILD_DIR)/dff_map
+SYN_MAP_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+
+.PHONY: dff_map_equiv
+
+dff_map_equiv:
+	@if [ ! -d "$(SYN_MAP_CELLS)" ]; then echo "dff_map_equiv: FLOW_HOME is not set"; exit 1; fi
+	@mkdir -p $(SYN_MAP_DIR)
+	@sed 's/^module \$$_\([A-Z0-9_]*\)_ /module brg_map_\1 /' syn/brg_dff_map.v > $(SYN_MAP_DIR)/brg_map.v
+	@iverilog -g2012 -s brg_dff_map_tb -o $(SYN_MAP_DIR)/sim.vvp syn/test/brg_dff_map_tb.sv $(SYN_MAP_DIR)/brg_map.v \
+	  $$(yosys-config --datdir)/simcells.v $(SYN_MAP_CELLS)/asap7sc7p5t_SIMPLE_RVT_TT_201020.v \
+	  $(SYN_MAP_CELLS)/asap7sc7p5t_SEQ_RVT_TT_220101.v > $(SYN_MAP_DIR)/build.log 2>&1 || \
+	  { echo "dff_map_equiv: build failed, see $(SYN_MAP_DIR)/build.log"; exit 1; }
+	@timeout 600 vvp -n $(SYN_MAP_DIR)/sim.vvp > $(SYN_MAP_DIR)/sim.log 2>&1; rc=$$?; \
+	grep -E '^(flop types|FAIL)' $(SYN_MAP_DIR)/sim.log | head -20; \
+	if [ $$rc -eq 0 ] && grep -qx 'TEST PASSED' $(SYN_MAP_DIR)/sim.log && ! grep -q '^FAIL' $(SYN_MAP_DIR)/sim.log; then \
+	  echo "dff_map_equiv passed"; else echo "dff_map_equiv FAILED"; exit 1; fi
+
 # gate-level check of the synthesized top, outside CI
 # The netlist of make synth is simulated twice: from X in Icarus, with idle inputs
 # through reset, and in Verilator as instance u_top_a of the top testbench, beside an

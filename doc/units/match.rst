@@ -155,8 +155,8 @@ active               wildcard flags (the key the post was made with) is
                      key and cookie, which is the oldest. It is unlinked
                      and CANCEL_DONE carries the cookie. Otherwise
                      CANCEL_MISS.
-cancel, context      CANCEL_MISS when PURGING or SOFTWARE. ERROR CTX_STATE
-not active           when DISABLED or out of range.
+cancel, context      CANCEL_MISS, whether PURGING, SOFTWARE, DISABLED or
+not active           out of range.
 unknown opcode       ERROR BAD_COMMAND, consumed.
 ===================  ========================================================
 
