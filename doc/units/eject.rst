@@ -27,6 +27,8 @@ Name          Default  Meaning
 ============  =======  ========================================================
 NUM_PORTS     4        ingress ports
 PF_DEPTH      3        prefetch entries per port and engine
+REQ_WAIT      4        responses an engine starts while a complete request
+                       waits, before it holds responses back for a request
 ============  =======  ========================================================
 
 Packet choice
@@ -38,7 +40,9 @@ head flit, the engine's read port on that port is granted, its prefetch buffer
 for that port has room, and:
 
 - the packet is complete (``o_ej_q_done``), or the same port and VC hold no
-  flits for the other stream, and
+  flits for the other stream, or it is a response and the other stream's
+  response queue on that port holds fewer flits than the VC reserve
+  (``i_q_below_reserve``), and
 - it is not a request-VC MSG, or its result is present.
 
 The engine takes the first non-empty tier of four, round-robin over ports
@@ -52,6 +56,51 @@ depend on each other's choice.
 The cut-through rule prevents a deadlock. Without it, a request cut through
 for one stream can hold the last shared credit that the other stream's
 responses need, and those responses then wait until the first stream drains.
+
+On the response VC the rule is relaxed by the reserve. No other packet
+arrives on a VC between a packet's head and its tail, so while a response is
+read ahead of its tail the other stream's response queue on that port can
+only shrink. If that queue holds fewer flits than the VC reserve (16), at
+least one reserved credit of the VC is held by neither stream's queued flits,
+and the response's own flits return it as the engine reads them. The
+response therefore reaches its tail even when the held stream's requests
+take every shared credit. The queue count includes the synthetic tails,
+which hold no credit, and a flit leaves the count when it is read, which
+returns its credit whatever its engine does next, so the count never
+understates the credits held.
+
+When the flits of a held stream fill a port's response reserve, a response
+for the other stream runs on shared credits, which the held stream's requests
+can take back as they return. Cut through, such a response would stop short
+of its tail and keep its engine inside it, so that the engine's packets on
+every other port would wait for the held stream. Such a response waits until
+it is complete, as a request does whenever the other stream has flits queued
+on its port and VC.
+
+The tiers alone would let a steady supply of complete responses hold a
+complete request back without limit, so each engine bounds the wait. It
+counts the response packets it starts while a complete request for its
+stream waits at a queue head, with or without its grant and room, and clears
+the count when it starts a request or when no complete request waits. Once the
+count reaches REQ_WAIT, responses are not candidates until a request starts.
+If the waiting request lacks its grant or prefetch room then, another request
+may start in its place, and otherwise the engine starts nothing until one can.
+The prefetch buffer it waits for holds only flits of packets already read in
+full, which the output stage drains. The responses of the same stream wait for
+that output stage as well, so a response still never waits behind a request
+stalled on host ejection.
+
+A complete request that is the only request at the queue heads of its stream
+therefore starts after at most REQ_WAIT responses. With requests on several
+ports, the request tier serves the complete ones round-robin, so a complete
+request that has its grant and room at every request start goes after at
+most NUM_PORTS x REQ_WAIT responses and NUM_PORTS - 1 requests. A response is
+held back by at most one request for every REQ_WAIT responses started.
+
+REQ_WAIT is 4, which leaves responses at least four of every five packet
+starts while requests wait and bounds a request's wait at 16 responses with
+four ports. The count is zero on an idle stream, so the latency figures below
+do not change.
 
 Once started, a packet is read to its tail, one flit per granted cycle, as its
 flits arrive. An engine requests a port only when its prefetch buffer for that
@@ -175,6 +224,10 @@ select into the queue state. Two changes keep it within one cycle:
 - The ingress grant comes from registers, so the request no longer waits for
   a grant that depends on it.
 
+The request wait bound keeps off the path. The flag that holds responses
+back is a register and is merged into the prefetch room of the response
+candidates, and the wait count is updated from the packet start.
+
 .. list-table:: ``make synth UNIT=brg_eject``
    :header-rows: 1
 
@@ -182,31 +235,53 @@ select into the queue state. Two changes keep it within one cycle:
      - Earlier version
      - Two read ports
      - Arriving result compared
+     - Same, flop map
+     - Request wait bound
    * - cells
      - 75,222
      - 77,620
      - 77,951
+     - 78,627
+     - 79,075
    * - area (um2)
      - 13,201
      - 15,646
      - 15,674
+     - 15,724
+     - 15,808
    * - macros (fakeregfile_128x64)
      - 8
+     - 16
+     - 16
      - 16
      - 16
    * - worst setup slack after fanout repair (ps)
      - 239
      - 343
      - 344
+     - 322
+     - 355
+   * - slack from ``i_rd_grant`` to ``o_rd_req`` (ps)
+     -
+     -
+     -
+     - 402
+     - 457
    * - worst path after repair
      - ``i_q_meta`` to the order queue pointer of engine 1
+     - ``i_q_meta`` to ``o_rd_vc``
+     - ``i_q_meta`` to ``o_rd_req``
      - ``i_q_meta`` to ``o_rd_vc``
      - ``i_q_meta`` to ``o_rd_req``
 
 The earlier figures are those of the synthesis manual, measured on an
 earlier version of the block. The second result table copy per port doubles
 the macros. The compare of an arriving result sits in the lookup stage and
-leaves the worst slack unchanged. The worst path runs
+leaves the worst slack unchanged. The last two columns come from the flow
+that maps every flop with a synchronous reset through a library gate at its
+D pin, the fourth on the block before the request wait bound. The grant
+slack is taken from the same netlist after fanout repair. In these runs the
+bound costs no slack on either path. The worst path runs
 from input to output, so it is timed with both port budgets of 348 ps, and it
 takes about 700 ps inside the block. ``make synth UNIT=brg_ingress`` gives
 the ingress side of the same path about 820 ps from its input. With a clock
@@ -257,10 +332,20 @@ ack_prio        ack flits reach ``o_ack`` within 6 cycles while both engines
                 read the port
 deadlock_rule   no cut-through while the other stream has flits queued on the
                 port and VC, cut-through when it has none
+rsp_cut_rule    stream 0 held, its responses fill port 0's response reserve and
+                its requests leave about 30 shared credits, which a 4 KiB
+                response for stream 1 and further requests then share: the
+                response cannot complete, and a response for stream 1 on port 1
+                is still delivered
 rsp_pass        stream 0 held low in mid-request, a response for stream 1 on
                 the same port passes, and so do an ack and a request for
                 stream 1; a waiting response goes ahead of a waiting request
                 at a packet boundary
+req_wait        three ports keep complete responses coming for stream 0 while
+                the fourth holds a complete request, once with the stream held
+                and released and once at link rate: at most 4 responses start
+                after the request is complete at its queue head, and its header
+                beat follows at most those and the packets already started
 latency         readable within 4 cycles, header beat within 10
 throughput      two full host streams, one beat per cycle each
 eject_rate      all four buffers full of complete packets of 1 to 8 payload

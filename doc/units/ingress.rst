@@ -95,7 +95,9 @@ fresh slot first, then the queue of read port 0, then that of read port 1.
 Queue state per queue is kept in registers, so brg_eject sees the head
 descriptor, whether the queue is empty (``o_ej_q_valid``) and whether it holds
 a tail (``o_ej_q_done``, which means the packet at the head is complete)
-without reading the buffer.
+without reading the buffer. ``o_ej_q_below_reserve`` compares the count of
+each stream's response queue with VC_RESERVE straight from the count
+register. The count includes synthetic tails.
 
 Read ports
 ----------
@@ -128,6 +130,8 @@ o_ej_q_done           out  2 VCs x 2 streams         queue holds a tail, so the
                                                      head packet is complete
 o_ej_q_meta           out  2 VCs x 2 streams x 12    head flit descriptor
                                                      (``rx_meta_t``)
+o_ej_q_below_reserve  out  2 streams                 response queue holds fewer
+                                                     flits than VC_RESERVE
 i_ej_rd_req           in   2 streams                 engine of this stream reads
 i_ej_rd_vc            in   2 streams x 1             0 request, 1 response
 o_ej_rd_grant         out  2 streams                 read port free this cycle
@@ -309,9 +313,15 @@ clock:
 - The header CRC of stage 1 is one XOR tree per CRC bit over the header bits
   that its constant mask selects (``hdr_crc`` of brg_pkg), followed by the
   compare with the received CRC. It is no longer among the worst paths.
-- ``o_ej_rd_grant`` comes from registers only: the ack queue state and which
-  engines read in the previous cycle. No path runs from a brg_eject request
-  through the ingress back into brg_eject in one cycle.
+- ``o_ej_rd_grant`` is a register of its own per read port, which drives
+  nothing but the output. Its value is formed a cycle ahead from the ack queue
+  count, the ack output queue and the engine reads as they will be after the
+  cycle, and a second register with the same value drives the selects inside
+  the buffer. The grant thus no longer runs from the queue counts through the
+  ack queue test, and no path runs from a brg_eject request through the
+  ingress back into brg_eject in one cycle. An assertion checks every cycle
+  that the registered grant equals the grant formed from the present queue
+  state, as it was before the register was added.
 - The link entry of every queue head is looked up from registers, so a read
   only selects the lookup of its queue, and does not wait for a 264:1 select
   behind the request.
@@ -338,40 +348,66 @@ address.
      - One read port
      - Two read ports
      - Registered credit check
+     - Registered grant
    * - cells
      - 59,168
      - 98,141
      - 93,030
+     - 110,748
    * - area (um2)
      - 13,706
      - 22,179
      - 21,938
+     - 23,405
    * - macros (fakeregfile_128x64)
      - 20
+     - 36
      - 36
      - 36
    * - worst setup slack after fanout repair (ps)
      - 514
      - 569
      - 616
+     - 594
    * - worst path after repair
      - ``i_ej_rd_vc`` to the RAM of the slot free queue
+     - ``i_ej_rd_vc`` to the head descriptor register of a queue
      - ``i_ej_rd_vc`` to the head descriptor register of a queue
      - ``i_ej_rd_vc`` to the head descriptor register of a queue
    * - stage 2 VC register to the link tables
      - not reported
      - 610
      - 806
+     - 746
+   * - ``o_ej_rd_grant``
+     - not reported
+     - not reported
+     - not reported
+     - 1,293
+   * - ``i_ej_rd_req`` to a register
+     - not reported
+     - not reported
+     - not reported
+     - 611
 
 The second flit RAM copy and the second slot free queue are most of the
-growth. All columns were measured with the same flow, the first on the block
-with one read port. The last row is the worst path from the VC field of the
-stage 2 register into the link tables after fanout repair. In the hierarchical
-synthesis of the full design (``make synth``, before the credit check was
-registered) this path missed the clock by 37 ps in port 0 and met it by no
-more than 23 ps in the other ports. Inputs are timed as if they arrived 348 ps
-after the clock edge, so the request path holds only if brg_eject delivers its
-request within that budget. The figures of brg_eject are in its manual.
+growth. The first three columns were measured with the same flow, the first on
+the block with one read port. The last column was measured on later RTL with a
+flow that maps every flop with a synchronous set or reset with a gate at its D
+pin, so its cells and area are not comparable with the others. The row for
+the stage 2 VC register is the worst path from the VC field of that register
+into the link tables after fanout repair. In the hierarchical synthesis of the
+full design (``make synth``, before the credit check was registered) this path
+missed the clock by 37 ps in port 0 and met it by no more than 23 ps in the
+other ports. The last two rows are the slack of the grant output, which leaves
+its register directly, and of the worst path from the read request to a
+register, which ends in the head descriptor of a queue. Before the grant was
+registered, the hierarchical synthesis missed the clock by 33 ps on the path
+from the ack queue count through the grant, the request of brg_eject and the
+queue select back into the queue state. Inputs are timed as if they arrived
+348 ps after the clock edge, so the request path holds only if brg_eject
+delivers its request within that budget. The figures of brg_eject are in its
+manual.
 
 Reset
 -----

@@ -95,6 +95,17 @@ class brg_fab_link;
   bit drop_on_dut_init;
   bit drop_on_init_ack;
   bit down_next;
+
+  // INIT repeats and held returns: the next INIT_ACK to Bergamo leaves hold_ack cycles
+  // late, the next INIT_ACK from Bergamo is lost, and no credit returns while held
+  int hold_ack;
+  bit lose_init_ack;
+  bit hold_returns;
+  longint dut_init_last;
+  longint dut_repeats;
+  longint dut_repeat_gap_min;
+  longint dut_repeat_gap_max;
+  longint fabric_repeats;
   int drops_in_init[3];
   int rises;
   int falls;
@@ -105,6 +116,7 @@ class brg_fab_link;
   longint to_dut_blocked;
   longint to_dut_empty;
   longint flits_from_dut;
+  longint vc_flits_from_dut[M_VCS];
   longint flits_to_dut;
   longint ctrl_from_dut;
   longint dropped_uninit;
@@ -256,6 +268,19 @@ class brg_fab_link;
 
     if (c.init) begin
       inits_from_dut++;
+
+      // a repeat of the INIT still waiting for its INIT_ACK, about 1,024 cycles on
+      if (dut_wait && c.init_seq == dut_wait_seq) begin
+        if (cycle - dut_init_last >= 1000) begin
+          if (dut_repeats == 0 || cycle - dut_init_last < dut_repeat_gap_min)
+            dut_repeat_gap_min = cycle - dut_init_last;
+          if (cycle - dut_init_last > dut_repeat_gap_max) dut_repeat_gap_max = cycle - dut_init_last;
+          dut_repeats++;
+          dut_init_last = cycle;
+        end
+      end else begin
+        dut_init_last = cycle;
+      end
       if (dut_first_init && c.init_seq != 0)
         sb.fail($sformatf(
                 "%s: first INIT after link-up or reset has sequence %0d, not 0", name(), c.init_seq
@@ -280,7 +305,10 @@ class brg_fab_link;
         sb.fail($sformatf("%s: INIT shared %0d above 208", name(), int'(c.ret_shared)));
 
       // every INIT is answered, a repeat of the last one applied changes nothing
-      if (!ack_due) ack_ready = cycle + longint'(draw_delay());
+      if (!ack_due) begin
+        ack_ready = cycle + longint'(draw_delay()) + longint'(hold_ack);
+        hold_ack  = 0;
+      end
       ack_due = 1;
       ack_seq = c.init_seq;
       if (eg_applied && c.init_seq != 0 && c.init_seq == eg_seq) begin
@@ -341,6 +369,11 @@ class brg_fab_link;
       end
     end
 
+    if (c.init_ack && lose_init_ack && in_wait_ack && in_init_out && c.init_ack_seq == in_seq) begin
+      lose_init_ack = 0;
+      c.init_ack = 0;
+    end
+
     // the INIT_ACK is confirmed by the next control flit without INIT
     if (c.init_ack && in_wait_ack && in_init_out && c.init_ack_seq == in_seq) begin
       in_wait_ack = 0;
@@ -355,6 +388,7 @@ class brg_fab_link;
     int v;
     flits_from_dut++;
     v = int'(sd.vc);
+    if (v < M_VCS) vc_flits_from_dut[v]++;
     if (v >= M_VCS) begin
       sb.fail($sformatf("%s: data flit on VC %0d", name(), v));
       return;
@@ -442,7 +476,7 @@ class brg_fab_link;
   endfunction
 
   function void release_returns(longint cycle);
-    while (ret_time.size() > 0 && ret_time[0] <= cycle) begin
+    while (!hold_returns && ret_time.size() > 0 && ret_time[0] <= cycle) begin
       if (quarter) begin
         if (quarter_acc < 2944) break;
         quarter_acc -= 2944;
@@ -502,6 +536,7 @@ class brg_fab_link;
         ret_vc.delete();
         ret_pool.delete();
         if (in_init_due) begin
+          if (in_init_out) fabric_repeats++;
           in_init_due  = 0;
           in_init_out  = 1;
           in_init_sent = cycle;

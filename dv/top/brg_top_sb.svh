@@ -16,6 +16,9 @@ class brg_top_sb;
   int pin_port[longint];
   int pin_out[longint];
   bit pin_kept[longint];
+
+  // an ordered packet discarded unsent was pinned to a port the scoreboard never saw
+  bit pin_unseen[longint];
   longint frozen_at[longint];
 
   // ack history, to tell duplicates from early acks and unknown IDs
@@ -225,7 +228,7 @@ class brg_top_sb;
         fail($sformatf(
              "%s sent although its flow entry froze at cycle %0d", p.describe(), frozen_at[e]));
       if (pin_port.exists(e) && pin_port[e] != port) begin
-        if (pin_kept.exists(e) && pin_kept[e])
+        if (pin_kept.exists(e) && pin_kept[e] && !pin_unseen.exists(e))
           fail($sformatf(
                "%s left its kept pin on port %0d for port %0d", p.describe(), pin_port[e], port));
         if (pin_out[e] != 0)
@@ -239,6 +242,7 @@ class brg_top_sb;
         checks++;
       end
       pin_port[e] = port;
+      pin_unseen.delete(e);
       if (!pin_out.exists(e)) pin_out[e] = 0;
       pin_out[e]++;
     end
@@ -652,6 +656,7 @@ class brg_top_sb;
            rec[51:48]
            ));
     p.discarded = 1;
+    if (p.cmd.ordered) pin_unseen[entry_key(p)] = 1;
     discards++;
     p.pkt_id = rec[47:36];
     p.gen = rec[51:48];

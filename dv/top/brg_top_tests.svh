@@ -90,6 +90,13 @@ class brg_top_tests;
       "ordered_burst": ordered_burst();
       "class_reserve_edge": class_reserve_edge();
       "purge_traffic": purge_traffic();
+      "soak_mixed": soak_mixed();
+      "soak_link": soak_link();
+      "soak_backpressure": soak_backpressure();
+      "soak_rsp_behind": soak_rsp_behind();
+      "msoak_mixed": msoak_mixed();
+      "msoak_full": msoak_full();
+      "msoak_handoff": msoak_handoff();
       default: begin
         $display("FAIL unknown test %s", test);
         $fatal(1, "unknown test");
@@ -994,4 +1001,6 @@ class brg_top_tests;
 `include "brg_top_tests_corner.svh"
 `include "brg_top_tests_cov.svh"
 `include "brg_top_tests_stress.svh"
+`include "brg_top_tests_soak.svh"
+`include "brg_top_tests_msoak.svh"
 endclass

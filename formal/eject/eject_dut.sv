@@ -50,6 +50,7 @@ module eject_dut
       .i_q_valid   (i_q_valid),
       .i_q_done    (i_q_done),
       .i_q_meta    (i_q_meta),
+      .i_q_below_reserve('0),
       .o_rd_req    (o_rd_req),
       .o_rd_vc     (o_rd_vc),
       .i_rd_grant  (i_rd_grant),

@@ -7,7 +7,9 @@ module eject_formal
     localparam int QUEUE_FLITS = 2,
     localparam int COUNT_W = $clog2(QUEUE_FLITS + 1),
     localparam int BOUND = 24,
-    localparam int TIMER_W = 6
+    localparam int TIMER_W = 6,
+    localparam int REQ_WAIT = 4,
+    localparam int REQ_WAIT_W = 3
 ) (
     input logic                                    i_clk,
     // one flit per port and cycle from the link
@@ -65,6 +67,10 @@ module eject_formal
   logic     [NUM_STREAMS-1:0]                                                     ej_tlast;
   logic     [NUM_STREAMS-1:0]                                                     dlv_valid;
   logic     [NUM_STREAMS-1:0]                                                     dlv_tag;
+  logic     [NUM_STREAMS-1:0]                                                     req_waiting;
+  logic     [NUM_STREAMS-1:0]                                                     rsp_start;
+  logic     [NUM_STREAMS-1:0]                                                     req_start;
+  logic     [NUM_STREAMS-1:0][  REQ_WAIT_W-1:0]                                   rsp_run_r;
 
   // the tagged packet
   logic                                                                           tag_used_r;
@@ -225,6 +231,38 @@ module eject_formal
     end
   end
 
+  // responses started in a row on a stream while a complete request waits
+  always_comb begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      req_waiting[s] = 1'b0;
+      rsp_start[s]   = 1'b0;
+      req_start[s]   = 1'b0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (q_valid[p][DVC_REQ][s] && q_done[p][DVC_REQ][s] && q_entry_r[p][DVC_REQ][s][0].head) begin
+          req_waiting[s] = 1'b1;
+        end
+        if (rd_fire[p][s] && q_entry_r[p][rd_vc[p][s]][s][0].head) begin
+          rsp_start[s] = rsp_start[s] || rd_vc[p][s] == DVC_RSP;
+          req_start[s] = req_start[s] || rd_vc[p][s] == DVC_REQ;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      rsp_run_r <= '0;
+    end else begin
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        if (!req_waiting[s] || req_start[s]) begin
+          rsp_run_r[s] <= '0;
+        end else if (rsp_start[s] && 32'(rsp_run_r[s]) < REQ_WAIT + 1) begin
+          rsp_run_r[s] <= rsp_run_r[s] + 1'b1;
+        end
+      end
+    end
+  end
+
   // the tagged packet is complete at its queue head
   assign tag_ready = tag_used_r && !tag_wait_r && !tag_done_r
       && q_entry_r[tag_port_r][tag_vc_r][tag_stream_r][0].tag
@@ -275,6 +313,11 @@ module eject_formal
         end
       end
       assert (timer_r < TIMER_W'(BOUND));
+
+      // at most REQ_WAIT responses start while a complete request waits
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        assert (32'(rsp_run_r[s]) <= REQ_WAIT);
+      end
     end
   end
 

@@ -2,35 +2,79 @@ module ingress_dut
   import brg_pkg::*;
   import brg_rx_pkg::*;
 #(
-    localparam int BUF_FLITS = 8,
+    parameter int BUF_FLITS = 8,
+    parameter int NUM_PHANTOMS = 4 * NUM_DATA_VCS,
     localparam int NUM_QUEUES = NUM_DATA_VCS * NUM_STREAMS + 1,
-    localparam int QUEUE_W = $clog2(NUM_QUEUES)
+    localparam int QUEUE_W = $clog2(NUM_QUEUES),
+    localparam int NUM_SLOTS = BUF_FLITS + NUM_PHANTOMS,
+    localparam int SLOT_W = $clog2(NUM_SLOTS),
+    localparam int BUF_IDX_W = $clog2(BUF_FLITS),
+    localparam int COUNT_W = $clog2(NUM_SLOTS + 1),
+    localparam int FRESH_W = $clog2(BUF_FLITS + 1),
+    localparam int ACK_OUT_DEPTH = 3,
+    localparam int ACK_PTR_W = $clog2(ACK_OUT_DEPTH),
+    localparam int ACK_COUNT_W = $clog2(ACK_OUT_DEPTH + 1)
 ) (
-    input  logic                                         i_clk,
-    input  logic                                         i_rst_n,
-    input  logic                                         i_app_valid,
-    input  logic     [     QUEUE_W-1:0]                  i_app_queue,
-    input  rx_meta_t                                     i_app_meta,
-    input  logic                                         i_app_pool,
-    input  logic                                         i_app_tag,
-    input  logic                                         i_close_valid,
-    input  logic     [     QUEUE_W-1:0]                  i_close_queue,
-    output logic                                         o_close_ready,
-    output logic     [NUM_DATA_VCS-1:0][NUM_STREAMS-1:0] o_q_valid,
-    output logic     [NUM_DATA_VCS-1:0][NUM_STREAMS-1:0] o_q_done,
-    output rx_meta_t [NUM_DATA_VCS-1:0][NUM_STREAMS-1:0] o_q_meta,
-    input  logic     [ NUM_STREAMS-1:0]                  i_rd_req,
-    input  logic     [ NUM_STREAMS-1:0][      DVC_W-1:0] i_rd_vc,
-    output logic     [ NUM_STREAMS-1:0]                  o_rd_grant,
-    output logic     [ NUM_STREAMS-1:0]                  o_rd_valid,
-    output rx_meta_t [ NUM_STREAMS-1:0]                  o_rd_meta,
-    output logic     [ NUM_STREAMS-1:0]                  o_rd_tag,
-    output logic                                         o_ack_valid,
-    output logic                                         o_ack_tag,
-    input  logic                                         i_ack_ready,
-    output logic     [ NUM_STREAMS-1:0]                  o_ret_valid,
-    output logic     [ NUM_STREAMS-1:0][       VC_W-1:0] o_ret_vc,
-    output logic     [ NUM_STREAMS-1:0]                  o_ret_pool
+    input  logic                                                         i_clk,
+    input  logic                                                         i_rst_n,
+    input  logic                                                         i_app_valid,
+    input  logic     [      QUEUE_W-1:0]                                 i_app_queue,
+    input  rx_meta_t                                                     i_app_meta,
+    input  logic                                                         i_app_pool,
+    input  logic                                                         i_app_tag,
+    input  logic                                                         i_close_valid,
+    input  logic     [      QUEUE_W-1:0]                                 i_close_queue,
+    output logic                                                         o_close_ready,
+    output logic     [ NUM_DATA_VCS-1:0][NUM_STREAMS-1:0]                o_q_valid,
+    output logic     [ NUM_DATA_VCS-1:0][NUM_STREAMS-1:0]                o_q_done,
+    output rx_meta_t [ NUM_DATA_VCS-1:0][NUM_STREAMS-1:0]                o_q_meta,
+    input  logic     [  NUM_STREAMS-1:0]                                 i_rd_req,
+    input  logic     [  NUM_STREAMS-1:0][      DVC_W-1:0]                i_rd_vc,
+    output logic     [  NUM_STREAMS-1:0]                                 o_rd_grant,
+    output logic     [  NUM_STREAMS-1:0]                                 o_rd_valid,
+    output rx_meta_t [  NUM_STREAMS-1:0]                                 o_rd_meta,
+    output logic     [  NUM_STREAMS-1:0]                                 o_rd_tag,
+    output logic                                                         o_ack_valid,
+    output logic                                                         o_ack_tag,
+    input  logic                                                         i_ack_ready,
+    output logic     [  NUM_STREAMS-1:0]                                 o_ret_valid,
+    output logic     [  NUM_STREAMS-1:0][       VC_W-1:0]                o_ret_vc,
+    output logic     [  NUM_STREAMS-1:0]                                 o_ret_pool,
+    // internal state for the invariants of the unbounded proof
+    output logic     [   NUM_QUEUES-1:0][    COUNT_W-1:0]                o_count,
+    output logic     [   NUM_QUEUES-1:0][     SLOT_W-1:0]                o_head,
+    output logic     [   NUM_QUEUES-1:0][     SLOT_W-1:0]                o_tail,
+    output rx_meta_t [   NUM_QUEUES-1:0]                                 o_head_meta,
+    output logic     [   NUM_QUEUES-1:0]                                 o_head_pool,
+    output logic     [    NUM_SLOTS-1:0][     SLOT_W-1:0]                o_link_slot,
+    output rx_meta_t [    NUM_SLOTS-1:0]                                 o_link_meta,
+    output logic     [    NUM_SLOTS-1:0]                                 o_link_pool,
+    output logic     [ NUM_PHANTOMS-1:0]                                 o_phantom_free,
+    output logic     [    BUF_IDX_W-1:0]                                 o_app_slot,
+    output logic     [       SLOT_W-1:0]                                 o_close_slot,
+    output logic     [  NUM_STREAMS-1:0]                                 o_release,
+    output logic     [  NUM_STREAMS-1:0][  BUF_IDX_W-1:0]                o_release_slot,
+    output logic     [  NUM_STREAMS-1:0][  BUF_FLITS-1:0]                o_ram_tag,
+    output logic     [  NUM_STREAMS-1:0]                                 o_ack_on,
+    output logic                                                         o_ack_next_port,
+    output logic                                                         o_ack_inflight,
+    output logic                                                         o_ack_data_port,
+    output logic     [  ACK_COUNT_W-1:0]                                 o_ack_count,
+    output logic     [    ACK_PTR_W-1:0]                                 o_ack_rd_ptr,
+    output logic     [    ACK_PTR_W-1:0]                                 o_ack_wr_ptr,
+    output logic     [ACK_OUT_DEPTH-1:0]                                 o_ack_fifo_tag,
+    output logic     [      FRESH_W-1:0]                                 o_fresh,
+    output logic     [  NUM_STREAMS-1:0]                                 o_recycled_pop,
+    output logic     [  NUM_STREAMS-1:0][    FRESH_W-1:0]                o_recycled_count,
+    output logic     [  NUM_STREAMS-1:0][    FRESH_W-1:0]                o_recycled_ram_count,
+    output logic     [  NUM_STREAMS-1:0]                                 o_recycled_pending,
+    output logic     [  NUM_STREAMS-1:0][            1:0]                o_recycled_out_count,
+    output logic     [  NUM_STREAMS-1:0][  BUF_IDX_W-1:0]                o_recycled_out_head,
+    output logic     [  NUM_STREAMS-1:0][  BUF_IDX_W-1:0]                o_recycled_out_tail,
+    output logic     [  NUM_STREAMS-1:0][  BUF_IDX_W-1:0]                o_recycled_rd_ptr,
+    output logic     [  NUM_STREAMS-1:0][  BUF_IDX_W-1:0]                o_recycled_wr_ptr,
+    output logic     [  NUM_STREAMS-1:0][  BUF_IDX_W-1:0]                o_recycled_rd_data,
+    output logic     [  NUM_STREAMS-1:0][  BUF_FLITS-1:0][BUF_IDX_W-1:0] o_recycled_mem
 );
 
   // the flit data carries only the tag bit, the rest is zero
@@ -38,7 +82,9 @@ module ingress_dut
   ack_t                               ack;
 
   brg_ingress_buf #(
-      .BUF_FLITS(BUF_FLITS)
+      .BUF_FLITS    (BUF_FLITS),
+      .NUM_PHANTOMS (NUM_PHANTOMS),
+      .ACK_OUT_DEPTH(ACK_OUT_DEPTH)
   ) u_buf (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -74,5 +120,65 @@ module ingress_dut
   end
 
   assign o_ack_tag = ack[0];
+
+  // Internal state by hierarchical reference. The harness sees only ports, and
+  // an induction proof needs invariants on the queues, links, slot pools and
+  // output queues.
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      o_count[q]     = u_buf.count_r[q];
+      o_head[q]      = u_buf.head_r[q];
+      o_tail[q]      = u_buf.tail_r[q];
+      o_head_meta[q] = u_buf.head_info_r[q].meta;
+      o_head_pool[q] = u_buf.head_info_r[q].pool;
+    end
+  end
+
+  for (genvar i = 0; i < NUM_SLOTS; i++) begin : g_link
+    assign o_link_slot[i] = u_buf.link_slot_r[i];
+    assign o_link_meta[i] = u_buf.link_info_r[i].meta;
+    assign o_link_pool[i] = u_buf.link_info_r[i].pool;
+  end
+
+  assign o_phantom_free = u_buf.phantom_free_r;
+  assign o_app_slot     = u_buf.slot_idx;
+  assign o_close_slot   = u_buf.close_slot;
+  assign o_release      = u_buf.slot_free_r;
+  assign o_release_slot = u_buf.slot_free_idx_r;
+
+  for (genvar i = 0; i < BUF_FLITS; i++) begin : g_ram_tag
+    assign o_ram_tag[0][i] = u_buf.g_ram[0].u_ram.mem_r[i][0];
+    assign o_ram_tag[1][i] = u_buf.g_ram[1].u_ram.mem_r[i][0];
+  end
+
+  assign o_ack_on        = u_buf.ack_on;
+  assign o_ack_next_port = u_buf.ack_port;
+  assign o_ack_inflight  = u_buf.ack_inflight_r;
+  assign o_ack_data_port = u_buf.ack_data_port_r;
+  assign o_ack_count     = u_buf.u_ack_out.count_r;
+  assign o_ack_rd_ptr    = u_buf.u_ack_out.rd_ptr_r;
+  assign o_ack_wr_ptr    = u_buf.u_ack_out.wr_ptr_r;
+
+  for (genvar i = 0; i < ACK_OUT_DEPTH; i++) begin : g_ack_tag
+    assign o_ack_fifo_tag[i] = u_buf.u_ack_out.data_r[i][0];
+  end
+
+  assign o_fresh        = u_buf.u_slots.fresh_r;
+  assign o_recycled_pop = u_buf.u_slots.recycled_pop;
+
+  for (genvar f = 0; f < NUM_STREAMS; f++) begin : g_recycled
+    assign o_recycled_count[f]     = u_buf.u_slots.g_recycled[f].u_recycled.count_r;
+    assign o_recycled_ram_count[f] = u_buf.u_slots.g_recycled[f].u_recycled.ram_count_r;
+    assign o_recycled_pending[f]   = u_buf.u_slots.g_recycled[f].u_recycled.read_pending_r;
+    assign o_recycled_out_count[f] = u_buf.u_slots.g_recycled[f].u_recycled.out_count_r;
+    assign o_recycled_out_head[f]  = u_buf.u_slots.g_recycled[f].u_recycled.out_head_r;
+    assign o_recycled_out_tail[f]  = u_buf.u_slots.g_recycled[f].u_recycled.out_tail_r;
+    assign o_recycled_rd_ptr[f]    = u_buf.u_slots.g_recycled[f].u_recycled.rd_ptr_r;
+    assign o_recycled_wr_ptr[f]    = u_buf.u_slots.g_recycled[f].u_recycled.wr_ptr_r;
+    assign o_recycled_rd_data[f]   = u_buf.u_slots.g_recycled[f].u_recycled.u_ram.rd_data_r;
+    for (genvar i = 0; i < BUF_FLITS; i++) begin : g_mem
+      assign o_recycled_mem[f][i] = u_buf.u_slots.g_recycled[f].u_recycled.u_ram.mem_r[i];
+    end
+  end
 
 endmodule

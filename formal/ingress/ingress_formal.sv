@@ -2,12 +2,20 @@ module ingress_formal
   import brg_pkg::*;
   import brg_rx_pkg::*;
 #(
-    localparam int BUF_FLITS = 8,
-    localparam int NUM_PHANTOMS = 4 * NUM_DATA_VCS,
+    parameter int BUF_FLITS = 8,
+    parameter int NUM_PHANTOMS = 4 * NUM_DATA_VCS,
+    parameter bit INVARIANTS = 1'b0,
     localparam int NUM_QUEUES = NUM_DATA_VCS * NUM_STREAMS + 1,
     localparam int QUEUE_W = $clog2(NUM_QUEUES),
     localparam int ACK_QUEUE = NUM_QUEUES - 1,
-    localparam int COUNT_W = $clog2(BUF_FLITS + NUM_PHANTOMS + 1)
+    localparam int COUNT_W = $clog2(BUF_FLITS + NUM_PHANTOMS + 1),
+    localparam int NUM_SLOTS = BUF_FLITS + NUM_PHANTOMS,
+    localparam int SLOT_W = $clog2(NUM_SLOTS),
+    localparam int BUF_IDX_W = $clog2(BUF_FLITS),
+    localparam int FRESH_W = $clog2(BUF_FLITS + 1),
+    localparam int ACK_OUT_DEPTH = 3,
+    localparam int ACK_PTR_W = $clog2(ACK_OUT_DEPTH),
+    localparam int ACK_COUNT_W = $clog2(ACK_OUT_DEPTH + 1)
 ) (
     input logic                                  i_clk,
     input logic                                  i_app_valid,
@@ -22,25 +30,61 @@ module ingress_formal
     input logic                                  i_ack_ready
 );
 
-  logic                                         first_r = 1'b1;
-  logic                                         rst_n;
-  logic                                         app_valid;
-  logic                                         app_tag;
-  logic                                         close_valid;
-  logic                                         close_ready;
-  logic     [NUM_DATA_VCS-1:0][NUM_STREAMS-1:0] q_valid;
-  logic     [NUM_DATA_VCS-1:0][NUM_STREAMS-1:0] q_done;
-  rx_meta_t [NUM_DATA_VCS-1:0][NUM_STREAMS-1:0] q_meta;
-  logic     [ NUM_STREAMS-1:0]                  rd_req;
-  logic     [ NUM_STREAMS-1:0]                  rd_grant;
-  logic     [ NUM_STREAMS-1:0]                  rd_valid;
-  rx_meta_t [ NUM_STREAMS-1:0]                  rd_meta;
-  logic     [ NUM_STREAMS-1:0]                  rd_tag;
-  logic                                         ack_valid;
-  logic                                         ack_tag;
-  logic     [ NUM_STREAMS-1:0]                  ret_valid;
-  logic     [ NUM_STREAMS-1:0][       VC_W-1:0] ret_vc;
-  logic     [ NUM_STREAMS-1:0]                  ret_pool;
+  logic                                                         first_r = 1'b1;
+  logic                                                         rst_n;
+  logic                                                         app_valid;
+  logic                                                         app_tag;
+  logic                                                         close_valid;
+  logic                                                         close_ready;
+  logic     [ NUM_DATA_VCS-1:0][NUM_STREAMS-1:0]                q_valid;
+  logic     [ NUM_DATA_VCS-1:0][NUM_STREAMS-1:0]                q_done;
+  rx_meta_t [ NUM_DATA_VCS-1:0][NUM_STREAMS-1:0]                q_meta;
+  logic     [  NUM_STREAMS-1:0]                                 rd_req;
+  logic     [  NUM_STREAMS-1:0]                                 rd_grant;
+  logic     [  NUM_STREAMS-1:0]                                 rd_valid;
+  rx_meta_t [  NUM_STREAMS-1:0]                                 rd_meta;
+  logic     [  NUM_STREAMS-1:0]                                 rd_tag;
+  logic                                                         ack_valid;
+  logic                                                         ack_tag;
+  logic     [  NUM_STREAMS-1:0]                                 ret_valid;
+  logic     [  NUM_STREAMS-1:0][       VC_W-1:0]                ret_vc;
+  logic     [  NUM_STREAMS-1:0]                                 ret_pool;
+
+  // internal state of the buffer
+  logic     [   NUM_QUEUES-1:0][    COUNT_W-1:0]                dut_count;
+  logic     [   NUM_QUEUES-1:0][     SLOT_W-1:0]                dut_head;
+  logic     [   NUM_QUEUES-1:0][     SLOT_W-1:0]                dut_tail;
+  rx_meta_t [   NUM_QUEUES-1:0]                                 dut_head_meta;
+  logic     [   NUM_QUEUES-1:0]                                 dut_head_pool;
+  logic     [    NUM_SLOTS-1:0][     SLOT_W-1:0]                dut_link_slot;
+  rx_meta_t [    NUM_SLOTS-1:0]                                 dut_link_meta;
+  logic     [    NUM_SLOTS-1:0]                                 dut_link_pool;
+  logic     [ NUM_PHANTOMS-1:0]                                 dut_phantom_free;
+  logic     [    BUF_IDX_W-1:0]                                 dut_app_slot;
+  logic     [       SLOT_W-1:0]                                 dut_close_slot;
+  logic     [  NUM_STREAMS-1:0]                                 dut_release;
+  logic     [  NUM_STREAMS-1:0][  BUF_IDX_W-1:0]                dut_release_slot;
+  logic     [  NUM_STREAMS-1:0][  BUF_FLITS-1:0]                dut_ram_tag;
+  logic     [  NUM_STREAMS-1:0]                                 dut_ack_on;
+  logic                                                         dut_ack_next_port;
+  logic                                                         dut_ack_inflight;
+  logic                                                         dut_ack_data_port;
+  logic     [  ACK_COUNT_W-1:0]                                 dut_ack_count;
+  logic     [    ACK_PTR_W-1:0]                                 dut_ack_rd_ptr;
+  logic     [    ACK_PTR_W-1:0]                                 dut_ack_wr_ptr;
+  logic     [ACK_OUT_DEPTH-1:0]                                 dut_ack_fifo_tag;
+  logic     [      FRESH_W-1:0]                                 dut_fresh;
+  logic     [  NUM_STREAMS-1:0]                                 dut_recycled_pop;
+  logic     [  NUM_STREAMS-1:0][    FRESH_W-1:0]                dut_recycled_count;
+  logic     [  NUM_STREAMS-1:0][    FRESH_W-1:0]                dut_recycled_ram_count;
+  logic     [  NUM_STREAMS-1:0]                                 dut_recycled_pending;
+  logic     [  NUM_STREAMS-1:0][            1:0]                dut_recycled_out_count;
+  logic     [  NUM_STREAMS-1:0][  BUF_IDX_W-1:0]                dut_recycled_out_head;
+  logic     [  NUM_STREAMS-1:0][  BUF_IDX_W-1:0]                dut_recycled_out_tail;
+  logic     [  NUM_STREAMS-1:0][  BUF_IDX_W-1:0]                dut_recycled_rd_ptr;
+  logic     [  NUM_STREAMS-1:0][  BUF_IDX_W-1:0]                dut_recycled_wr_ptr;
+  logic     [  NUM_STREAMS-1:0][  BUF_IDX_W-1:0]                dut_recycled_rd_data;
+  logic     [  NUM_STREAMS-1:0][  BUF_FLITS-1:0][BUF_IDX_W-1:0] dut_recycled_mem;
 
   always_ff @(posedge i_clk) begin
     first_r <= 1'b0;
@@ -49,31 +93,65 @@ module ingress_formal
   assign rst_n = !first_r;
 
   ingress_dut u_dut (
-      .i_clk        (i_clk),
-      .i_rst_n      (rst_n),
-      .i_app_valid  (app_valid),
-      .i_app_queue  (i_app_queue),
-      .i_app_meta   (i_app_meta),
-      .i_app_pool   (i_app_pool),
-      .i_app_tag    (app_tag),
-      .i_close_valid(close_valid),
-      .i_close_queue(i_close_queue),
-      .o_close_ready(close_ready),
-      .o_q_valid    (q_valid),
-      .o_q_done     (q_done),
-      .o_q_meta     (q_meta),
-      .i_rd_req     (rd_req),
-      .i_rd_vc      (i_rd_vc),
-      .o_rd_grant   (rd_grant),
-      .o_rd_valid   (rd_valid),
-      .o_rd_meta    (rd_meta),
-      .o_rd_tag     (rd_tag),
-      .o_ack_valid  (ack_valid),
-      .o_ack_tag    (ack_tag),
-      .i_ack_ready  (i_ack_ready),
-      .o_ret_valid  (ret_valid),
-      .o_ret_vc     (ret_vc),
-      .o_ret_pool   (ret_pool)
+      .i_clk               (i_clk),
+      .i_rst_n             (rst_n),
+      .i_app_valid         (app_valid),
+      .i_app_queue         (i_app_queue),
+      .i_app_meta          (i_app_meta),
+      .i_app_pool          (i_app_pool),
+      .i_app_tag           (app_tag),
+      .i_close_valid       (close_valid),
+      .i_close_queue       (i_close_queue),
+      .o_close_ready       (close_ready),
+      .o_q_valid           (q_valid),
+      .o_q_done            (q_done),
+      .o_q_meta            (q_meta),
+      .i_rd_req            (rd_req),
+      .i_rd_vc             (i_rd_vc),
+      .o_rd_grant          (rd_grant),
+      .o_rd_valid          (rd_valid),
+      .o_rd_meta           (rd_meta),
+      .o_rd_tag            (rd_tag),
+      .o_ack_valid         (ack_valid),
+      .o_ack_tag           (ack_tag),
+      .i_ack_ready         (i_ack_ready),
+      .o_ret_valid         (ret_valid),
+      .o_ret_vc            (ret_vc),
+      .o_ret_pool          (ret_pool),
+      .o_count             (dut_count),
+      .o_head              (dut_head),
+      .o_tail              (dut_tail),
+      .o_head_meta         (dut_head_meta),
+      .o_head_pool         (dut_head_pool),
+      .o_link_slot         (dut_link_slot),
+      .o_link_meta         (dut_link_meta),
+      .o_link_pool         (dut_link_pool),
+      .o_phantom_free      (dut_phantom_free),
+      .o_app_slot          (dut_app_slot),
+      .o_close_slot        (dut_close_slot),
+      .o_release           (dut_release),
+      .o_release_slot      (dut_release_slot),
+      .o_ram_tag           (dut_ram_tag),
+      .o_ack_on            (dut_ack_on),
+      .o_ack_next_port     (dut_ack_next_port),
+      .o_ack_inflight      (dut_ack_inflight),
+      .o_ack_data_port     (dut_ack_data_port),
+      .o_ack_count         (dut_ack_count),
+      .o_ack_rd_ptr        (dut_ack_rd_ptr),
+      .o_ack_wr_ptr        (dut_ack_wr_ptr),
+      .o_ack_fifo_tag      (dut_ack_fifo_tag),
+      .o_fresh             (dut_fresh),
+      .o_recycled_pop      (dut_recycled_pop),
+      .o_recycled_count    (dut_recycled_count),
+      .o_recycled_ram_count(dut_recycled_ram_count),
+      .o_recycled_pending  (dut_recycled_pending),
+      .o_recycled_out_count(dut_recycled_out_count),
+      .o_recycled_out_head (dut_recycled_out_head),
+      .o_recycled_out_tail (dut_recycled_out_tail),
+      .o_recycled_rd_ptr   (dut_recycled_rd_ptr),
+      .o_recycled_wr_ptr   (dut_recycled_wr_ptr),
+      .o_recycled_rd_data  (dut_recycled_rd_data),
+      .o_recycled_mem      (dut_recycled_mem)
   );
 
   // ghost queues: count and synthetic-tail marks per queue, real flits in total
@@ -265,6 +343,303 @@ module ingress_formal
       // ack flits leave in order through the output queue, the tagged one once
       if (ack_pop && ack_tag) begin
         assert (tag_in_ack_r);
+      end
+    end
+  end
+
+  // Invariants of the unbounded proof, left out of the bounded one, where they
+  // would only slow the solver.
+  if (INVARIANTS) begin : g_invariants
+    localparam int SUM_W = FRESH_W + 1;
+
+    // The slot ghost keeps the slot at every queue position and, per slot, its
+    // state, port and position. It follows the slots the buffer picks, so the
+    // invariants below check the picks against the ghost's own bookkeeping.
+    typedef enum logic [1:0] {
+      SLOT_FREE,
+      SLOT_QUEUED,
+      SLOT_RELEASED,
+      SLOT_RECYCLED
+    } slot_state_e;
+
+    logic        [NUM_QUEUES-1:0][  DEPTH-1:0][SLOT_W-1:0] ghost_slot_r;
+    slot_state_e [ NUM_SLOTS-1:0]                          slot_state_r;
+    logic        [ NUM_SLOTS-1:0]                          slot_port_r;
+    logic        [ NUM_SLOTS-1:0][QUEUE_W-1:0]             slot_queue_r;
+    logic        [ NUM_SLOTS-1:0][COUNT_W-1:0]             slot_pos_r;
+    logic        [NUM_QUEUES-1:0]                          read_port;
+    logic                                                  close_take;
+
+    assign close_take = close_valid && close_ready;
+
+    always_comb begin
+      read_port = '0;
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        if (engine_rd[s]) begin
+          read_port[rd_queue[s]] = 1'(s);
+        end
+        if (!rd_grant[s]) begin
+          read_port[ACK_QUEUE] = 1'(s);
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!rst_n) begin
+        slot_state_r <= {NUM_SLOTS{SLOT_FREE}};
+      end else begin
+        for (int q = 0; q < NUM_QUEUES; q++) begin
+          logic [DEPTH-1:0][SLOT_W-1:0] slot;
+          slot = ghost_rd[q] ? ghost_slot_r[q] >> SLOT_W : ghost_slot_r[q];
+          if (ghost_close[q]) begin
+            slot[ghost_base[q]] = dut_close_slot;
+          end
+          if (ghost_app[q]) begin
+            slot[ghost_base[q]+COUNT_W'(ghost_close[q])] = SLOT_W'(dut_app_slot);
+          end
+          ghost_slot_r[q] <= slot;
+        end
+        for (int i = 0; i < NUM_SLOTS; i++) begin
+          slot_state_e state;
+          logic port;
+          logic [QUEUE_W-1:0] queue;
+          logic [COUNT_W-1:0] pos;
+          state = slot_state_r[i];
+          port  = slot_port_r[i];
+          queue = slot_queue_r[i];
+          pos   = slot_pos_r[i];
+          case (slot_state_r[i])
+            SLOT_QUEUED: begin
+              if (ghost_rd[queue] && pos == '0) begin
+                state = (i < BUF_FLITS) ? SLOT_RELEASED : SLOT_FREE;
+                port  = read_port[queue];
+              end else if (ghost_rd[queue]) begin
+                pos = pos - 1'b1;
+              end
+            end
+            SLOT_RELEASED: begin
+              state = SLOT_RECYCLED;
+              pos   = COUNT_W'(dut_recycled_count[port]) - COUNT_W'(dut_recycled_pop[port]);
+            end
+            SLOT_RECYCLED: begin
+              if (dut_recycled_pop[port]) begin
+                pos = pos - 1'b1;
+              end
+            end
+            default: begin
+            end
+          endcase
+          // the slot taken now, from the fresh range or the recycled head
+          if (close_take && 32'(dut_close_slot) == i) begin
+            state = SLOT_QUEUED;
+            queue = i_close_queue;
+            pos   = ghost_base[i_close_queue];
+          end
+          if (app_valid && 32'(dut_app_slot) == i) begin
+            state = SLOT_QUEUED;
+            queue = i_app_queue;
+            pos   = ghost_base[i_app_queue] + COUNT_W'(ghost_close[i_app_queue]);
+          end
+          slot_state_r[i] <= state;
+          slot_port_r[i]  <= port;
+          slot_queue_r[i] <= queue;
+          slot_pos_r[i]   <= pos;
+        end
+      end
+    end
+
+    // recycled-index queue entries in pop order, output stage first
+    logic [NUM_STREAMS-1:0][BUF_FLITS-1:0][BUF_IDX_W-1:0] recycled_entry;
+
+    always_comb begin
+      for (int f = 0; f < NUM_STREAMS; f++) begin
+        for (int i = 0; i < BUF_FLITS; i++) begin
+          logic [1:0] out_count;
+          logic pending;
+          out_count = dut_recycled_out_count[f];
+          pending   = dut_recycled_pending[f];
+          if (i == 0 && out_count != '0) begin
+            recycled_entry[f][i] = dut_recycled_out_head[f];
+          end else if (i == 1 && out_count == 2'd2) begin
+            recycled_entry[f][i] = dut_recycled_out_tail[f];
+          end else if (pending && i == 32'(out_count)) begin
+            recycled_entry[f][i] = dut_recycled_rd_data[f];
+          end else begin
+            recycled_entry[f][i] = dut_recycled_mem[f][dut_recycled_rd_ptr[f]+BUF_IDX_W'(i)
+                -BUF_IDX_W'(out_count)-BUF_IDX_W'(pending)];
+          end
+        end
+      end
+    end
+
+    // tagged ack entries, ack write pointer and real slots held
+    logic [ACK_COUNT_W:0] ack_tagged;
+    logic [ACK_COUNT_W:0] ack_wr_ptr;
+    logic [    COUNT_W:0] real_held;
+
+    always_comb begin
+      ack_tagged = '0;
+      for (int i = 0; i < ACK_OUT_DEPTH; i++) begin
+        logic [ACK_COUNT_W:0] index;
+        index = (ACK_COUNT_W + 1)'(dut_ack_rd_ptr) + (ACK_COUNT_W + 1)'(i);
+        if (32'(index) >= ACK_OUT_DEPTH) begin
+          index = index - (ACK_COUNT_W + 1)'(ACK_OUT_DEPTH);
+        end
+        if (i < 32'(dut_ack_count) && dut_ack_fifo_tag[index]) begin
+          ack_tagged = ack_tagged + 1'b1;
+        end
+      end
+      ack_wr_ptr = (ACK_COUNT_W + 1)'(dut_ack_rd_ptr) + (ACK_COUNT_W + 1)'(dut_ack_count);
+      if (32'(ack_wr_ptr) >= ACK_OUT_DEPTH) begin
+        ack_wr_ptr = ack_wr_ptr - (ACK_COUNT_W + 1)'(ACK_OUT_DEPTH);
+      end
+      if (dut_ack_inflight && rd_tag[dut_ack_data_port]) begin
+        ack_tagged = ack_tagged + 1'b1;
+      end
+      real_held = '0;
+      for (int i = 0; i < BUF_FLITS; i++) begin
+        if (slot_state_r[i] == SLOT_QUEUED || slot_state_r[i] == SLOT_RELEASED) begin
+          real_held = real_held + 1'b1;
+        end
+      end
+    end
+
+    // invariants that make the properties inductive
+    always_ff @(posedge i_clk) begin
+      if (rst_n) begin
+        // queue positions and slot owners
+        for (int q = 0; q < NUM_QUEUES; q++) begin
+          assert (dut_count[q] == ghost_count_r[q]);
+          assert (32'(ghost_count_r[q]) <= DEPTH);
+          for (int p = 0; p < DEPTH; p++) begin
+            if (p < 32'(ghost_count_r[q])) begin
+              assert (32'(ghost_slot_r[q][p]) < NUM_SLOTS);
+              assert (slot_state_r[ghost_slot_r[q][p]] == SLOT_QUEUED
+                  && 32'(slot_queue_r[ghost_slot_r[q][p]]) == q
+                  && 32'(slot_pos_r[ghost_slot_r[q][p]]) == p);
+              assert ((32'(ghost_slot_r[q][p]) >= BUF_FLITS) == ghost_synth_r[q][p]);
+              if (q == ACK_QUEUE) begin
+                assert (!ghost_synth_r[q][p]);
+              end
+            end
+          end
+          // head and tail registers and the head descriptor
+          if (ghost_count_r[q] != '0) begin
+            assert (dut_head[q] == ghost_slot_r[q][0]);
+            assert (dut_tail[q] == ghost_slot_r[q][ghost_count_r[q]-1'b1]);
+            assert (dut_head_meta[q].err == ghost_synth_r[q][0]);
+            if (!ghost_synth_r[q][0]) begin
+              assert (dut_head_pool[q] == ghost_pool_r[q][0]);
+            end
+          end
+        end
+
+        for (int i = 0; i < NUM_SLOTS; i++) begin
+          if (slot_state_r[i] == SLOT_QUEUED) begin
+            assert (32'(slot_queue_r[i]) < NUM_QUEUES
+                && slot_pos_r[i] < ghost_count_r[slot_queue_r[i]]
+                && 32'(ghost_slot_r[slot_queue_r[i]][slot_pos_r[i]]) == i);
+            // the link to the successor and its descriptor
+            if (slot_pos_r[i] + 1'b1 < ghost_count_r[slot_queue_r[i]]) begin
+              assert (dut_link_slot[i] == ghost_slot_r[slot_queue_r[i]][slot_pos_r[i]+1'b1]);
+              assert (dut_link_meta[i].err == ghost_synth_r[slot_queue_r[i]][slot_pos_r[i]+1'b1]);
+              if (!ghost_synth_r[slot_queue_r[i]][slot_pos_r[i]+1'b1]) begin
+                assert (dut_link_pool[i] == ghost_pool_r[slot_queue_r[i]][slot_pos_r[i]+1'b1]);
+              end
+            end
+          end
+          if (i >= BUF_FLITS) begin
+            assert (slot_state_r[i] == SLOT_FREE || slot_state_r[i] == SLOT_QUEUED);
+            assert ((slot_state_r[i] == SLOT_FREE) == dut_phantom_free[i-BUF_FLITS]);
+          end
+        end
+
+        // free real slots, each in one place
+        assert (32'(dut_fresh) <= BUF_FLITS);
+        for (int i = 0; i < BUF_FLITS; i++) begin
+          assert ((slot_state_r[i] == SLOT_FREE) == (i >= 32'(dut_fresh)));
+          for (int f = 0; f < NUM_STREAMS; f++) begin
+            assert ((slot_state_r[i] == SLOT_RELEASED && slot_port_r[i] == 1'(f))
+                == (dut_release[f] && 32'(dut_release_slot[f]) == i));
+          end
+          if (slot_state_r[i] == SLOT_RECYCLED) begin
+            assert (slot_pos_r[i] < COUNT_W'(dut_recycled_count[slot_port_r[i]])
+                && 32'(recycled_entry[slot_port_r[i]][slot_pos_r[i][BUF_IDX_W-1:0]]) == i);
+          end
+        end
+        for (int f = 0; f < NUM_STREAMS; f++) begin
+          assert (32'(dut_recycled_count[f]) <= BUF_FLITS);
+          assert (SUM_W'(dut_recycled_count[f]) == SUM_W'(dut_recycled_ram_count[f])
+              + SUM_W'(dut_recycled_pending[f]) + SUM_W'(dut_recycled_out_count[f]));
+          assert (32'(dut_recycled_out_count[f]) + 32'(dut_recycled_pending[f]) <= 2);
+          if (dut_recycled_ram_count[f] != '0) begin
+            assert (32'(dut_recycled_out_count[f]) + 32'(dut_recycled_pending[f]) == 2);
+          end
+          if (dut_recycled_count[f] != '0) begin
+            assert (dut_recycled_out_count[f] != '0);
+          end
+          assert (dut_recycled_wr_ptr[f] == dut_recycled_rd_ptr[f]
+              + BUF_IDX_W'(dut_recycled_ram_count[f]));
+          for (int i = 0; i < BUF_FLITS; i++) begin
+            if (i < 32'(dut_recycled_count[f])) begin
+              assert (slot_state_r[recycled_entry[f][i]] == SLOT_RECYCLED
+                  && slot_port_r[recycled_entry[f][i]] == 1'(f)
+                  && 32'(slot_pos_r[recycled_entry[f][i]]) == i);
+            end
+          end
+        end
+
+        // owed credits and the count of real flits
+        for (int s = 0; s < NUM_STREAMS; s++) begin
+          assert (owed_count_r[s] == 2'(ret_valid[s]) && ret_valid[s] == dut_release[s]);
+        end
+        assert (COUNT_W'(ghost_real_r) == COUNT_W'(real_held));
+
+        // tagged flit position, descriptor and ram bit
+        if (tag_live_r) begin
+          assert (!tag_done_r && 32'(tag_queue_r) < NUM_QUEUES
+              && tag_pos_r < ghost_count_r[tag_queue_r]
+              && !ghost_synth_r[tag_queue_r][tag_pos_r]);
+          if (tag_pos_r == '0) begin
+            assert (dut_head_meta[tag_queue_r] == tag_meta_r);
+          end else begin
+            assert (dut_link_meta[ghost_slot_r[tag_queue_r][tag_pos_r-1'b1]] == tag_meta_r);
+          end
+        end
+        for (int i = 0; i < BUF_FLITS; i++) begin
+          if (slot_state_r[i] == SLOT_QUEUED) begin
+            for (int s = 0; s < NUM_STREAMS; s++) begin
+              assert (dut_ram_tag[s][i] == (tag_live_r && slot_queue_r[i] == tag_queue_r
+                  && slot_pos_r[i] == tag_pos_r));
+            end
+          end
+        end
+
+        // ack output queue and the tagged flit
+        assert (32'(dut_ack_count) + 32'(dut_ack_inflight) <= ACK_OUT_DEPTH);
+        assert (32'(dut_ack_rd_ptr) < ACK_OUT_DEPTH && 32'(dut_ack_wr_ptr) < ACK_OUT_DEPTH);
+        assert ((ACK_COUNT_W + 1)'(dut_ack_wr_ptr) == ack_wr_ptr);
+        assert (32'(ack_tagged) == 32'(tag_in_ack_r));
+
+        // ack read port
+        for (int s = 0; s < NUM_STREAMS; s++) begin
+          assert (dut_ack_on[s] == !rd_grant[s]);
+          assert (dut_ack_on[s] == (ghost_count_r[ACK_QUEUE] != '0 && 32'(dut_ack_count)
+              + 32'(dut_ack_inflight) < ACK_OUT_DEPTH && 32'(dut_ack_next_port) == s));
+        end
+        if (tag_in_ack_r) begin
+          assert (tag_done_r && !tag_live_r);
+        end
+      end
+    end
+
+    // reachability at the induction size
+    always_ff @(posedge i_clk) begin
+      if (rst_n) begin
+        cover (tag_rd_r != '0);
+        cover (ack_pop && ack_tag);
+        cover (dut_recycled_ram_count[0] != '0);
+        cover (!close_ready && ghost_real_r == COUNT_W'(BUF_FLITS));
       end
     end
   end

@@ -3,7 +3,8 @@ module brg_eject
   import brg_rx_pkg::*;
 #(
     parameter int NUM_PORTS = brg_pkg::NUM_PORTS,
-    parameter int PF_DEPTH  = 3
+    parameter int PF_DEPTH  = 3,
+    parameter int REQ_WAIT  = 4
 ) (
     input  logic                                                          i_clk,
     input  logic                                                          i_rst_n,
@@ -16,6 +17,7 @@ module brg_eject
     input  logic     [  NUM_PORTS-1:0][NUM_DATA_VCS-1:0][NUM_STREAMS-1:0] i_q_valid,
     input  logic     [  NUM_PORTS-1:0][NUM_DATA_VCS-1:0][NUM_STREAMS-1:0] i_q_done,
     input  rx_meta_t [  NUM_PORTS-1:0][NUM_DATA_VCS-1:0][NUM_STREAMS-1:0] i_q_meta,
+    input  logic     [  NUM_PORTS-1:0][ NUM_STREAMS-1:0]                  i_q_below_reserve,
     output logic     [  NUM_PORTS-1:0][ NUM_STREAMS-1:0]                  o_rd_req,
     output logic     [  NUM_PORTS-1:0][ NUM_STREAMS-1:0][      DVC_W-1:0] o_rd_vc,
     input  logic     [  NUM_PORTS-1:0][ NUM_STREAMS-1:0]                  i_rd_grant,
@@ -161,11 +163,18 @@ module brg_eject
     logic [NUM_PORTS-1:0][NUM_DATA_VCS-1:0] q_done;
     rx_meta_t [NUM_PORTS-1:0][NUM_DATA_VCS-1:0] q_meta;
     logic [NUM_PORTS-1:0][NUM_DATA_VCS-1:0] q_other;
+    logic [NUM_PORTS-1:0] other_below_reserve;
     logic [NUM_PORTS-1:0] present;
     logic [NUM_PORTS-1:0] rd_grant;
 
     always_comb begin
       for (int p = 0; p < NUM_PORTS; p++) begin
+        other_below_reserve[p] = 1'b1;
+        for (int o = 0; o < NUM_STREAMS; o++) begin
+          if (o != s) begin
+            other_below_reserve[p] = other_below_reserve[p] && i_q_below_reserve[p][o];
+          end
+        end
         for (int v = 0; v < NUM_DATA_VCS; v++) begin
           q_valid[p][v] = i_q_valid[p][v][s];
           q_done[p][v]  = i_q_done[p][v][s];
@@ -184,32 +193,34 @@ module brg_eject
 
     brg_eject_engine #(
         .NUM_PORTS(NUM_PORTS),
-        .PF_DEPTH (PF_DEPTH)
+        .PF_DEPTH (PF_DEPTH),
+        .REQ_WAIT (REQ_WAIT)
     ) u_engine (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_q_valid    (q_valid),
-        .i_q_done     (q_done),
-        .i_q_meta     (q_meta),
-        .i_q_other    (q_other),
-        .i_res_present(present),
-        .o_rd_req     (engine_rd_req[s]),
-        .o_rd_vc      (engine_rd_vc[s]),
-        .i_rd_grant   (rd_grant),
-        .i_fill_valid (fill_valid[s]),
-        .i_fill_meta  (fill_meta[s]),
-        .i_fill_data  (fill_data[s]),
-        .o_tvalid     (o_ej_tvalid[s]),
-        .i_tready     (i_ej_tready[s]),
-        .o_tdata      (o_ej_tdata[s]),
-        .o_tkeep      (o_ej_tkeep[s]),
-        .o_tlast      (o_ej_tlast[s]),
-        .o_tuser      (o_ej_tuser[s]),
-        .o_mdlv_valid (o_mdlv_valid[s]),
-        .o_mdlv       (o_mdlv[s]),
-        .o_dlv_valid  (o_dlv_valid[s]),
-        .o_dlv        (o_dlv[s]),
-        .i_dlv_ready  (i_dlv_ready[s])
+        .i_clk                (i_clk),
+        .i_rst_n              (i_rst_n),
+        .i_q_valid            (q_valid),
+        .i_q_done             (q_done),
+        .i_q_meta             (q_meta),
+        .i_q_other            (q_other),
+        .i_other_below_reserve(other_below_reserve),
+        .i_res_present        (present),
+        .o_rd_req             (engine_rd_req[s]),
+        .o_rd_vc              (engine_rd_vc[s]),
+        .i_rd_grant           (rd_grant),
+        .i_fill_valid         (fill_valid[s]),
+        .i_fill_meta          (fill_meta[s]),
+        .i_fill_data          (fill_data[s]),
+        .o_tvalid             (o_ej_tvalid[s]),
+        .i_tready             (i_ej_tready[s]),
+        .o_tdata              (o_ej_tdata[s]),
+        .o_tkeep              (o_ej_tkeep[s]),
+        .o_tlast              (o_ej_tlast[s]),
+        .o_tuser              (o_ej_tuser[s]),
+        .o_mdlv_valid         (o_mdlv_valid[s]),
+        .o_mdlv               (o_mdlv[s]),
+        .o_dlv_valid          (o_dlv_valid[s]),
+        .o_dlv                (o_dlv[s]),
+        .i_dlv_ready          (i_dlv_ready[s])
     );
   end
 

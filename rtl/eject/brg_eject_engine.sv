@@ -4,15 +4,18 @@ module brg_eject_engine
 #(
     parameter  int NUM_PORTS  = brg_pkg::NUM_PORTS,
     parameter  int PF_DEPTH   = 3,
+    parameter  int REQ_WAIT   = 4,
     localparam int PORT_IDX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1
 ) (
     input  logic                                       i_clk,
     input  logic                                       i_rst_n,
-    // queue heads of the own stream, and whether the other stream has flits queued
+    // queue heads of the own stream, whether the other stream has flits queued,
+    // and whether its response queue holds fewer flits than the VC reserve
     input  logic     [NUM_PORTS-1:0][NUM_DATA_VCS-1:0] i_q_valid,
     input  logic     [NUM_PORTS-1:0][NUM_DATA_VCS-1:0] i_q_done,
     input  rx_meta_t [NUM_PORTS-1:0][NUM_DATA_VCS-1:0] i_q_meta,
     input  logic     [NUM_PORTS-1:0][NUM_DATA_VCS-1:0] i_q_other,
+    input  logic     [NUM_PORTS-1:0]                   i_other_below_reserve,
     input  logic     [NUM_PORTS-1:0]                   i_res_present,
     // reads from the ingress ports; a grant is known before the request
     output logic     [NUM_PORTS-1:0]                   o_rd_req,
@@ -41,6 +44,7 @@ module brg_eject_engine
   localparam int ORDER_COUNT_W = $clog2(ORDER_DEPTH + 1);
   localparam int DLV_DEPTH = 2;
   localparam int DLV_COUNT_W = $clog2(DLV_DEPTH + 1);
+  localparam int REQ_WAIT_W = $clog2(REQ_WAIT + 1);
 
   typedef struct packed {
     logic              head;
@@ -59,8 +63,10 @@ module brg_eject_engine
   logic [NUM_PORTS-1:0] inflight_r;
   logic [NUM_PORTS-1:0] inflight_err_r;
   logic [NUM_PORTS-1:0] room;
+  logic [NUM_PORTS-1:0] rsp_room;
 
   // packet choice
+  logic [NUM_PORTS-1:0][NUM_DATA_VCS-1:0] early;
   logic [NUM_PORTS-1:0][NUM_DATA_VCS-1:0] cand;
   logic [NUM_PORTS-1:0][NUM_DATA_VCS-1:0] complete;
   logic [NUM_PORTS-1:0] rsp_req;
@@ -80,6 +86,10 @@ module brg_eject_engine
   logic pick_valid;
   logic [PORT_IDX_W-1:0] pick_port;
   logic [DVC_W-1:0] pick_vc;
+  logic pick_start;
+  logic req_waiting;
+  logic [REQ_WAIT_W-1:0] req_wait_count_r;
+  logic req_first_r;
 
   // fetch
   logic busy_r;
@@ -160,15 +170,22 @@ module brg_eject_engine
     );
 
     assign room[p] = (32'(pf_count[p]) + 32'(inflight_r[p])) < PF_DEPTH;
+    assign rsp_room[p] = room[p] && !req_first_r;
   end
 
   // packet choice: complete responses, complete requests, then responses and
-  // requests still arriving, each round-robin over ports
+  // requests still arriving, each round-robin over ports. After REQ_WAIT
+  // responses started past a complete request, responses wait for a request.
+  // A response may start before its tail while the other stream's response
+  // queue on the port is below the VC reserve. No other packet arrives on the
+  // VC until its tail, so it keeps a reserved credit that only it uses.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int v = 0; v < NUM_DATA_VCS; v++) begin
-        cand[p][v] = i_q_valid[p][v] && i_q_meta[p][v].head && room[p] && i_rd_grant[p] &&
-            (i_q_done[p][v] || !i_q_other[p][v]) &&
+        early[p][v] = !i_q_other[p][v] || ((DVC_W'(v) == DVC_RSP) && i_other_below_reserve[p]);
+        cand[p][v] = i_q_valid[p][v] && i_q_meta[p][v].head && i_rd_grant[p] &&
+            ((DVC_W'(v) == DVC_REQ) ? room[p] : rsp_room[p]) &&
+            (i_q_done[p][v] || early[p][v]) &&
             ((DVC_W'(v) != DVC_REQ) || !i_q_meta[p][v].msg || i_res_present[p]);
         complete[p][v] = cand[p][v] && i_q_done[p][v];
       end
@@ -192,7 +209,7 @@ module brg_eject_engine
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_req      (rsp_req),
-      .i_take     (fetch_fire && !busy_r && pick_rsp),
+      .i_take     (pick_start && pick_rsp),
       .o_grant    (rsp_grant),
       .o_grant_idx(rsp_idx),
       .o_valid    (rsp_any)
@@ -204,7 +221,7 @@ module brg_eject_engine
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_req      (req_req),
-      .i_take     (fetch_fire && !busy_r && !pick_rsp),
+      .i_take     (pick_start && !pick_rsp),
       .o_grant    (req_grant),
       .o_grant_idx(req_idx),
       .o_valid    (req_any)
@@ -214,6 +231,31 @@ module brg_eject_engine
   assign pick_valid = rsp_any || req_any;
   assign pick_port = pick_rsp ? rsp_idx : req_idx;
   assign pick_vc = pick_rsp ? DVC_RSP : DVC_REQ;
+  assign pick_start = fetch_fire && !busy_r;
+
+  // request wait bound, counted with or without the request's grant and room
+  always_comb begin
+    req_waiting = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (i_q_valid[p][DVC_REQ] && i_q_meta[p][DVC_REQ].head && i_q_done[p][DVC_REQ] &&
+          (!i_q_meta[p][DVC_REQ].msg || i_res_present[p])) begin
+        req_waiting = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_wait_count_r <= '0;
+      req_first_r <= 1'b0;
+    end else if (!req_waiting || (pick_start && !pick_rsp)) begin
+      req_wait_count_r <= '0;
+      req_first_r <= 1'b0;
+    end else if (pick_start) begin
+      req_wait_count_r <= req_wait_count_r + 1'b1;
+      req_first_r <= (32'(req_wait_count_r) == REQ_WAIT - 1);
+    end
+  end
 
   // fetch: one packet at a time, one flit per granted cycle
   assign req_port = busy_r ? fetch_port_r : pick_port;
@@ -258,7 +300,7 @@ module brg_eject_engine
   ) u_order (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_push_valid(fetch_fire && !busy_r),
+      .i_push_valid(pick_start),
       .o_push_ready(order_push_ready),
       .i_push_data (pick_port),
       .o_pop_valid (order_valid),
@@ -394,8 +436,15 @@ module brg_eject_engine
     else $error("brg_eject_engine: fill on port %0d without a granted read", p);
   end
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch_fire && !busy_r |-> order_push_ready)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_start |-> order_push_ready)
   else $error("brg_eject_engine: packet order queue overrun");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_first_r && pick_start |-> !pick_rsp)
+  else $error("brg_eject_engine: response started past a request at its wait bound");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(req_wait_count_r) <= REQ_WAIT && (req_first_r == (32'(req_wait_count_r) == REQ_WAIT)))
+  else $error("brg_eject_engine: request wait count out of step");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_rd_req & i_rd_grant))
   else $error("brg_eject_engine: more than one read granted");
@@ -403,7 +452,7 @@ module brg_eject_engine
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> !load_entry.err)
   else $error("brg_eject_engine: synthetic tail reached the output without a beat to close");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch_fire && !busy_r |-> fetch_meta.head)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_start |-> fetch_meta.head)
   else $error("brg_eject_engine: packet started at a flit that is not a head");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch_fire && busy_r |-> !fetch_meta.head)

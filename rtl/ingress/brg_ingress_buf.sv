@@ -5,6 +5,7 @@ module brg_ingress_buf
     parameter int BUF_FLITS = brg_pkg::INGRESS_FLITS,
     parameter int NUM_PHANTOMS = 4 * brg_pkg::NUM_DATA_VCS,
     parameter int ACK_OUT_DEPTH = 3,
+    parameter int VC_RESERVE = brg_pkg::INGRESS_VC_RESERVE,
     localparam int NUM_QUEUES = NUM_DATA_VCS * NUM_STREAMS + 1,
     localparam int QUEUE_W = $clog2(NUM_QUEUES)
 ) (
@@ -24,6 +25,7 @@ module brg_ingress_buf
     output logic     [NUM_DATA_VCS-1:0][NUM_STREAMS-1:0] o_q_valid,
     output logic     [NUM_DATA_VCS-1:0][NUM_STREAMS-1:0] o_q_done,
     output rx_meta_t [NUM_DATA_VCS-1:0][NUM_STREAMS-1:0] o_q_meta,
+    output logic     [ NUM_STREAMS-1:0]                  o_q_below_reserve,
     // read ports, one per stream
     input  logic     [ NUM_STREAMS-1:0]                  i_rd_req,
     input  logic     [ NUM_STREAMS-1:0][      DVC_W-1:0] i_rd_vc,
@@ -47,8 +49,10 @@ module brg_ingress_buf
   localparam int PHANTOM_IDX_W = (NUM_PHANTOMS > 1) ? $clog2(NUM_PHANTOMS) : 1;
   localparam int COUNT_W = $clog2(NUM_SLOTS + 1);
   localparam int ACK_COUNT_W = $clog2(ACK_OUT_DEPTH + 1);
+  localparam int ACK_USED_W = ACK_COUNT_W + 1;
   localparam int FREE_COUNT_W = $clog2(BUF_FLITS + 1);
   localparam int ACK_QUEUE = NUM_QUEUES - 1;
+  localparam int RSP_QUEUE_BASE = 32'(DVC_RSP) * NUM_STREAMS;
   localparam logic [SLOT_W-1:0] FIRST_PHANTOM = SLOT_W'(BUF_FLITS);
 
   typedef struct packed {
@@ -102,6 +106,14 @@ module brg_ingress_buf
 
   // read side
   logic ack_read;
+  logic ack_read_nxt;
+  logic ack_queue_busy_nxt;
+  logic [ACK_USED_W-1:0] ack_used_nxt;
+  logic [NUM_STREAMS-1:0] ack_on_r;
+  logic [NUM_STREAMS-1:0] ack_on_nxt;
+  logic [NUM_STREAMS-1:0] grant_r;
+  logic [STREAM_W-1:0] ack_port_base_nxt;
+  logic [STREAM_W-1:0] ack_port_nxt;
   logic [STREAM_W-1:0] ack_port_r;
   logic [STREAM_W-1:0] ack_port;
   logic [STREAM_W-1:0] ack_data_port_r;
@@ -183,10 +195,11 @@ module brg_ingress_buf
   end
 
   // Read ports: the ack queue takes a port whose engine did not read in the
-  // last cycle, else the ports in turn, and the engines the rest. The grant
-  // comes from registers only, so it is known before the request.
-  assign ack_read = (count_r[ACK_QUEUE] != '0) &&
-      (32'(ack_count) + 32'(ack_inflight_r) < ACK_OUT_DEPTH);
+  // last cycle, else the ports in turn, and the engines the rest. The choice
+  // is made a cycle ahead from next-state values and held in two registers,
+  // grant_r for the grant output alone and ack_on_r for the selects, so that
+  // the grant leaves a flop with no other load.
+  assign ack_read = (ack_on_r != '0);
 
   always_comb begin
     ack_port = ack_port_r;
@@ -197,12 +210,39 @@ module brg_ingress_buf
     end
   end
 
+  // ack queue state after this cycle
+  assign ack_queue_busy_nxt = (count_r[ACK_QUEUE] > COUNT_W'(ack_read)) ||
+      (close_fire && (32'(i_close_queue) == ACK_QUEUE)) ||
+      (i_app_valid && (32'(i_app_queue) == ACK_QUEUE));
+  assign ack_used_nxt = ACK_USED_W'(ack_count) + ACK_USED_W'(ack_inflight_r && ack_push_ready) -
+      ACK_USED_W'(o_ack_valid && i_ack_ready) + ACK_USED_W'(ack_read);
+  assign ack_read_nxt = ack_queue_busy_nxt && (32'(ack_used_nxt) < ACK_OUT_DEPTH);
+
   always_comb begin
+    ack_port_base_nxt = ack_read ? ack_port + 1'b1 : ack_port_r;
+    ack_port_nxt = ack_port_base_nxt;
+    for (int s = NUM_STREAMS - 1; s >= 0; s--) begin
+      if (!engine_read[s]) begin
+        ack_port_nxt = STREAM_W'(s);
+      end
+    end
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      ack_on[s] = ack_read && (32'(ack_port) == s);
-      o_rd_grant[s] = !ack_on[s];
+      ack_on_nxt[s] = ack_read_nxt && (32'(ack_port_nxt) == s);
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ack_on_r <= '0;
+      grant_r  <= '1;
+    end else begin
+      ack_on_r <= ack_on_nxt;
+      grant_r  <= ~ack_on_nxt;
+    end
+  end
+
+  assign ack_on = ack_on_r;
+  assign o_rd_grant = grant_r;
 
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
@@ -325,9 +365,7 @@ module brg_ingress_buf
       head_info_r <= head_info_nxt;
       tail_r <= tail_nxt;
       phantom_free_r <= phantom_free_nxt;
-      if (ack_read) begin
-        ack_port_r <= ack_port + 1'b1;
-      end
+      ack_port_r <= ack_port_base_nxt;
       ack_data_port_r <= ack_port;
       ack_inflight_r <= ack_read;
       rd_valid_r <= engine_read;
@@ -345,6 +383,14 @@ module brg_ingress_buf
         o_q_done[v][s]  = (tails_r[v*NUM_STREAMS+s] != '0);
         o_q_meta[v][s]  = head_info_r[v*NUM_STREAMS+s].meta;
       end
+    end
+  end
+
+  // Response queues below the VC reserve. The count includes synthetic tails,
+  // which hold no credit, so the bit errs towards a full reserve.
+  always_comb begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      o_q_below_reserve[s] = (count_r[RSP_QUEUE_BASE+s] < COUNT_W'(VC_RESERVE));
     end
   end
 
@@ -398,6 +444,23 @@ module brg_ingress_buf
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) close_fire |-> phantom_free_r[phantom_idx])
   else $error("brg_ingress_buf: phantom taken while in use");
+
+  // registered grant against the grant formed from this cycle's registers
+  logic ack_read_now;
+  logic [NUM_STREAMS-1:0] grant_now;
+
+  assign ack_read_now = (count_r[ACK_QUEUE] != '0) &&
+      (32'(ack_count) + 32'(ack_inflight_r) < ACK_OUT_DEPTH);
+
+  always_comb begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      grant_now[s] = !(ack_read_now && (32'(ack_port) == s));
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_rd_grant == grant_now) && (ack_on_r == ~grant_now))
+  else $error("brg_ingress_buf: registered grant %b against %b", o_rd_grant, grant_now);
 
   // every slot is either free or on exactly one queue
   logic [31:0] held_count;

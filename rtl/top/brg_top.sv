@@ -151,6 +151,7 @@ module brg_top
   logic [NUM_PORTS-1:0][NUM_DATA_VCS-1:0][NUM_STREAMS-1:0]     ej_q_valid;
   logic [NUM_PORTS-1:0][NUM_DATA_VCS-1:0][NUM_STREAMS-1:0]     ej_q_done;
   rx_meta_t [NUM_PORTS-1:0][NUM_DATA_VCS-1:0][NUM_STREAMS-1:0] ej_q_meta;
+  logic [NUM_PORTS-1:0][NUM_STREAMS-1:0]                       ej_q_below_reserve;
   logic [NUM_PORTS-1:0][NUM_STREAMS-1:0]                       ej_rd_req;
   logic [NUM_PORTS-1:0][NUM_STREAMS-1:0][DVC_W-1:0]            ej_rd_vc;
   logic [NUM_PORTS-1:0][NUM_STREAMS-1:0]                       ej_rd_grant;
@@ -365,6 +366,7 @@ module brg_top
         .o_ej_q_valid   (ej_q_valid[p]),
         .o_ej_q_done    (ej_q_done[p]),
         .o_ej_q_meta    (ej_q_meta[p]),
+        .o_ej_q_below_reserve(ej_q_below_reserve[p]),
         .i_ej_rd_req    (ej_rd_req[p]),
         .i_ej_rd_vc     (ej_rd_vc[p]),
         .o_ej_rd_grant  (ej_rd_grant[p]),
@@ -387,6 +389,7 @@ module brg_top
       .i_q_valid   (ej_q_valid),
       .i_q_done    (ej_q_done),
       .i_q_meta    (ej_q_meta),
+      .i_q_below_reserve(ej_q_below_reserve),
       .o_rd_req    (ej_rd_req),
       .o_rd_vc     (ej_rd_vc),
       .i_rd_grant  (ej_rd_grant),

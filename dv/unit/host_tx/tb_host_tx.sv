@@ -142,6 +142,7 @@ module tb_host_tx;
   int p_bad = 3;
   int p_mismatch = 8;
   int p_ack = 20;
+  int ack_delay = 0;  // cycles from a flow update to the earliest ack of its packet
   int p_timeout = 0;  // per mille
   int p_resume = 0;  // per mille
   int p_port_flip = 0;  // per mille
@@ -355,6 +356,7 @@ module tb_host_tx;
   int     lk_due_port  [$];
   longint lk_res_req;  // request cycle of this cycle's result
   int     outstanding  [$];  // taken ordered packets not yet acked
+  longint take_cycle   [$];  // take cycle of each outstanding packet
   longint freeze_seen  [int];  // cycle of the last pin-down freeze of a flow
   longint frozen_result[int];  // cycle of the last lookup result showing a flow frozen
 
@@ -363,6 +365,7 @@ module tb_host_tx;
   endfunction
 
   task automatic drive_flow_table();
+    int n_ripe;
     // updates presented this cycle
     if (flow_upd_valid) begin
       int f;
@@ -380,12 +383,17 @@ module tb_host_tx;
       end
     end
     // acks, timeouts and resumes
-    if (outstanding.size() > 0 && rnd(100) < p_ack) begin
+    n_ripe = 0;
+    foreach (take_cycle[i]) begin
+      if (cyc > take_cycle[i] + longint'(ack_delay)) n_ripe++;
+    end
+    if (n_ripe > 0 && rnd(100) < p_ack) begin
       int k;
       packet p;
-      k = rnd(outstanding.size());
+      k = rnd(n_ripe);
       p = pkts[outstanding[k]];
       outstanding.delete(k);
+      take_cycle.delete(k);
       flow_count[int'(flow_hash(p.cmd.dst_nid, p.cmd.cls))]--;
       if (rnd(1000) < p_timeout) begin
         flow_frozen[int'(flow_hash(p.cmd.dst_nid, p.cmd.cls))] = 1;
@@ -670,6 +678,7 @@ module tb_host_tx;
           end
         end
         outstanding.push_back(pk.num);
+        take_cycle.push_back(cyc);
       end
       if (cyc >= window_start && cyc < window_end) begin
         takes_in_window++;
@@ -1103,6 +1112,7 @@ module tb_host_tx;
     lk_due_frozen.delete();
     lk_due_port.delete();
     outstanding.delete();
+    take_cycle.delete();
     last_order_taken.delete();
     adapt_due = 0;
     for (int p = 0; p < NP; p++) begin
@@ -1175,6 +1185,14 @@ module tb_host_tx;
       "throughput": test_throughput(0, 0);
       "throughput_one_class": test_throughput(0, 1);
       "throughput_ordered": test_throughput(1, 0);
+      "throughput_ordered_ack4": begin
+        ack_delay = 4;
+        test_throughput(1, 0);
+      end
+      "throughput_ordered_ack16": begin
+        ack_delay = 16;
+        test_throughput(1, 0);
+      end
       "stream_rate": test_stream_rate();
       "alternate": test_alternate();
       "host_room": test_host_room();

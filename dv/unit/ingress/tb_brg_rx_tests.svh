@@ -314,6 +314,48 @@ task automatic test_deadlock_rule();
   m.final_checks(link_up);
 endtask
 
+// Stream 0 is held, its responses fill port 0's response reserve and its requests leave about
+// 30 shared credits. A 4 KiB response for stream 1 on port 0 then competes for shared credits
+// with more stalled requests and cannot complete. It must not hold engine 1 inside it, so a
+// response for stream 1 on port 1 is still delivered.
+task automatic test_rsp_cut_rule();
+  int r;
+  int q;
+  int need;
+  start();
+  m.tready_hold[0] = 1'b1;
+  for (int i = 0; i < 12; i++) m.send_pkt(0, VC_RSP, 0, 0, 64);
+  wait_cycles(300);
+  if (m.crd_rsv[0][VC_RSP] != 0)
+    m.fail($sformatf("rsp_cut_rule: stream 0 left %0d response credits", m.crd_rsv[0][VC_RSP]));
+  need = m.crd_shr[0] + m.crd_rsv[0][VC_REQ] - 30;
+  while (need > 0) begin
+    int n;
+    n = (need > 65) ? 65 : need;
+    m.send_pkt(0, VC_REQ, 0, 0, (n - 1) * 64);
+    need -= n;
+  end
+  wait_cycles(400);
+  if (m.crd_shr[0] > 34 || m.crd_shr[0] < 20)
+    m.fail($sformatf("rsp_cut_rule: %0d shared credits left, expected about 30", m.crd_shr[0]));
+
+  // the long response and more stalled requests share what is left
+  r = m.new_pkt(0, VC_RSP, 1, 0, MAX_PAYLOAD_BYTES);
+  m.push_flits(r);
+  for (int i = 0; i < 4; i++) m.send_pkt(0, VC_REQ, 0, 0, MAX_PAYLOAD_BYTES);
+  wait_cycles(1000);
+  q = m.new_pkt(1, VC_RSP, 1, 0, 128);
+  m.push_flits(q);
+  wait_cycles(300);
+  $display("rsp_cut_rule: long response delivered %0d, shared credits %0d", m.pk[r].delivered,
+           m.crd_shr[0]);
+  if (!m.pk[q].delivered)
+    m.fail("rsp_cut_rule: response on port 1 waited behind a response that cannot complete");
+  m.tready_hold[0] = 1'b0;
+  drain();
+  m.final_checks(link_up);
+endtask
+
 // a response passes a request stalled on host ejection, on the same port
 task automatic test_rsp_pass();
   int r;
@@ -934,6 +976,110 @@ task automatic test_eject_rate();
   m.final_checks(link_up);
 endtask
 
+// The request on a port of its own starts after at most REQ_WAIT responses
+// started while it waits complete at its queue head, and its header beat
+// follows at most those and the packets already started. Reads and header
+// beats are sampled at the falling edge, as they fire at the next rising one.
+localparam int REQ_WAIT = 4;
+
+task automatic watch_req_wait(int r, string name);
+  int p;
+  int s;
+  int guard;
+  int in_engine;
+  int pending;
+  int ahead;
+  int beats_ahead;
+  bit complete;
+  bit started;
+  bit hdr_seen;
+  p = m.pk[r].port;
+  s = m.pk[r].stream;
+  guard = 0;
+  in_engine = 0;
+  pending = 0;
+  ahead = 0;
+  beats_ahead = 0;
+  complete = 1'b0;
+  started = 1'b0;
+  hdr_seen = 1'b0;
+  while (!hdr_seen && guard < 20000) begin
+    @(negedge clk);
+    guard++;
+    if (!complete && q_valid[p][VC_REQ][s] && q_done[p][VC_REQ][s] &&
+        q_meta[p][VC_REQ][s].head) begin
+      complete = 1'b1;
+      pending  = in_engine;
+    end
+    if (ej_tvalid[s] && ej_tready[s] && cur_pkt[s] < 0) begin
+      eject_hdr_t h;
+      h = eject_hdr_t'(ej_tdata[s]);
+      if (32'(h.hdr.pkt_id) == r) hdr_seen = 1'b1;
+      else if (complete) beats_ahead++;
+      in_engine--;
+    end
+    for (int q = 0; q < P; q++) begin
+      if (rd_req[q][s] && rd_grant[q][s] && q_meta[q][rd_vc[q][s]][s].head) begin
+        if (q == p && rd_vc[q][s] == VC_REQ) started = 1'b1;
+        else if (complete && !started) ahead++;
+        in_engine++;
+      end
+    end
+  end
+  $display("%s: %0d responses started past the request, %0d header beats ahead, %0d started before",
+           name, ahead, beats_ahead, pending);
+  if (!complete) m.fail($sformatf("%s: request never complete at its queue head", name));
+  if (!started || !hdr_seen) m.fail($sformatf("%s: request not ejected", name));
+  if (ahead > REQ_WAIT)
+    m.fail($sformatf(
+           "%s: %0d responses started past the waiting request, bound %0d", name, ahead, REQ_WAIT));
+  if (beats_ahead > pending + REQ_WAIT)
+    m.fail($sformatf(
+           "%s: %0d header beats ahead of the request, bound %0d",
+           name,
+           beats_ahead,
+           pending + REQ_WAIT
+           ));
+endtask
+
+// three ports keep complete responses coming for stream 0 while the fourth
+// holds a complete request for it
+task automatic test_req_wait();
+  int r;
+  start();
+
+  // backlog built with the stream held, then released
+  m.tready_hold[0] = 1'b1;
+  for (int i = 0; i < 20; i++) begin
+    for (int p = 0; p < 3; p++) m.send_pkt(p, VC_RSP, 0, 0, 64 * (1 + $urandom % 3));
+  end
+  r = m.new_pkt(3, VC_REQ, 0, 0, 128);
+  m.push_flits(r);
+  fork
+    watch_req_wait(r, "req_wait held");
+    begin
+      wait_cycles(300);
+      m.tready_hold[0] = 1'b0;
+    end
+  join
+  drain();
+
+  // steady responses at link rate, request sent into the backlog
+  for (int i = 0; i < 60; i++) begin
+    for (int p = 0; p < 3; p++) m.send_pkt(p, VC_RSP, 0, 0, 64 * ($urandom % 4));
+  end
+  r = m.new_pkt(3, VC_REQ, 0, 0, 64 * ($urandom % 3));
+  fork
+    watch_req_wait(r, "req_wait steady");
+    begin
+      wait_cycles(150);
+      m.push_flits(r);
+    end
+  join
+  drain();
+  m.final_checks(link_up);
+endtask
+
 task automatic run_test(string name);
   case (name)
     "basic": test_basic();
@@ -947,6 +1093,7 @@ task automatic run_test(string name);
     "ack_prio": test_ack_prio();
     "deadlock_rule": test_deadlock_rule();
     "rsp_pass": test_rsp_pass();
+    "rsp_cut_rule": test_rsp_cut_rule();
     "latency": test_latency();
     "throughput": test_throughput();
     "framing": test_framing();
@@ -963,6 +1110,7 @@ task automatic run_test(string name);
     "eject_rate": test_eject_rate();
     "restart_wrap": test_restart_wrap();
     "ack_checks": test_ack_checks();
+    "req_wait": test_req_wait();
     default: m.fail($sformatf("unknown test %s", name));
   endcase
 endtask
