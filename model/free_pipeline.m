@@ -1,32 +1,62 @@
 -- Flow table and tracker free pipeline, cycle by cycle, as built in
--- brg_ord_tbl and brg_e2e. One rule is one clock cycle; its parameters are
--- the inputs of that cycle. Two flows alias to one flow table entry, so every
--- access meets on the same entry. RAMs return the data of the cycle before
--- a write to the same address (read-old). Only the stalls and forwarding
--- paths of the RTL are modelled. The frozen and kept flags are the XOR of
--- three banks, one per writer, each with a read copy per reader; liveness of
--- an ID is its record generation against the freed-generation table, whose
--- one word holds both IDs.
+-- brg_ord_tbl, brg_e2e and the dispatch of brg_host_tx. One rule is one clock
+-- cycle; its parameters are the inputs of that cycle. Two flows alias to one
+-- flow table entry, so every access to the table meets on the same entry;
+-- the dispatch also handles choices of another entry, made while the entry is
+-- idle and whose table accesses are not modelled, so that its compare of flows
+-- is exercised. RAMs return the data of the cycle before a write to the same
+-- address (read-old). Only the stalls and forwarding paths of the RTL are
+-- modelled. The frozen and kept flags are the XOR of three banks, one per
+-- writer, each with a read copy per reader; liveness of an ID is its record
+-- generation against the freed-generation table, whose one word holds every
+-- ID.
+--
+-- The flow table registers its events at its ports and answers a lookup from
+-- registers two cycles after the request, with the table as it stood in the
+-- request cycle. The dispatch decides in that cycle and forwards its own
+-- updates of the two cycles in between where the flows of the choices match.
+-- The tracker offers IDs from a two-entry queue that is refilled from the
+-- fresh counter or the recycled queue, and counts the fresh IDs taken a cycle
+-- late.
 --
 -- Checked in both parts together the state space takes hours, so model.mk
--- runs the file twice. With TABLE defined the flow table runs against
--- decrements chosen freely while packets are outstanding; otherwise the
--- tracker runs against allocations chosen freely, and the flow table only
+-- runs the file twice. With TABLE defined the flow table and the dispatch run
+-- against decrements chosen freely while packets are outstanding; otherwise
+-- the tracker runs against takes chosen freely, and the flow table only
 -- counts. The tracker part checks that decrements never exceed the packets
 -- outstanding, which is what the table part assumes.
 
+-- each part holds the inputs of the other at one value
 #ifdef TABLE
-const MODE_TABLE : true;
+const
+  MODE_TABLE : true;
+  ackin_sel : 0;
+  expired : false;
+  evrdy : false;
+  tk : false;
 #else
-const MODE_TABLE : false;
+const
+  MODE_TABLE : false;
+  lk : 0;
+  choice : 0;
+  pindown : false;
+  res : 0;
+  dsel : 0;
 #endif
 
+-- packet IDs (4,096 in the RTL); the tracker part needs three for the offer
+-- queue to be full while a freed ID waits behind it
 const
+#ifdef TABLE
   IDS : 2;
+#else
+  IDS : 3;
+#endif
   GENS : 2;
   CNT : 4;          -- sent and returned counts wrap at CNT (2^13 in the RTL)
   ACKB : 1;         -- cookies per ACK event (seven in the RTL)
   CQ : 1;           -- timeout candidate queue (four in the RTL)
+  OFFER : 2;        -- offer queue, as in the RTL
   PORTS : 2;
   -- flag writers in their order within a cycle, and the lookup reader
   WR_RES : 0;
@@ -44,7 +74,7 @@ type
   rd_t : 0..3;
   flags_t : record f : boolean; k : boolean; end;
   flagev_t : record v : boolean; sf : boolean; sk : boolean; cf : boolean; ck : boolean; end;
-  fgword_t : array [0..IDS-1] of gen_t;  -- both IDs share one word of the freed-generation table
+  fgword_t : array [0..IDS-1] of gen_t;  -- every ID shares one word of the freed-generation table
   ramw_t : record
     v : boolean;
     val : cnt_t;
@@ -56,6 +86,21 @@ type
     id : id_t;
     gen : gen_t;
   end;
+  upd_t : record v : boolean; send : boolean; port : port_t; end;
+  -- a choice of the dispatch: 0 none, 1 the entry, 2 a flow of another entry
+  flow_t : 0..2;
+  offer_t : record id : id_t; gen : gen_t; fresh : boolean; end;
+  -- ghost: the entry in the request cycle of a lookup, and the updates of
+  -- the dispatch presented since
+  snap_t : record
+    out : 0..IDS;
+    frozen : boolean;
+    busy : boolean;
+    pin : port_t;
+    own_send : boolean;
+    own_port : port_t;
+    own_frz : boolean;
+  end;
 
 var
   -- flow table: the one entry and its RAM copies
@@ -63,19 +108,23 @@ var
   du_sent : cnt_t;  du_port : port_t;    -- dispatch table, update copy
   ad_ret : cnt_t;                        -- returned count, decrement copy
   al_ret : cnt_t;                        -- returned count, lookup copy
+  -- events registered at the flow table ports
+  tupd : upd_t;
+  tdec : record v : boolean; timeout : boolean; end;
+  tres : 0..2;
   -- frozen and kept flags: one bank per writer, the flags are their XOR
   bank : array [wr_t] of flags_t;
   bank_rd : array [wr_t] of array [rd_t] of flags_t;  -- read data of every copy
   w1 : array [wr_t] of flagev_t;         -- writer stage 1
   pw : array [wr_t] of record v : boolean; val : flags_t; end;  -- last write
   -- update and decrement read-modify-write stages
-  u1 : record v : boolean; send : boolean; port : port_t; end;
+  u1 : upd_t;
   du_rd_sent : cnt_t; du_rd_port : port_t;
   uw : ramw_t;
   d1 : boolean;
   ad_rd : cnt_t;
   dw : ramw_t;
-  -- lookup stages
+  -- lookup stages; the result is the stage 2 registers
   l1 : boolean;
   dl_rd_sent : cnt_t; dl_rd_port : port_t; al_rd : cnt_t;
   l2 : record
@@ -83,21 +132,30 @@ var
     diff : cnt_t;
     port : port_t;
     frozen : boolean;
-    kept : boolean;
+    busy : boolean;
   end;
-  -- dispatch (brg_host_tx): update presented from a flop
-  hupd : record v : boolean; send : boolean; port : port_t; end;
+  -- dispatch (brg_host_tx): flows of the choices in S2 and S3, the update
+  -- presented from a flop, and the forwarding registers
+  c2 : flow_t;
+  c3 : flow_t;
+  hupd : record v : boolean; a : boolean; send : boolean; port : port_t; end;
+  same1 : boolean;
+  same2 : boolean;
+  fwd2 : record send : boolean; frz : boolean; port : port_t; end;
 
   -- tracker
   fg : fgword_t;                         -- freed-generation table, zero after the sweep
   rgen : array [id_t] of gen_t;          -- record table (free pipeline reader)
   sgen : array [id_t] of gen_t;          -- scan table
-  fresh : 0..IDS;
+  fresh : 0..IDS;                        -- fresh IDs moved into the offer queue
+  handed : 0..IDS;                       -- fresh IDs taken, a cycle late
+  offer : array [0..OFFER-1] of offer_t;
+  ocnt : 0..OFFER;
   fifo : array [0..IDS-1] of record id : id_t; gen : gen_t; end;
   fcnt : 0..IDS;
   -- allocations of the last two cycles; the record and scan tables are
   -- written from the first, a cycle after the allocation
-  aprev : record v : boolean; id : id_t; gen : gen_t; end;
+  aprev : record v : boolean; id : id_t; gen : gen_t; fresh : boolean; end;
   aprev2 : record v : boolean; id : id_t; gen : gen_t; end;
   rd_gen : gen_t;                        -- record table read data
   f1 : op_t;
@@ -117,13 +175,17 @@ var
   evt_full : boolean;                    -- one-entry event queue
   dec : record v : boolean; timeout : boolean; end;
 
-  -- ghost state: the rules applied atomically in the order presented
+  -- ghost state: the events applied atomically at the flow table ports
   g_live : array [id_t] of boolean;
   g_gen : array [id_t] of gen_t;
+  g_handed : array [id_t] of boolean;    -- taken at least once
   g_out : 0..IDS;
   g_frozen : boolean;
   g_kept : boolean;
   g_pin : port_t;
+  g_frz_own : boolean;                   -- frozen by a dispatch drop, not resumed since
+  gs1 : snap_t;                          -- lookup in stage 1
+  gs2 : snap_t;                          -- lookup result
 
 function cnt_add(a : cnt_t; b : 0..CNT) : cnt_t;
 begin
@@ -180,11 +242,21 @@ begin
   if bank[WR_FRZ].k then flip_bank(WR_FRZ, true); flip_bank(WR_TMO, true); endif;
 end;
 
+-- a fresh ID taken in the cycle before is the one at the delayed count
+function handed_out(i : id_t) : boolean;
+begin
+  if i < handed then return true; endif;
+  if aprev.v then
+    if aprev.fresh & i = handed then return true; endif;
+  endif;
+  return false;
+end;
+
 -- an ID is live once handed out while its record holds the generation it
 -- was last freed with
 function rtl_live(i : id_t) : boolean;
 begin
-  if i >= fresh then return false; endif;
+  if !handed_out(i) then return false; endif;
   if aprev.v then
     if aprev.id = i then return aprev.gen = fg[i]; endif;
   endif;
@@ -203,9 +275,17 @@ begin
   if aprev2.v then
     if aprev2.id = s1.id then return false; endif;
   endif;
-  if s1.id >= fresh then return false; endif;
+  if s1.id >= handed then return false; endif;
   if fw.v then word := fw.word; else word := sd_fg; endif;
   return sd_gen = word[s1.id];
+end;
+
+-- dispatch view of the lookup result: the registered result with the
+-- own updates of the dispatch in the two cycles after the request
+function view_busy() : boolean;
+begin
+  if !l2.v then return false; endif;
+  return l2.busy | (same1 & hupd.v & hupd.send) | fwd2.send;
 end;
 
 startstate
@@ -213,6 +293,9 @@ begin
   -- after the init sweep both counts are zero; the port is arbitrary
   dl_sent := 0; dl_port := 0; du_sent := 0; du_port := 0;
   ad_ret := 0; al_ret := 0;
+  tupd.v := false; undefine tupd.send; undefine tupd.port;
+  tdec.v := false; undefine tdec.timeout;
+  tres := 0;
   for b : wr_t do
     bank[b].f := false; bank[b].k := false;
     for r : rd_t do undefine bank_rd[b][r]; end;
@@ -225,19 +308,26 @@ begin
   d1 := false; undefine ad_rd;
   dw.v := false; undefine dw.val; undefine dw.port;
   l1 := false; undefine dl_rd_sent; undefine dl_rd_port; undefine al_rd;
-  l2.v := false; undefine l2.diff; undefine l2.port; undefine l2.frozen; undefine l2.kept;
-  hupd.v := false; undefine hupd.send; undefine hupd.port;
+  l2.v := false; undefine l2.diff; undefine l2.port; undefine l2.frozen; undefine l2.busy;
+  c2 := 0; c3 := 0;
+  hupd.v := false; undefine hupd.a; undefine hupd.send; undefine hupd.port;
+  same1 := false; same2 := false;
+  fwd2.send := false; fwd2.frz := false; undefine fwd2.port;
   for i : id_t do
     fg[i] := 0;
     undefine rgen[i];
     undefine sgen[i];
     g_live[i] := false;
     g_gen[i] := 0;
+    g_handed[i] := false;
   end;
   fresh := 0;
+  handed := 0;
+  undefine offer;
+  ocnt := 0;
   undefine fifo;
   fcnt := 0;
-  aprev.v := false; undefine aprev.id; undefine aprev.gen;
+  aprev.v := false; undefine aprev.id; undefine aprev.gen; undefine aprev.fresh;
   aprev2.v := false; undefine aprev2.id; undefine aprev2.gen;
   undefine rd_gen;
   f1.v := false; undefine f1.kind; undefine f1.id; undefine f1.gen;
@@ -256,45 +346,57 @@ begin
   evt_full := false;
   dec.v := false; undefine dec.timeout;
   g_out := 0; g_frozen := false; g_kept := false; undefine g_pin;
+  g_frz_own := false;
+  undefine gs1; undefine gs2;
 end;
 
 -- inputs of one cycle:
---   lk: dispatch issues a lookup of the entry
+--   lk: dispatch issues a lookup: 0 none, 1 of the entry, 2 of another entry
 --   choice: port chosen by port choice when the entry is free to move
---   pindown: the pinned port is down at the dispatch decision
---   take: dispatch takes the presented ID (only with a decision to send)
+--   pindown: the pinned port is down at the dispatch decision; for a choice
+--     of another entry, it is dropped with PIN_DOWN_DROP, otherwise sent
 --   res: 0 none, 1 resume, 2 resume with re-pin
 --   ackin_sel: 0 none, else an ack pair (ID, generation) arrives for intake
 --   expired: the ID scanned this cycle is older than the timeout
 --   evrdy: the event output takes its queued event
---   tk: (tracker part) dispatch takes the presented ID
+--   tk: (tracker part) dispatch takes the offered ID
 --   dsel: (table part) 0 none, 1 ack decrement, 2 timeout decrement
-ruleset lk : boolean; choice : port_t; pindown : boolean; res : 0..2;
-        ackin_sel : 0..IDS*GENS; expired : boolean; evrdy : boolean;
-        tk : boolean; dsel : 0..2 do
+#ifdef TABLE
+ruleset lk : flow_t; choice : port_t; pindown : boolean; res : 0..2; dsel : 0..2 do
+#else
+ruleset ackin_sel : 0..IDS*GENS; expired : boolean; evrdy : boolean; tk : boolean do
+#endif
 rule "cycle"
   -- inputs that cannot matter this cycle are held at one value
-  (choice = 0 | l2.v) & (!pindown | l2.v) & (!evrdy | evt_full)
+  (choice = 0 | (l2.v & !view_busy())) & (!pindown | c3 = 2 | view_busy())
+  -- choices of another entry only while the entry is idle, which keeps the
+  -- table run within a few minutes
+  & (lk != 2 | (g_out = 0 & !g_frozen & !g_kept))
+  & (!evrdy | evt_full)
   & (!expired | s1_live()) & (ackin_sel = 0 | !ackin.v)
-  & (MODE_TABLE ->
-       (ackin_sel = 0 & !expired & !evrdy & !tk
-        & (dsel = 0 | g_out + (hupd.v & hupd.send ? 1 : 0) > (dec.v ? 1 : 0))))
-  & (!MODE_TABLE -> (!lk & choice = 0 & !pindown & res = 0 & dsel = 0))
+  -- decrements only while packets are outstanding
+  & (dsel = 0 | g_out + (hupd.v & hupd.a & hupd.send ? 1 : 0) > 0)
   -- a resume of an entry that is neither frozen nor kept, with no freeze in
   -- this cycle, changes nothing
-  & (res = 0 | g_frozen | g_kept | (hupd.v & !hupd.send) | (dec.v & dec.timeout))
+  & (res = 0 | g_frozen | g_kept | (hupd.v & hupd.a & !hupd.send) | dsel = 2
+     | (dec.v & dec.timeout))
 ==>
 var
   -- combinational values of this cycle
-  id_ok : boolean; id_next : id_t; gen_next : gen_t;
+  id_ok : boolean; id_next : id_t; gen_next : gen_t; fresh_next : boolean;
   take : boolean;
-  out_diff : cnt_t; out_port : port_t; out_frozen : boolean; out_kept : boolean; busy : boolean;
-  send_now : boolean; freeze_now : boolean; send_port : port_t;
+  pdec_v : boolean; pdec_to : boolean;
+  fwd_send : boolean; fwd_port : port_t;
+  v_busy : boolean; v_port : port_t; v_frozen : boolean;
+  e_busy : boolean; e_port : port_t; e_frozen : boolean;
+  pin_down : boolean;
+  send_now : boolean; freeze_now : boolean; send_port : port_t; own_entry : boolean;
   upd_v : boolean; upd_send : boolean; upd_port : port_t;
   dec_v : boolean; dec_to : boolean;
   base_sent : cnt_t; base_port : port_t; base_ret : cnt_t;
   n_sent : cnt_t; n_port : port_t; n_ret : cnt_t;
   frz_set : boolean; frz_clr : boolean; kept_set : boolean; kept_clr : boolean;
+  l1_kept : boolean;
   ev : array [wr_t] of flagev_t;
   wbit : flags_t; wcur : flags_t; wothers : flags_t;
   wnew : array [wr_t] of flags_t;
@@ -309,9 +411,11 @@ var
   complete : boolean; f1_free : boolean; f1_accept : boolean; sel : op_t;
   push_evt : boolean; flush_ack : boolean; free_now : boolean;
   scan_gen : gen_t; cand : boolean;
-  fifo_pop : boolean;
+  fresh_valid : boolean; fill : boolean; source : offer_t;
+  offer_next : array [0..OFFER-1] of offer_t; ocnt_next : 0..OFFER;
   ack : boolean; aid : id_t; agen : gen_t;
   cqn_before : 0..CQ;
+  shift : cnt_t;
 begin
   cqn_before := cqn;
   fg_before := fg;
@@ -323,52 +427,77 @@ begin
     agen := (ackin_sel - 1) % GENS;
   endif;
   match := false;
-  ---------------- flow table outputs and inputs of this cycle
-  upd_v := hupd.v;
-  upd_send := false;
-  if upd_v then
-    upd_send := hupd.send;
-    if upd_send then upd_port := hupd.port; endif;
-  endif;
-  dec_v := dec.v;
-  dec_to := false;
-  if dec_v then dec_to := dec.timeout; endif;
 
-  -- ghost: events presented this cycle, in the order update, decrement, resume
-  if upd_v then
-    if upd_send then
+  -- the decrement presented this cycle: chosen freely in the table part
+  if MODE_TABLE then
+    pdec_v := dsel > 0;
+    pdec_to := dsel = 2;
+  else
+    pdec_v := dec.v;
+    pdec_to := dec.v & dec.timeout;
+  endif;
+
+  ---------------- ghost: events presented at the flow table ports this cycle,
+  -- in the order update, decrement, resume
+  if hupd.v & hupd.a then
+    if hupd.send then
       if g_out > 0 | g_kept then
-        assert upd_port = g_pin "pinned entry moved to another port";
+        assert hupd.port = g_pin "pinned entry moved to another port";
       endif;
+      assert !g_frz_own "ordered packet sent after its flow was frozen by a drop";
       assert g_out < IDS "more packets outstanding than IDs";
       g_out := g_out + 1;
-      g_pin := upd_port;
+      g_pin := hupd.port;
     else
       g_frozen := true;
+      g_frz_own := true;
     endif;
   endif;
-  if dec_v then
+  if pdec_v then
     assert g_out > 0 "flow count decremented below zero";
     g_out := g_out - 1;
-    if dec_to then g_frozen := true; g_kept := true; endif;
+    if pdec_to then g_frozen := true; g_kept := true; endif;
   endif;
-  if res > 0 & !(dec_v & dec_to) & !(upd_v & !upd_send) then
+  if res > 0 & !pdec_to & !(hupd.v & hupd.a & !hupd.send) then
     g_frozen := false;
+    g_frz_own := false;
   endif;
-  if res = 2 & !(dec_v & dec_to) then
+  if res = 2 & !pdec_to then
     g_kept := false;
   endif;
   if g_out = 0 & !g_kept then undefine g_pin; endif;
 
+  -- ghost: lookups in flight collect the dispatch updates presented since
+  -- their request
+  if l1 & hupd.v & hupd.a then
+    if hupd.send then gs1.own_send := true; gs1.own_port := hupd.port;
+    else gs1.own_frz := true; endif;
+  endif;
+  if l2.v & hupd.v & hupd.a then
+    if hupd.send then gs2.own_send := true; gs2.own_port := hupd.port;
+    else gs2.own_frz := true; endif;
+  endif;
+
+  ---------------- flow table: the events registered at its ports
+  upd_v := tupd.v;
+  upd_send := false;
+  if upd_v then
+    upd_send := tupd.send;
+    if upd_send then upd_port := tupd.port; endif;
+  endif;
+  dec_v := tdec.v;
+  dec_to := false;
+  if dec_v then dec_to := tdec.timeout; endif;
+
   -- flag events of this cycle, one per writer
   frz_set := (upd_v & !upd_send) | (dec_v & dec_to);
-  frz_clr := res > 0;
+  frz_clr := tres > 0;
   kept_set := dec_v & dec_to;
-  kept_clr := res = 2;
+  kept_clr := tres = 2;
   for w : wr_t do
     ev[w].v := false; ev[w].sf := false; ev[w].sk := false; ev[w].cf := false; ev[w].ck := false;
   end;
-  if res > 0 then ev[WR_RES].v := true; ev[WR_RES].cf := true; ev[WR_RES].ck := res = 2; endif;
+  if tres > 0 then ev[WR_RES].v := true; ev[WR_RES].cf := true; ev[WR_RES].ck := tres = 2; endif;
   if upd_v & !upd_send then ev[WR_FRZ].v := true; ev[WR_FRZ].sf := true; endif;
   if dec_v & dec_to then ev[WR_TMO].v := true; ev[WR_TMO].sf := true; ev[WR_TMO].sk := true; endif;
 
@@ -391,50 +520,69 @@ begin
     endif;
   end;
 
-  -- lookup result (stage 2): apply what is presented this cycle
+  -- lookup result: registers, checked against the entry of the request cycle
   if l2.v then
-    out_diff := l2.diff;
-    out_port := l2.port;
-    if upd_v & upd_send then out_diff := cnt_add(out_diff, 1); out_port := upd_port; endif;
-    if dec_v then out_diff := cnt_sub(out_diff, 1); endif;
-    if frz_set then out_frozen := true; elsif frz_clr then out_frozen := false; else out_frozen := l2.frozen; endif;
-    if kept_set then out_kept := true; elsif kept_clr then out_kept := false; else out_kept := l2.kept; endif;
-    busy := out_diff != 0 | out_kept;
-    assert out_diff = g_out "lookup count differs from the outstanding packets";
-    assert out_frozen = g_frozen "lookup frozen bit wrong";
-    assert out_kept = g_kept "lookup kept pin wrong";
-    if busy then
-      assert out_port = g_pin "lookup port differs from the pin";
+    assert l2.diff = gs2.out "lookup count differs from the request cycle";
+    assert l2.frozen = gs2.frozen "lookup frozen bit differs from the request cycle";
+    assert l2.busy = gs2.busy "lookup busy bit differs from the request cycle";
+    if l2.busy then
+      assert l2.port = gs2.pin "lookup port differs from the pin of the request cycle";
     endif;
   endif;
 
-  ---------------- tracker allocation
-  if fresh < IDS then
-    id_ok := true; id_next := fresh; gen_next := 0;
-  elsif fcnt > 0 then
-    id_ok := true; id_next := fifo[0].id; gen_next := fifo[0].gen;
-  else
-    id_ok := false;
+  ---------------- dispatch decision on the lookup result
+  -- own updates that the lookup left out: the one presented now and the one
+  -- of the cycle before, each where the flows matched, the newer send winning
+  send_now := false; freeze_now := false; take := false; own_entry := true;
+  if l2.v then
+    fwd_send := (same1 & hupd.v & hupd.send) | fwd2.send;
+    if fwd_send then
+      if same1 & hupd.v & hupd.send then fwd_port := hupd.port; else fwd_port := fwd2.port; endif;
+    endif;
+    v_busy := l2.busy | fwd_send;
+    if fwd_send then v_port := fwd_port; elsif l2.busy then v_port := l2.port; endif;
+    v_frozen := l2.frozen | (same1 & hupd.v & !hupd.send) | fwd2.frz;
+
+    -- the entry of the request cycle with the own updates since
+    e_busy := gs2.busy | gs2.own_send;
+    if gs2.own_send then e_port := gs2.own_port; elsif e_busy then e_port := gs2.pin; endif;
+    e_frozen := gs2.frozen | gs2.own_frz;
+    assert v_busy = e_busy "forwarded busy bit misses an own update";
+    assert v_frozen = e_frozen "forwarded frozen bit misses an own update";
+    if v_busy then
+      assert v_port = e_port "forwarded port misses an own update";
+    endif;
   endif;
 
-  -- dispatch decision on the lookup result
-  send_now := false; freeze_now := false; take := false;
-  if MODE_TABLE then id_ok := g_out < IDS; endif;
+  ---------------- tracker allocation: the offered ID
+  if MODE_TABLE then
+    id_ok := g_out < IDS;
+  else
+    id_ok := ocnt > 0;
+    if id_ok then
+      id_next := offer[0].id; gen_next := offer[0].gen; fresh_next := offer[0].fresh;
+    endif;
+  endif;
+
   if !MODE_TABLE & tk & id_ok then
     send_now := true;
     take := true;
     send_port := 0;
   endif;
   if l2.v then
-    if out_frozen then
-      -- FROZEN_DROP
-    elsif busy & pindown then
-      freeze_now := true;
+    pin_down := v_busy & pindown;
+    if v_frozen | pin_down then
+      -- FROZEN_DROP or PIN_DOWN_DROP; the latter freezes the entry
+      freeze_now := pin_down;
     elsif id_ok then
       send_now := true;
       take := true;
-      if busy then send_port := out_port; else send_port := choice; endif;
+      if v_busy then send_port := v_port; else send_port := choice; endif;
     endif;
+  elsif c3 = 2 then
+    -- a choice of another entry, sent on port 1 or dropped on its own lookup
+    own_entry := false;
+    if pindown then freeze_now := true; else send_now := true; send_port := 1; endif;
   endif;
 
   ---------------- free pipeline stage 1
@@ -447,7 +595,7 @@ begin
     -- live: handed out, and the record holds the freed generation; the
     -- record of an ID not yet handed out is garbage and never read
     if f1_hold then fg_word := f1_hold_fg; elsif fw.v then fg_word := fw.word; else fg_word := rd_fg; endif;
-    match := f1.id < fresh;
+    match := handed_out(f1.id);
     if match then
       if f1_hold then
         eff_gen := f1_gen;
@@ -515,128 +663,217 @@ begin
 
 
   ---------------- state updates at the clock edge
-  -- flow table RMW stages: write and forward
-  if u1.v & u1.send then
-    if uw.v then base_sent := uw.val; base_port := uw.port;
-    else base_sent := du_rd_sent; base_port := du_rd_port; endif;
-    n_sent := cnt_add(base_sent, 1);
-    n_port := u1.port;
-  endif;
-  if d1 then
-    if dw.v then base_ret := dw.val; else base_ret := ad_rd; endif;
-    n_ret := cnt_add(base_ret, 1);
-  endif;
-
-  -- lookup stage 1 to stage 2
-  if l1 then
-    if uw.v then base_sent := uw.val; base_port := uw.port;
-    else base_sent := dl_rd_sent; base_port := dl_rd_port; endif;
-    if dw.v then base_ret := dw.val; else base_ret := al_rd; endif;
-    l2.diff := cnt_sub(base_sent, base_ret);
-    l2.port := base_port;
-    if u1.v & u1.send then l2.diff := cnt_add(l2.diff, 1); l2.port := u1.port; endif;
-    if upd_v & upd_send then l2.diff := cnt_add(l2.diff, 1); l2.port := upd_port; endif;
-    if d1 then l2.diff := cnt_sub(l2.diff, 1); endif;
-    if dec_v then l2.diff := cnt_sub(l2.diff, 1); endif;
-    -- flags: the banks with their last writes, the writes of this cycle in
-    -- writer order, then the events presented this cycle
-    lk_flags.f := false; lk_flags.k := false;
-    for b : wr_t do
-      if pw[b].v then wbit := pw[b].val; else wbit := bank_rd[b][RD_LK]; endif;
-      lk_flags := flags_xor(lk_flags, wbit);
-    end;
-    for w : wr_t do
-      if w1[w].v then lk_flags := flags_apply(lk_flags, w1[w]); endif;
-    end;
-    if frz_set then l2.frozen := true; elsif frz_clr then l2.frozen := false; else l2.frozen := lk_flags.f; endif;
-    if kept_set then l2.kept := true; elsif kept_clr then l2.kept := false; else l2.kept := lk_flags.k; endif;
-    l2.v := true;
-  else
-    l2.v := false;
-    undefine l2.diff; undefine l2.port; undefine l2.frozen; undefine l2.kept;
-  endif;
-
-  -- RAM reads issued this cycle see the old contents
-  -- read data that no stage uses next cycle is dropped from the state
-  if lk then
-    dl_rd_sent := dl_sent; dl_rd_port := dl_port; al_rd := al_ret;
-  else
-    undefine dl_rd_sent; undefine dl_rd_port; undefine al_rd;
-  endif;
-  for b : wr_t do
-    for r : rd_t do
-      if r = RD_LK then
-        if lk then bank_rd[b][r] := bank[b]; else undefine bank_rd[b][r]; endif;
-      else
-        if ev[r].v then bank_rd[b][r] := bank[b]; else undefine bank_rd[b][r]; endif;
-      endif;
-    end;
-  end;
-  l1 := lk;
-  if upd_v & upd_send then
-    du_rd_sent := du_sent; du_rd_port := du_port;
-  else
-    undefine du_rd_sent; undefine du_rd_port;
-  endif;
-  if dec_v then
-    ad_rd := ad_ret;
-  else
-    undefine ad_rd;
-  endif;
-
-  -- RAM writes and the forwarding registers
-  if u1.v & u1.send then
-    dl_sent := n_sent; dl_port := n_port; du_sent := n_sent; du_port := n_port;
-    uw.v := true; uw.val := n_sent; uw.port := n_port;
-  else
-    uw.v := false; undefine uw.val; undefine uw.port;
-  endif;
-  if d1 then
-    ad_ret := n_ret; al_ret := n_ret;
-    dw.v := true; dw.val := n_ret;
-  else
-    dw.v := false; undefine dw.val;
-  endif;
-  u1.v := upd_v;
-  undefine u1.send; undefine u1.port;
-  if upd_v then
-    u1.send := upd_send;
-    if upd_send then u1.port := upd_port; endif;
-  endif;
-  d1 := dec_v;
-  for w : wr_t do
-    if w1[w].v then
-      bank[w] := wnew[w];
-      pw[w].v := true; pw[w].val := wnew[w];
-    else
-      pw[w].v := false; undefine pw[w].val;
+  if MODE_TABLE then
+    -- flow table RMW stages: write and forward
+    if u1.v & u1.send then
+      if uw.v then base_sent := uw.val; base_port := uw.port;
+      else base_sent := du_rd_sent; base_port := du_rd_port; endif;
+      n_sent := cnt_add(base_sent, 1);
+      n_port := u1.port;
     endif;
-    w1[w] := ev[w];
-    if !ev[w].v then undefine w1[w].sf; undefine w1[w].sk; undefine w1[w].cf; undefine w1[w].ck; endif;
-  end;
+    if d1 then
+      if dw.v then base_ret := dw.val; else base_ret := ad_rd; endif;
+      n_ret := cnt_add(base_ret, 1);
+    endif;
 
-  -- dispatch registers its update
+    -- lookup stage 1 to stage 2: RAM data with the writes it missed and
+    -- every registered event since the read
+    if l1 then
+      if uw.v then base_sent := uw.val; base_port := uw.port;
+      else base_sent := dl_rd_sent; base_port := dl_rd_port; endif;
+      if dw.v then base_ret := dw.val; else base_ret := al_rd; endif;
+      l2.diff := cnt_sub(base_sent, base_ret);
+      l2.port := base_port;
+      if u1.v & u1.send then l2.diff := cnt_add(l2.diff, 1); l2.port := u1.port; endif;
+      if upd_v & upd_send then l2.diff := cnt_add(l2.diff, 1); l2.port := upd_port; endif;
+      if d1 then l2.diff := cnt_sub(l2.diff, 1); endif;
+      if dec_v then l2.diff := cnt_sub(l2.diff, 1); endif;
+      -- flags: the banks with their last writes, the writes of this cycle in
+      -- writer order, then the events of this cycle
+      lk_flags.f := false; lk_flags.k := false;
+      for b : wr_t do
+        if pw[b].v then wbit := pw[b].val; else wbit := bank_rd[b][RD_LK]; endif;
+        lk_flags := flags_xor(lk_flags, wbit);
+      end;
+      for w : wr_t do
+        if w1[w].v then lk_flags := flags_apply(lk_flags, w1[w]); endif;
+      end;
+      if frz_set then l2.frozen := true; elsif frz_clr then l2.frozen := false; else l2.frozen := lk_flags.f; endif;
+      if kept_set then l1_kept := true; elsif kept_clr then l1_kept := false; else l1_kept := lk_flags.k; endif;
+      l2.busy := l2.diff != 0 | l1_kept;
+      -- the port of an idle entry is never used
+      if !l2.busy then undefine l2.port; endif;
+      l2.v := true;
+      gs2 := gs1;
+    else
+      l2.v := false;
+      undefine l2.diff; undefine l2.port; undefine l2.frozen; undefine l2.busy;
+      undefine gs2;
+    endif;
+
+    -- RAM reads issued this cycle see the old contents
+    -- read data that no stage uses next cycle is dropped from the state
+    if lk = 1 then
+      dl_rd_sent := dl_sent; dl_rd_port := dl_port; al_rd := al_ret;
+      -- ghost: the entry as of this cycle
+      gs1.out := g_out; gs1.frozen := g_frozen; gs1.busy := g_out > 0 | g_kept;
+      if gs1.busy then gs1.pin := g_pin; else undefine gs1.pin; endif;
+      gs1.own_send := false; undefine gs1.own_port; gs1.own_frz := false;
+    else
+      undefine dl_rd_sent; undefine dl_rd_port; undefine al_rd;
+      undefine gs1;
+    endif;
+    for b : wr_t do
+      for r : rd_t do
+        if r = RD_LK then
+          if lk = 1 then bank_rd[b][r] := bank[b]; else undefine bank_rd[b][r]; endif;
+        else
+          if ev[r].v then bank_rd[b][r] := bank[b]; else undefine bank_rd[b][r]; endif;
+        endif;
+      end;
+    end;
+    l1 := lk = 1;
+    if upd_v & upd_send then
+      du_rd_sent := du_sent; du_rd_port := du_port;
+    else
+      undefine du_rd_sent; undefine du_rd_port;
+    endif;
+    if dec_v then
+      ad_rd := ad_ret;
+    else
+      undefine ad_rd;
+    endif;
+
+    -- RAM writes and the forwarding registers
+    if u1.v & u1.send then
+      dl_sent := n_sent; dl_port := n_port; du_sent := n_sent; du_port := n_port;
+      uw.v := true; uw.val := n_sent; uw.port := n_port;
+    else
+      uw.v := false; undefine uw.val; undefine uw.port;
+    endif;
+    if d1 then
+      ad_ret := n_ret; al_ret := n_ret;
+      dw.v := true; dw.val := n_ret;
+    else
+      dw.v := false; undefine dw.val;
+    endif;
+    u1 := tupd;
+    d1 := dec_v;
+    for w : wr_t do
+      if w1[w].v then
+        bank[w] := wnew[w];
+        pw[w].v := true; pw[w].val := wnew[w];
+      else
+        pw[w].v := false; undefine pw[w].val;
+      endif;
+      w1[w] := ev[w];
+      if !ev[w].v then undefine w1[w].sf; undefine w1[w].sk; undefine w1[w].cf; undefine w1[w].ck; endif;
+    end;
+
+    -- Adding one value to every stored count changes no difference the
+    -- table forms, so states that differ so are merged by keeping the
+    -- returned count at zero.
+    assert ad_ret = al_ret "returned count copies differ";
+    shift := al_ret;
+    dl_sent := cnt_sub(dl_sent, shift); du_sent := cnt_sub(du_sent, shift);
+    ad_ret := 0; al_ret := 0;
+    if !isundefined(du_rd_sent) then du_rd_sent := cnt_sub(du_rd_sent, shift); endif;
+    if !isundefined(dl_rd_sent) then dl_rd_sent := cnt_sub(dl_rd_sent, shift); endif;
+    if !isundefined(ad_rd) then ad_rd := cnt_sub(ad_rd, shift); endif;
+    if !isundefined(al_rd) then al_rd := cnt_sub(al_rd, shift); endif;
+    if uw.v then uw.val := cnt_sub(uw.val, shift); endif;
+    if dw.v then dw.val := cnt_sub(dw.val, shift); endif;
+
+    -- port registers; the updates of another entry go elsewhere
+    tupd.v := hupd.v & hupd.a;
+    undefine tupd.send; undefine tupd.port;
+    if tupd.v then
+      tupd.send := hupd.send;
+      if hupd.send then tupd.port := hupd.port; endif;
+    endif;
+    tdec.v := pdec_v;
+    if pdec_v then tdec.timeout := pdec_to; else undefine tdec.timeout; endif;
+    tres := res;
+  endif;
+
+  -- dispatch: flows of the choice in S3 compared with those in S2 and S1,
+  -- and the update presented now kept where the compare with S1 matched
+  fwd2.send := same2 & hupd.v & hupd.send;
+  fwd2.frz := same2 & hupd.v & !hupd.send;
+  if fwd2.send then fwd2.port := hupd.port; else undefine fwd2.port; endif;
+  -- compares that no lookup of the entry uses are dropped from the state
+  same1 := c2 = 1 & c3 = c2;
+  same2 := lk = 1 & c3 = lk;
+  c3 := c2;
+  c2 := lk;
   hupd.v := send_now | freeze_now;
+  if hupd.v then hupd.a := own_entry; else undefine hupd.a; endif;
   if send_now then hupd.send := true; hupd.port := send_port;
   elsif freeze_now then hupd.send := false; undefine hupd.port;
   else undefine hupd.send; undefine hupd.port; endif;
 
-  -- tracker: the record and scan writes of the last allocation, then the
-  -- allocation of this cycle
+  -- tracker: the record and scan writes of the last allocation, the take of
+  -- this cycle, then the refill of the offer queue
   if aprev.v then
     rgen[aprev.id] := aprev.gen;
     sgen[aprev.id] := aprev.gen;
+    if aprev.fresh then handed := handed + 1; endif;
   endif;
-  aprev2 := aprev;
-  fifo_pop := false;
+  aprev2.v := aprev.v;
+  if aprev.v then aprev2.id := aprev.id; aprev2.gen := aprev.gen;
+  else undefine aprev2.id; undefine aprev2.gen; endif;
   if take & !MODE_TABLE then
     assert !g_live[id_next] "ID handed out while live";
+    assert g_gen[id_next] = gen_next "ID handed out with a generation that is not current";
     g_live[id_next] := true;
-    g_gen[id_next] := gen_next;
-    if fresh < IDS then fresh := fresh + 1; else fifo_pop := true; endif;
-    aprev.v := true; aprev.id := id_next; aprev.gen := gen_next;
+    g_handed[id_next] := true;
+    aprev.v := true; aprev.id := id_next; aprev.gen := gen_next; aprev.fresh := fresh_next;
   else
-    aprev.v := false; undefine aprev.id; undefine aprev.gen;
+    aprev.v := false; undefine aprev.id; undefine aprev.gen; undefine aprev.fresh;
+  endif;
+
+  -- offer queue: refilled whenever it has a free place, and shifted by a
+  -- take; places beyond the count hold nothing
+  if !MODE_TABLE then
+    fresh_valid := fresh < IDS;
+    fill := ocnt != OFFER & (fresh_valid | fcnt > 0);
+    if fill then
+      if fresh_valid then
+        source.id := fresh; source.gen := 0; source.fresh := true;
+      else
+        source.id := fifo[0].id; source.gen := fifo[0].gen; source.fresh := false;
+      endif;
+    endif;
+    ocnt_next := ocnt + (fill ? 1 : 0) - (take ? 1 : 0);
+    undefine offer_next;
+    if fill then offer_next[1] := source; elsif ocnt = 2 then offer_next[1] := offer[1]; endif;
+    if take then
+      if ocnt = 1 then
+        if fill then offer_next[0] := source; endif;
+      else
+        offer_next[0] := offer[1];
+      endif;
+    else
+      if ocnt = 0 then
+        if fill then offer_next[0] := source; endif;
+      else
+        offer_next[0] := offer[0];
+      endif;
+    endif;
+    for k : 0..OFFER-1 do
+      if k >= ocnt_next then undefine offer_next[k]; endif;
+    end;
+    offer := offer_next;
+    ocnt := ocnt_next;
+    if fill then
+      if fresh_valid then
+        fresh := fresh + 1;
+      else
+        for k : 0..IDS-2 do fifo[k] := fifo[k+1]; end;
+        undefine fifo[IDS-1];
+        fcnt := fcnt - 1;
+      endif;
+    endif;
   endif;
 
   -- event queue
@@ -647,12 +884,8 @@ begin
   endif;
   if flush_ack then ackbuf := 0; endif;
 
-  -- free
+  -- free: the ID goes back to the recycled queue with its generation advanced
   dec.v := false; undefine dec.timeout;
-  if dsel > 0 then
-    dec.v := true;
-    dec.timeout := dsel = 2;
-  endif;
   if f1.v & complete then
     if free_now then
       fg_new := fg_word;
@@ -660,12 +893,6 @@ begin
       fg := fg_new;
       g_live[f1.id] := false;
       g_gen[f1.id] := (f1.gen + 1) % GENS;
-      if fifo_pop then
-        for k : 0..IDS-2 do fifo[k] := fifo[k+1]; end;
-        undefine fifo[IDS-1];
-        fcnt := fcnt - 1;
-        fifo_pop := false;
-      endif;
       fifo[fcnt].id := f1.id;
       fifo[fcnt].gen := (f1.gen + 1) % GENS;
       fcnt := fcnt + 1;
@@ -673,11 +900,6 @@ begin
       dec.timeout := f1.kind = K_TMO;
       if f1.kind = K_ACK then ackbuf := ackbuf + 1; endif;
     endif;
-  endif;
-  if fifo_pop then
-    for k : 0..IDS-2 do fifo[k] := fifo[k+1]; end;
-    undefine fifo[IDS-1];
-    fcnt := fcnt - 1;
   endif;
 
   -- f1 register
@@ -750,7 +972,7 @@ begin
       for r : rd_t do undefine bank_rd[b][r]; end;
     endif;
   end;
-  if !lk & !ev[WR_RES].v & !ev[WR_FRZ].v & !ev[WR_TMO].v then
+  if lk != 1 & !ev[WR_RES].v & !ev[WR_FRZ].v & !ev[WR_TMO].v then
     for b : wr_t do pw[b].v := false; undefine pw[b].val; end;
   endif;
   normalize_banks();
@@ -778,4 +1000,40 @@ invariant "flow count follows the live IDs"
   !MODE_TABLE -> g_out + (hupd.v & hupd.send ? 1 : 0) = live_ids() + (dec.v ? 1 : 0);
 
 invariant "pool accounting"
-  live_ids() + fcnt + (IDS - fresh) = IDS;
+  live_ids() + fcnt + ocnt + (IDS - fresh) = IDS;
+
+-- every ID is fresh, offered, queued for reuse or live, and only one of these
+function places(i : id_t) : 0..4;
+var c : 0..4;
+begin
+  c := 0;
+  if i >= fresh then c := c + 1; endif;
+  for k : 0..OFFER-1 do
+    if k < ocnt then
+      if offer[k].id = i then c := c + 1; endif;
+    endif;
+  end;
+  for k : 0..IDS-1 do
+    if k < fcnt then
+      if fifo[k].id = i then c := c + 1; endif;
+    endif;
+  end;
+  if g_live[i] then c := c + 1; endif;
+  return c;
+end;
+
+invariant "every ID held in exactly one place"
+  forall i : id_t do
+    places(i) = 1
+  end;
+
+invariant "offered IDs carry their current generation and origin"
+  forall k : 0..OFFER-1 do
+    k < ocnt -> (offer[k].gen = g_gen[offer[k].id] & offer[k].fresh = !g_handed[offer[k].id])
+  end;
+
+invariant "delayed count of fresh IDs taken"
+  handed <= fresh
+  & forall i : id_t do
+      g_handed[i] = (i < handed | (aprev.v & aprev.fresh & i = handed))
+    end;

@@ -271,10 +271,9 @@ input, fanout buffers included.
 Murphi models
 -------------
 
-Three protocols were model-checked with Rumur before and while the RTL was
-written, at the smallest sizes at which requests collide. ``make model`` runs
-them (``model/model.mk``); each file holds two parts that are checked as
-separate runs.
+Three protocols are model-checked with Rumur at the smallest sizes at which
+requests collide. ``make model`` runs them (``model/model.mk``); each file
+holds two parts that are checked as separate runs.
 
 =========  =====================================================  ===========
 Run        Content                                                States
@@ -289,25 +288,46 @@ order      ordered flows: one entry shared by two aliasing        31,826
            three packets, acks in any order, timeouts of packets
            still in the fabric, port down, resume with and
            without re-pin
-table      brg_ord_tbl cycle by cycle, one entry hit by every      90,288
-           access, counts wrapping at 4, flags in three XOR
-           banks with their copies and forwarding
-tracker    brg_e2e free pipeline cycle by cycle: two IDs in one   299,237
-           freed-generation word, two generations, allocation
-           with delayed record writes, ack intake, scanner with
-           its candidate queue, event stall, flow count
+table      brg_ord_tbl and the dispatch cycle by cycle: one       466,318
+           entry hit by every table access, choices of a second
+           entry in the dispatch while the entry is idle, two
+           IDs, two ports, counts wrapping at 4, events
+           registered at the ports, flags in three XOR banks
+           with their copies and forwarding, the lookup answered
+           from registers, and the dispatch forwarding its own
+           updates of the two cycles after the request where the
+           flows match
+tracker    brg_e2e free pipeline cycle by cycle: three IDs in     903,553
+           one freed-generation word, two generations, the
+           two-entry offer queue refilled from the fresh
+           counter and the recycled queue, the fresh IDs taken
+           counted a cycle late, delayed record writes, ack
+           intake, scanner with its candidate queue, event
+           stall, flow count
 =========  =====================================================  ===========
 
 Every run explores its whole state space without an error. On a loaded
-eight-core machine with two threads the runs took 55, 1, 64 and 158 seconds.
+eight-core machine with two threads the runs took 39 seconds, under 1 second,
+78 seconds and 70 seconds. Copies of the pipeline model with one fault each,
+which are not kept in the tree, stop with an error. In the table run these
+faults are an older forwarded update left out, an update forwarded without
+the compare of flows or with the wrong stage compared, a registered update
+or resume missing from the lookup, and a freeze not forwarded. In the tracker
+run the fault is fresh IDs counted on refill instead of on take.
 
 Checks: credits never negative (every range is checked) and conserved once a
 direction is initialized, no data accepted under a stale credit view, framing
 (a head only outside a packet, a tail only inside one), restarts bounded by the
 outside events, both directions eventually running (liveness), ordered
 delivery per flow, the flow count equal to the live IDs, the pin held while
-busy, no ID freed twice or with a stale generation, lookup results equal to a
-model that applies every event atomically, and no deadlock.
+busy, no packet sent after a pin-down drop froze its flow and before a resume,
+every lookup result equal to the entry as it stood in the request cycle in a
+model that applies every event atomically at the flow table ports, the view
+of the dispatch equal to that entry with the updates the dispatch presented
+since the request, every ID in exactly one place (not yet offered, offered,
+waiting for reuse or live), offered IDs carrying their current generation,
+the count of fresh IDs taken one cycle behind the takes, no ID freed twice or
+with a stale generation, and no deadlock.
 
 What the models leave out:
 
@@ -318,19 +338,37 @@ What the models leave out:
   cycles is longer than the round trip).
 - The order model has one flow table entry and three packets per run.
 - The pipeline model is split: the table part takes decrements chosen freely
-  while packets are outstanding, and the tracker part takes allocations chosen
-  freely; the tracker part checks that decrements never exceed the packets
-  outstanding, which the table part assumes. The tracker part has one cookie
-  per ACK event and a one-entry candidate queue (seven and four in the RTL) to
-  keep the run short. An ack pair arrives only when the intake register is
-  empty, and the flit queue ahead of it is not modelled.
+  while packets are outstanding, and in the tracker part the dispatch takes
+  the offered ID in cycles chosen freely. The tracker part checks that
+  decrements never exceed the packets outstanding, which the table part
+  assumes. The tracker part has one cookie per ACK event, a one-entry
+  candidate queue and a one-entry event queue (seven, four and two in the
+  RTL) to keep the run short. An ack pair arrives only when the intake
+  register is empty, and the flit queue ahead of it is not modelled. The
+  recycled queue is modelled as a queue whose pushes can be popped in the
+  next cycle, and the registered count of free IDs (``o_ids_free``) is not
+  modelled.
 - The table part has one flow table entry, so the other 31 lanes of a flag
   word are not exercised. That a flag write keeps them rests on the word
   forwarding, which the unit tests ord_alias (flows 0 and 7) and
-  ord_flag_word (four flows of one word) reach.
+  ord_flag_word (four flows of one word) reach. Choices of a second entry
+  pass through the dispatch, so that its compare of flows is exercised, but
+  their table accesses are not modelled. They are sent on one port or
+  dropped, and the flow table is taken to keep their updates off the entry.
+  They are made only while the entry has no packet outstanding and is
+  neither frozen nor kept, so a compare that matches wrongly is seen against
+  an idle entry and the own updates of the two cycles after the choice, but
+  not against an entry that is already busy or frozen. With such choices in
+  every cycle the table run explored 1,547,898 states in 7.2 minutes.
+- In the table part a choice that fails or is killed is modelled as a cycle
+  without a lookup, because a lookup changes no state. A decrement may arrive
+  in the cycle in which the update it follows reaches the flow table, a cycle
+  earlier than the tracker can free the ID.
 - In the table part, states that differ only by one flag bit complemented in
   two banks (with their read data) are merged, because every reader and
-  writer uses only XORs of the banks. In both parts, read data and
+  writer uses only XORs of the banks, and the counts are kept relative to the
+  returned count, because adding one value to every stored count changes no
+  difference the table forms. In both parts, read data and
   forwarding registers that no stage uses in the next cycle are dropped from
   the state.
 
