@@ -197,9 +197,8 @@ Dispatch pipeline
 =======  =================================================================
 Stage    Action
 =======  =================================================================
-S0       Round-robin over the class heads of each stream whose path can
-         proceed, then a choice of stream. The head is taken from its
-         queue.
+S0       Round-robin over the 16 stream and class heads whose path can
+         proceed. The head is taken from its queue.
 S1       Flow lookup request for an ordered packet (result in S3) and port
          choice request with VC and flit count (result in S2).
 S2       Port check: which ports can take the packet in S3, and the port
@@ -216,18 +215,7 @@ tag, or it is unordered, an ID was offered in the previous cycle and some port
 that is up showed room for it in the previous cycle. The engine prediction
 assumes that the choice of the same stream in S2 or S3, if any, is sent.
 Choices of one stream are at least two cycles apart, so the two streams
-alternate at full rate. When both streams have a head that can proceed, the
-stream not granted last is chosen.
-
-Each stream has its own round-robin pointer over its eight classes and takes
-its heads in three levels of preference. First come ordered heads whose class
-has an ordered head on the other stream, which waits for them. Next come heads
-that are not behind, and last all others. A head is behind when it is ordered
-and its flow is that of the ordered choice of the other stream in S1 with more
-than one flit. It would be pinned to the port that the other engine starts to
-read in the cycle of its decision, and fail. The first level is used in at
-most every other grant of a stream while other heads of that stream can
-proceed, so that it cannot hold them back.
+alternate at full rate.
 
 S2 checks every port against the state that the decision of S3 in the same
 cycle leaves behind. A port is usable when it is up, has room for the whole
@@ -237,13 +225,6 @@ the next cycle, counting the packet that S3 starts on that engine. The port is
 the one from brg_adapt, or, when that port is not usable, the next usable port
 after it in port order. The usable flags of all ports and this port are
 registered for S3.
-
-Dispatch keeps the flows and ports of its last eight ordered sends, taken from
-the flow table update register. An ordered choice in S1 whose flow is among
-them is likely to be pinned to the port of the newest of them. The choice in
-S2, which is of the other stream, then takes another usable port when there is
-one, so that its engine does not hold that port when the choice in S1 is
-decided.
 
 In S3 a packet is sent when its engine is free (idle, or reading its last flit
 this cycle), an ID is offered, and its port was found usable in S2 and is still
@@ -330,33 +311,32 @@ Test (``unit/host_tx``)        Traffic                    Dispatches
 =============================  =========================  ==========
 throughput 1                   unordered                  1,000
 throughput_one_class 1         unordered, one class       1,000
-throughput_ordered 1           half ordered, ack in the   999
+throughput_ordered 1           half ordered, ack in the   981
                                cycle of the update
-throughput_ordered_ack4 1      the same, ack 4 cycles     999
+throughput_ordered 10          the same, seed 10          959
+throughput_ordered_ack4 1      the same, ack 4 cycles     981
                                after the update
-throughput_ordered_ack16 1     the same, ack 16 cycles    997
+throughput_ordered_ack16 1     the same, ack 16 cycles    946
                                after the update
+throughput_ordered_ack16 5     the same, seed 5           958
 =============================  =========================  ==========
 
-Rate is lost when the next packet of an ordered flow comes from the other
-stream and its pinned port is held by the other engine at its decision. The
-choice then fails and its class is rewound. Head selection and the port check
-avoid this for the flow of the other stream's previous choice and for the
-ports of recent sends (see Dispatch pipeline), but not when two flows pinned
-to one port follow each other. The figures above count the rest. Over seeds
-1 to 12 the three ordered tests give 995 to 1,000, 995 to 1,000 and 992 to
-998.
+With ordered packets, rate is lost when the next packet of an ordered flow
+comes from the other stream and its pinned port is held by the other engine at
+its decision, so that the choice fails and its class is rewound, and because
+one round-robin pointer over the 16 heads lets each stream take its lowest
+eligible class first, so that an ordered head the other stream waits for can
+stay behind. A per-stream pointer with a preference for such heads and a port
+preference away from recently pinned ports gave 992 to 1,000 over twelve
+seeds, but lengthened the path from the S1 register through head selection
+into the class queues, which then failed by 94 ps in the full-design
+synthesis, so it was not kept.
 
 Design decisions
 ----------------
 
 * The order FIFO of stream numbers is kept as per-class order tags, which give
   the same order with one compare per head.
-* Each stream has its own selection pointer. With one pointer over the 16
-  heads, every grant of one stream moved it past the classes of the other, so
-  each stream took its lowest eligible class first, and an ordered head that
-  the other stream waited for could stay behind the lower classes for many
-  grants.
 * Space is reserved per packet at admission rather than per flit, so a host
   that keeps to the room bits sees tready low inside a packet only in the
   header cycle, and a host that ignores them waits at a first beat. It is
@@ -463,15 +443,11 @@ fresh-slot counter into its recycled-slot RAM, 813 ps. The full design has not
 been synthesized again since.
 
 The enqueue register adds one cycle to the latency of the unit. ``make synth
-UNIT=brg_host_tx`` now gives 107,173 cells, 26,658 um2 and 44
-fakeregfile_128x64 macros. The worst slack after fanout repair is 275 ps, on
-the path from ``i_egr_room`` to the room hint of head selection. Before
-fanout repair the worst path, from ``i_flow_lk_port`` through the decision
-and the engine start to the freed-slot register, has 86 ps. Head selection
-with its per-stream pointers and preference levels has 322 ps from the flow
-of the choice in S1 to the speculative order tags. ``i_run`` gates only the
-grant of head selection, because with it at the head of the request logic the
-input had 123 ps.
+UNIT=brg_host_tx`` now gives 105,656 cells, 26,514 um2 and 44
+fakeregfile_128x64 macros. The worst slack after fanout repair is 197 ps, on
+the path from ``i_port_down`` to the room hint of head selection. Before
+fanout repair the worst path, from ``i_port_down`` through the decision and
+the engine start to the freed-slot register, has -9 ps.
 
 Verification
 ------------

@@ -66,9 +66,10 @@ module brg_host_tx_dispatch
     input  logic                                              i_evt_ready
 );
 
+  localparam int NUM_HEADS = NUM_STREAMS * NUM_CLASSES;
+  localparam int HEAD_W = $clog2(NUM_HEADS);
   localparam logic [ORD_SEQ_W-1:0] SEQ_ONE = ORD_SEQ_W'(1);
   localparam int PORT_IDX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
-  localparam int NUM_RECENT = 8;
 
   // order tags
   logic [NUM_CLASSES-1:0][ORD_SEQ_W-1:0] seq_alloc_r;
@@ -80,23 +81,13 @@ module brg_host_tx_dispatch
 
   // selection
   logic [NUM_STREAMS-1:0] engine_ok_pred;
-  logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] head_ordered;
-  logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] head_req;
-  logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] head_behind;
-  logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] head_clear;
-  logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] head_urgent;
-  logic [NUM_STREAMS-1:0] urgent_used;
-  logic [NUM_STREAMS-1:0] urgent_skip_r;
-  logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] sel_req;
-  // the arbiter indices are used, their one-hot grants are not
+  logic [NUM_HEADS-1:0] sel_req;
+  // the arbiter index is used, its one-hot grant is not
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] sel_grant;
+  logic [NUM_HEADS-1:0] sel_grant;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [NUM_STREAMS-1:0][CLASS_W-1:0] sel_cls;
-  logic [NUM_STREAMS-1:0] sel_any;
-  logic [STREAM_W-1:0] sel_stream;
+  logic [HEAD_W-1:0] sel_idx;
   logic sel_valid;
-  logic [STREAM_W-1:0] last_stream_r;
   cand_t s0;
   cand_t s1_r;
   cand_t s2_r;
@@ -112,13 +103,6 @@ module brg_host_tx_dispatch
   logic y_blocks;
   logic [NUM_PORTS-1:0] other_busy;
   logic [NUM_PORTS-1:0] usable;
-  logic [NUM_RECENT-1:0] recent_valid_r;
-  logic [NUM_RECENT-1:0][FLOW_W-1:0] recent_flow_r;
-  logic [NUM_RECENT-1:0][PORT_W-1:0] recent_port_r;
-  logic hint_valid;
-  logic [PORT_W-1:0] hint_port;
-  logic [NUM_PORTS-1:0] usable_pref;
-  logic [NUM_PORTS-1:0] pick_mask;
   logic pick_valid;
   logic [PORT_W-1:0] pick_port;
   logic [NUM_PORTS-1:0] usable_r;
@@ -216,78 +200,30 @@ module brg_host_tx_dispatch
           path_ok = id_hint_r &&
               (room_hint_r[i_head_desc[s][c].rsp] >= 8'(i_head_desc[s][c].flits));
         end
-        head_ordered[s][c] = i_head_valid[s][c] && i_head_desc[s][c].ordered;
-        head_req[s][c] = i_head_valid[s][c] && path_ok &&
+        sel_req[s*NUM_CLASSES+c] = i_run && i_head_valid[s][c] && path_ok &&
             engine_ok_pred[s] && !(s1_r.valid && s1_r.stream == STREAM_W'(s)) &&
             !(fail_r && fail_cls_r == CLASS_W'(c));
-        head_behind[s][c] = i_head_desc[s][c].ordered && s1_r.valid && s1_r.desc.ordered &&
-            (s1_r.desc.flits != FLITS_W'(1)) &&
-            (i_head_desc[s][c].flow[FLOW_W-1:0] == s1_r.desc.flow[FLOW_W-1:0]);
       end
     end
   end
 
-  // Selection order within a stream. An ordered head that the other stream's
-  // ordered head of its class waits for goes first, but at most in every other
-  // grant of its stream while other heads wait. An ordered head of the flow the
-  // other stream chose in the previous cycle goes last, because it would be
-  // pinned to the port that the other engine is then reading and fail in S3.
-  always_comb begin
-    for (int s = 0; s < NUM_STREAMS; s++) begin
-      head_clear[s]  = head_req[s] & ~head_behind[s];
-      head_urgent[s] = head_clear[s] & head_ordered[s] & head_ordered[NUM_STREAMS-1-s];
-      if (urgent_skip_r[s]) begin
-        head_urgent[s] = '0;
-      end
-      urgent_used[s] = head_urgent[s] != '0;
-      if (urgent_used[s]) begin
-        sel_req[s] = head_urgent[s];
-      end else if (head_clear[s] != '0) begin
-        sel_req[s] = head_clear[s];
-      end else begin
-        sel_req[s] = head_req[s];
-      end
-    end
-  end
-
-  // a class arbiter per stream, so that the grants of one stream leave the
-  // pointer of the other alone
-  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_sel
-    brg_rr_arb #(
-        .N(NUM_CLASSES)
-    ) u_sel_arb (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_req      (sel_req[s]),
-        .i_take     (sel_valid && sel_stream == STREAM_W'(s)),
-        .o_grant    (sel_grant[s]),
-        .o_grant_idx(sel_cls[s]),
-        .o_valid    (sel_any[s])
-    );
-  end
-
-  // The stream granted last waits in a tie. Run gates only the grant, so that
-  // the input passes few gates on its way to the order tags and class queues.
-  assign sel_valid = i_run && (sel_any != '0);
-  assign sel_stream = (sel_any[1] && (!sel_any[0] || last_stream_r == STREAM_W'(0))) ?
-      STREAM_W'(1) : STREAM_W'(0);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      last_stream_r <= '0;
-      urgent_skip_r <= '0;
-    end else if (sel_valid) begin
-      last_stream_r <= sel_stream;
-      urgent_skip_r[sel_stream] <= urgent_used[sel_stream] &&
-          ((head_clear[sel_stream] & ~head_urgent[sel_stream]) != '0);
-    end
-  end
+  brg_rr_arb #(
+      .N(NUM_HEADS)
+  ) u_sel_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (sel_req),
+      .i_take     (sel_valid),
+      .o_grant    (sel_grant),
+      .o_grant_idx(sel_idx),
+      .o_valid    (sel_valid)
+  );
 
   always_comb begin
     s0        = '0;
     s0.valid  = sel_valid;
-    s0.stream = sel_stream;
-    s0.cls    = sel_cls[sel_stream];
+    s0.stream = sel_idx[HEAD_W-1-:STREAM_W];
+    s0.cls    = sel_idx[CLASS_W-1:0];
     s0.desc   = i_head_desc[s0.stream][s0.cls];
   end
 
@@ -337,30 +273,6 @@ module brg_host_tx_dispatch
     end
   end
 
-  // An ordered choice in S1 whose flow was sent recently is likely to be
-  // pinned to the port of the newest such send. The choice in S2, of the other
-  // stream, takes another usable port when there is one, so that it does not
-  // hold that port when the choice in S1 comes to its decision.
-  always_comb begin
-    hint_valid = 1'b0;
-    hint_port  = '0;
-    for (int i = NUM_RECENT - 1; i >= 0; i--) begin
-      if (recent_valid_r[i] && recent_flow_r[i] == s1_r.desc.flow[FLOW_W-1:0]) begin
-        hint_valid = 1'b1;
-        hint_port  = recent_port_r[i];
-      end
-    end
-  end
-
-  always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      usable_pref[p] = usable[p] &&
-          !(s1_r.valid && s1_r.desc.ordered && hint_valid && hint_port == PORT_W'(p));
-    end
-  end
-
-  assign pick_mask = (usable_pref != '0) ? usable_pref : usable;
-
   // the chosen port, or the next usable one when the other engine holds it or its room went
   always_comb begin
     pick_valid = 1'b0;
@@ -371,7 +283,7 @@ module brg_host_tx_dispatch
       if (q >= NUM_PORTS) begin
         q = q - NUM_PORTS;
       end
-      if (i_adapt_valid && 32'(i_adapt_port) < NUM_PORTS && pick_mask[q]) begin
+      if (i_adapt_valid && 32'(i_adapt_port) < NUM_PORTS && usable[q]) begin
         pick_valid = 1'b1;
         pick_port  = PORT_W'(q);
       end
@@ -599,22 +511,6 @@ module brg_host_tx_dispatch
     end
   end
 
-  // flows and ports of recent sends, newest first
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      recent_valid_r <= '0;
-    end else if (upd_valid_r && upd_send_r) begin
-      recent_valid_r <= {recent_valid_r[NUM_RECENT-2:0], 1'b1};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (upd_valid_r && upd_send_r) begin
-      recent_flow_r <= {recent_flow_r[NUM_RECENT-2:0], upd_flow_r};
-      recent_port_r <= {recent_port_r[NUM_RECENT-2:0], upd_port_r};
-    end
-  end
-
   assign o_flow_upd_valid  = upd_valid_r;
   assign o_flow_upd_flow   = upd_flow_r;
   assign o_flow_upd_port   = upd_port_r;
@@ -695,10 +591,6 @@ module brg_host_tx_dispatch
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       fail_r |-> !(s0.valid && s0.cls == fail_cls_r))
   else $error("brg_host_tx_dispatch: class selected in the cycle of its rewind");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      sel_valid |-> head_req[sel_stream][sel_cls[sel_stream]])
-  else $error("brg_host_tx_dispatch: head selected without a request");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) drop |-> !evt_valid_r)
   else $error("brg_host_tx_dispatch: drop event over a pending one");
