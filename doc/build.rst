@@ -151,23 +151,22 @@ system) of each, and it fails if any of them fails.
 The proofs are not run beside the mutants. When they were, on two cores of a
 loaded machine, the ingress and matching proofs ran past their 300 s limit.
 
-One run on a clean clone with an empty home folder, pinned to two cores with
-``taskset -c 6,7`` while other builds shared the machine (load average 6 to
-12 on its 8 cores), gave the times below with two jobs. The aim is about half
+One run on a clean clone of the current design with an empty home folder,
+pinned to two cores with ``taskset -c 6,7`` while a full-design synthesis
+shared the machine, gave the times below with two jobs. The aim is about half
 an hour on two cores.
 
 =================  =========  ==============
 Step               Wall time  Processor time
 =================  =========  ==============
-lint               3 s        4 s
-test and coverage  344 s      661 s
-elab               9 s        10 s
-mutants            363 s      693 s
-formal             236 s      437 s
-whole script       955 s      1,804 s
+lint               4 s        3 s
+test and coverage  407 s      812 s
+elab               9 s        9 s
+mutants            373 s      722 s
+formal             240 s      472 s
+whole script       1,033 s    2,018 s
 =================  =========  ==============
 
-A later run of the same script on a clean clone of the current design, on all
-8 cores of the same machine while a synthesis and a gate-level simulation
-shared it, took 550 s with 8 jobs: 142 s for test and coverage, 247 s for the
-mutants and 147 s for the proofs.
+A run of the same script on a clean clone of the current design, on all 8
+cores while a full-design synthesis shared the machine, took 555 s with 8 jobs:
+158 s for test and coverage, 257 s for the mutants and 125 s for the proofs.

@@ -195,10 +195,13 @@ matching engine's purge. The last column names the tests by their folder below `
        the last shared credit's flit; a response for stream 0 then needs that
        credit, so responses wait until stream 1 drains.
      - critical
-     - A packet starts before its tail has arrived only if its port and VC
-       hold no flits for the other stream; otherwise it waits until it is
-       fully received.
-     - unit/ingress deadlock_rule; top stall_response
+     - A request starts before its tail has arrived only if its port and VC
+       hold no flits for the other stream. A response starts before its tail
+       while the other stream's response queue on its port holds fewer flits
+       than the VC reserve, so it keeps a reserved credit that only it uses.
+       Otherwise a packet waits until it is fully received.
+     - unit/ingress deadlock_rule, rsp_cut_rule; top stall_response,
+       soak_rsp_behind
    * - 21
      - An ordered packet A times out while still waiting at the receiver (a
        host stall longer than the timeout). Its count falls to zero, software
@@ -259,7 +262,8 @@ matching engine's purge. The last column names the tests by their folder below `
        arriving. An assertion in brg_eject_engine checks that a stream does not
        idle while a complete packet for it waits on a free read port.
      - unit/ingress eject_rate, throughput, ack_prio, rsp_pass; formal
-       ingress and eject (make formal, bounded to 11 and 16 cycles)
+       ingress and eject (make formal, bounded to 11 and 16 cycles);
+       formal ingress_induction (make formal, unbounded at 4 slots)
    * - 27
      - Operations on the bins of a disabled context arrive in every frame, so
        stage 1 or stage 2 always holds one of the bins of its next header. The

@@ -412,9 +412,16 @@ Host stream
 
 A packet is delivered on host stream ``brg_pkg::stream_hash(src_nid, cls)``,
 the parity of {src_nid, cls}, so an ordered flow always uses one stream.
-Responses and acks never wait behind requests stalled on host ejection: a
-stalled stream holds only its own requests, and a packet starts before its
-tail has arrived only if its port and VC hold no flits for the other stream.
+Responses and acks never wait behind requests stalled on host ejection. A
+stalled stream holds only its own requests. A request starts before its tail
+has arrived only if its port and VC hold no flits for the other stream. A
+response starts before its tail has arrived while the other stream holds
+fewer flits in the port's response queue than the VC reserve (16), because
+it then keeps a reserved credit of its VC that only it uses. Otherwise a
+packet starts once it is fully received. A stalled stream whose own flits
+fill a port's response reserve can therefore hold a response for the other
+stream on that port until the response has fully arrived, which needs shared
+credits when it is longer than the reserve left to it.
 
 Ejection format
 ~~~~~~~~~~~~~~~
@@ -539,8 +546,10 @@ are delivered HANDED_OFF and its posts are reported POST_REJECTED.
 A receive command with an op code above 5 is consumed and raises ERROR
 BAD_COMMAND. RESUME_FLOW has no completion event; it takes effect within 16
 cycles of being accepted, and a packet of the flow dispatched later sees it.
-CTX_ENABLE of a context that is not DISABLED, and RESUME_CTX of a context that
-is not handed off, raise ERROR CTX_STATE.
+CTX_ENABLE of a context that is not DISABLED, CTX_DISABLE of a context that is
+neither ACTIVE nor handed off (so also while it is PURGING), and RESUME_CTX of
+a context that is not handed off raise ERROR CTX_STATE, as does any of the
+three for a context out of range.
 
 Events
 ------

@@ -229,7 +229,7 @@ errors                   LEN_MISMATCH, BAD_OPCODE, BAD_LENGTH, FROZEN_DROP and
                          packet. HDR_CRC, DST_NID and OVERRUN must match a fault
                          the fabric injected, on the right port. Any other
                          error fails unless the test allows it.
-matching events         HANDOFF, HANDOFF_DONE, DISABLE_DONE, RESUME_DONE,
+matching events          HANDOFF, HANDOFF_DONE, DISABLE_DONE, RESUME_DONE,
                          POST_REJECTED, CANCEL_DONE, CANCEL_MISS and the
                          ERROR events of the receive command channel are paired
                          one to one with those the reference raises, by type
@@ -471,7 +471,43 @@ purge_traffic       Both stores are filled to 2,048 free, then context 70 is
                     purged three times while posts and messages of it and of
                     three other contexts keep arriving. Every event and the
                     final STORE_STATUS must match the model.
+soak_mixed          120,000 cycles, about 20,000 packets of every class and VC,
+                    ordered and unordered, on both streams at full rate, with
+                    random ejection back-pressure and credit return. Each
+                    stream must take at least half a beat per cycle, and the
+                    port packet counters must match the model.
+soak_link           Seven link events under traffic: a link down in mid-packet
+                    on each side, two peer restarts, an INIT repeated by B
+                    (two repeats 1,022 to 1,026 cycles apart) and by the
+                    fabric, and header faults with a link flap inside the
+                    handshake. Every packet offered after the last event must
+                    be delivered and acked, and after each event a 3,000-cycle
+                    probe must send at least 95% of the offered beats.
+soak_backpressure   Four 8,000-cycle stalls of one stream of B with the shared
+                    pool exhausted. Responses for the other stream must arrive
+                    within 2,000 cycles, and B's packets and acks must be
+                    acked within 3,000.
+soak_rsp_behind     B holds stream 0, its requests hold port 0's shared pool
+                    and a 64-byte response for it waits on the response VC. A
+                    4 KiB response for stream 1 must still be delivered
+                    within 3,000 cycles.
+msoak_mixed         48 contexts, about 4,000 messages, 6,800 posts (3,200 with
+                    a wildcard) and 2,000 cancels, with chains of up to 16
+                    shared between contexts on purpose.
+msoak_full          Each store filled to exactly full, probed, partly drained
+                    and refilled, three store-full hand-offs per store with
+                    their resumes, while other contexts keep matching.
+msoak_handoff       32 contexts with 31 to 34 chain hand-offs, 45 to 55 purges
+                    and re-enables, and traffic after each cut and while a
+                    context is disabled.
 ==================  ===========================================================
+
+Each soak test ends with a drain check: every packet delivered once or
+accounted for by a reported loss, every credit returned, ID_STATUS and
+STORE_STATUS at rest, every post and stored header with exactly one fate, and
+no flit, beat or event in the following 1,000 cycles. The matching soak tests
+pace each context's operations so that the engine and the model take them in
+the same order, so races within one context are left to the unit tests.
 
 Corner cases
 ------------
@@ -591,53 +627,76 @@ surrounds the unit, and the ``.sby`` file. Yosys reads the RTL and the wrapper
 with ``read_slang --ignore-assertions``, because the frontend takes no
 concurrent assertion with an implication or a delay, and then reads the
 harness, whose properties are immediate assertions, on its own. The harness
-therefore sees only the ports of the unit. Reset is applied in the first cycle
-and RAM contents and unreset registers start from any value.
+therefore sees only the ports of the wrapper. These are the unit's ports,
+except that the ingress wrapper also brings out the buffer's queue, link, slot
+pool and output queue state by hierarchical reference for the invariants of
+the induction proof. Reset is applied in the first cycle and RAM contents and
+unreset registers start from any value.
 
 ``make -j2 formal`` runs the proofs two at a time, each with a time limit of
 300 seconds (``FORMAL_TIMEOUT``), and prints one line per proof with its name,
 engine, depth (or ``unbounded``), result and seconds. It fails unless every
 proof reports PASS. A proof without a folder is reported MISSING, and a
 counterexample, an error or the time limit fails it as well. The work folders
-and logs are in ``build/formal``.
+and logs are in ``build/formal``. ``make formal_long`` runs the proofs that
+are too long for CI in the same way, with a time limit of 1,800 seconds
+(``FORMAL_LONG_TIMEOUT``). CI does not run it.
 
-========  =====================  ==========================================  ==============  =========
-Proof     Unit and size          Properties                                  Engine, depth   Result
-========  =====================  ==========================================  ==============  =========
-order     ``brg_ord_tbl``,       Packets of one flow are delivered in        smtbmc          pass, 37 s
-          64 flows               injection order; a flow takes a new port    bitwuzla, 75
-                                 only at count zero and without a kept pin;
-                                 every lookup result of the tracked flow
-                                 gives the count, pin, frozen and kept state
-                                 as of the events of its request cycle
-credit    ``brg_ingress``,       Per pool, the harness sender's counter      smtbmc          pass, 97 s
-          8 flits, 2 reserved    plus the returns on their way to it equals  bitwuzla, 26
-          per VC                 the sender's credit view rebuilt at the
-                                 ingress ports; that view plus the pending
-                                 returns never exceeds the pool, never goes
-                                 negative, and fills the pool once the link
-                                 and buffer are idle; no flit overruns its
-                                 pool; an INIT never advertises more than
-                                 the pool
-ingress   ``brg_ingress_buf``,   Every flit written leaves once, in order,   smtbmc          pass, 207 s
-          8 slots, 8 synthetic   by the read that reaches it and with its    bitwuzla, 11
-          tails                  descriptor; every real flit returns one
-                                 credit of its pool and VC within two
-                                 cycles and a synthetic tail none; queue
-                                 heads follow the flit counts
-match     ``brg_match``,         A message takes the oldest eligible post    smtbmc          pass, 183 s
-          2 ports, 2 contexts,   of its context and a post the oldest        bitwuzla, 40
-          4 posted and 4         eligible header, with wildcards and with
-          unexpected entries,    two contexts sharing every bin; each entry
-          2 bins, chain limit 4  is taken once; results come in handshake
-                                 order within 29 cycles, an unexpected one
-                                 with the next arrival stamp, and the only
-                                 events are the MATCH events predicted
-eject     ``brg_eject``,         A complete packet at a queue head is        smtbmc          pass, 71 s
-          2 ports, packets of    delivered within 24 cycles while its        bitwuzla, 16
-          at most 2 flits        stream is ready; each packet is delivered
-                                 once; reads only from queues with a flit
-========  =====================  ==========================================  ==============  =========
+The ``ingress_induction`` and ``ingress_induction_large`` proofs are
+unbounded. They run in ``prove`` mode, which checks the assertions from reset
+over the induction length and then proves the induction step, that from any
+state in which every assertion holds they hold one cycle later. The harness
+assertions are sampled at the clock edge and report the state of the cycle
+before, so an induction length of 2 is an induction over one cycle. A failed
+induction step is reported as UNKNOWN and fails the proof like a
+counterexample. The other proofs are bounded.
+
+=======================  =====================  ==========================================  ==============  =========
+Proof                    Unit and size          Properties                                  Engine, depth   Result
+=======================  =====================  ==========================================  ==============  =========
+order                    ``brg_ord_tbl``,       Packets of one flow are delivered in        smtbmc          pass, 37 s
+                         64 flows               injection order; a flow takes a new port    bitwuzla, 75
+                                                only at count zero and without a kept pin;
+                                                every lookup result of the tracked flow
+                                                gives the count, pin, frozen and kept
+                                                state as of the events of its request
+                                                cycle
+credit                   ``brg_ingress``,       Per pool, the harness sender's counter      smtbmc          pass, 97 s
+                         8 flits, 2 reserved    plus the returns on their way to it equals  bitwuzla, 26
+                         per VC                 the sender's credit view rebuilt at the
+                                                ingress ports; that view plus the pending
+                                                returns never exceeds the pool, never goes
+                                                negative, and fills the pool once the link
+                                                and buffer are idle; no flit overruns its
+                                                pool; an INIT never advertises more than
+                                                the pool
+ingress                  ``brg_ingress_buf``,   Every flit written leaves once, in order,   smtbmc          pass, 207 s
+                         8 slots, 8 synthetic   by the read that reaches it and with its    bitwuzla, 11
+                         tails                  descriptor; every real flit returns one
+                                                credit of its pool and VC within two
+                                                cycles and a synthetic tail none; queue
+                                                heads follow the flit counts
+ingress_induction        ``brg_ingress_buf``,   As for ingress, and the invariants that     smtbmc          pass, 56 s
+                         4 slots, 2 synthetic   make them inductive (below)                 bitwuzla,
+                         tails                                                              unbounded
+ingress_induction_large  ``brg_ingress_buf``,   As for ingress_induction, run by            smtbmc          pass, 674 s
+                         8 slots, 2 synthetic   ``make formal_long``                        bitwuzla,
+                         tails                                                              unbounded
+match                    ``brg_match``,         A message takes the oldest eligible post    smtbmc          pass, 183 s
+                         2 ports, 2 contexts,   of its context and a post the oldest        bitwuzla, 40
+                         4 posted and 4         eligible header, with wildcards and with
+                         unexpected entries,    two contexts sharing every bin; each entry
+                         2 bins, chain limit 4  is taken once; results come in handshake
+                                                order within 29 cycles, an unexpected one
+                                                with the next arrival stamp, and the only
+                                                events are the MATCH events predicted
+eject                    ``brg_eject``,         A complete packet at a queue head is        smtbmc          pass, 76 s
+                         2 ports, packets of    delivered within 24 cycles while its        bitwuzla, 16
+                         at most 2 flits        stream is ready; each packet is delivered
+                                                once; reads only from queues with a flit;
+                                                at most four responses start on a stream
+                                                while a complete request waits
+=======================  =====================  ==========================================  ==============  =========
 
 The harnesses model the surroundings as follows.
 
@@ -699,6 +758,41 @@ ingress
     reads on the port whose grant it takes. Flit data is zero except for one
     tagged flit, which is followed to its exit.
 
+    The induction proof runs the same harness at 4 slots and 2 synthetic tails
+    with the invariants switched on (parameter ``INVARIANTS``). A ghost keeps
+    the slot at every queue position and, for every slot, whether it is free,
+    queued at a position, released by a read port, or at a position of that
+    port's recycled-index queue. The invariants tie the ghost to the buffer.
+    Flit counts, heads and tails agree with it, every queue position holds a
+    distinct slot, and a phantom slot sits exactly at each synthetic tail. Each
+    queued slot links to its successor's slot with the successor's synthetic
+    mark and pool, and the head descriptor carries those of the head. A free
+    slot is in exactly one of the fresh range, a release in flight and a
+    recycled-index queue, whose output stage, pending read and RAM window hold
+    each entry once. Both RAM copies carry the tag bit at the tagged flit's slot
+    and at no other queued slot, and the link to that slot, or the head when it
+    is first, holds its descriptor. The ack output queue and the ack read in
+    flight hold the tagged flit at most once, and the ack queue takes a read
+    port exactly when it holds a flit and the output queue has room. Each owed
+    credit is a release in flight, and the sender's count of real flits is the
+    queued and released real slots. At this size,
+    ``formal/ingress_induction/ingress_induction_cover.sby`` (run with ``sby``
+    by hand) reaches an engine read of the tagged flit (step 4), the tagged
+    flit leaving the ack output queue (step 5), a full buffer with every
+    synthetic tail in use (step 6) and entries in the RAM of a recycled-index
+    queue (step 7).
+
+    The bounded proof leaves the invariants out, because they slow its solver,
+    and keeps the size of 8 slots and 8 synthetic tails, at which the induction
+    step did not finish in 15 minutes with bitwuzla or in 10 with yices. At 8
+    slots and 2 synthetic tails it passes in 674 seconds, too long for CI, so
+    ``make formal_long`` runs that size as ``ingress_induction_large``. The
+    induction step fails, with a trace at the broken invariant, on a copy of the
+    RTL that links a flit written together with a synthetic tail of the same
+    queue behind the old tail, and on one whose recycled-index queue lets a push
+    bypass a read in flight. On the first, a bounded run without the invariants
+    at 4 slots fails the check of the tagged flit's read data at step 5.
+
 match
     Both contexts start disabled. The command channel enables context 0 and
     then context 1, each with a free initial post sequence, and after that
@@ -729,49 +823,62 @@ eject
     the tracked one, each flit read at half rate, and the six-cycle latency
     of an idle stream. At depth 16 no packet can wait 24 cycles, so the
     bounded run checks single delivery and the read rule but not the bound
-    itself. Responses go ahead of requests, so a request can wait longer than
-    24 cycles while responses keep arriving, which a deeper run would have to
-    show or rule out.
+    itself. Per stream the harness counts the response packets started
+    while a complete request of the stream waits at a queue head, and clears
+    the count when a request starts or none waits. The count must not exceed
+    REQ_WAIT (4). With the engine's hold on responses removed, the check
+    fails at step 8.
 
 Each property is written a second time as a concurrent assertion in a module
 bound to the unit, and these run in the unit tests:
 
-=================================  ===============  ================  ============================================
-Bind module                        Bound to         Testbench         Properties
-=================================  ===============  ================  ============================================
-``formal/sva/brg_ord_tbl_sva``     brg_ord_tbl      ``unit/e2e``      lookup result two cycles after the request;
-                                                                      busy, pinned port and frozen bit of every
-                                                                      result against a ghost copy of every entry
-                                                                      as of the request cycle
-``formal/sva/brg_ingress_buf_sva`` brg_ingress_buf  ``unit/ingress``  read data (a 32-bit signature of every flit)
-                                                                      in order and unchanged; reads only of
-                                                                      non-empty queues; one credit per real flit,
-                                                                      to its pool and VC, at most two cycles late;
-                                                                      queue heads against the ghost counts
-``formal/sva/brg_match_sva``       brg_match        ``unit/match``    at most one operation taken per cycle and
-                                                                      none before the init sweep ends; results in
-                                                                      handshake order within 29 cycles; an
-                                                                      UNEXPECTED result carries the count of
-                                                                      earlier ones as its stamp; MATCHED and
-                                                                      UNEXPECTED results and MATCH and
-                                                                      POST_REJECTED events against ghost age
-                                                                      lists of every context, which a context
-                                                                      leaves at its first cancel, disable, resume
-                                                                      or hand-off
-``formal/sva/brg_eject_sva``       brg_eject        ``unit/ingress``  a complete packet at a queue head (with its
-                                                                      match result, if a message) is read within
-                                                                      1,072 cycles in which its stream is ready;
-                                                                      reads only of non-empty queues
-``formal/sva/brg_credit_sva``      brg_ingress      ``unit/ingress``  the sender's credit view rebuilt at the
-                                                                      ports, plus the pending returns, never
-                                                                      exceeds a pool and fills it when idle; an
-                                                                      INIT never advertises more than the pool;
-                                                                      an overrun by the testbench drops the view
-                                                                      until the next INIT
-=================================  ===============  ================  ============================================
+==================================  ===============  ================  ============================================
+Bind module                         Bound to         Testbench         Properties
+==================================  ===============  ================  ============================================
+``formal/sva/brg_ord_tbl_sva``      brg_ord_tbl      ``unit/e2e``      lookup result two cycles after the request;
+                                                                       busy, pinned port and frozen bit of every
+                                                                       result against a ghost copy of every entry
+                                                                       as of the request cycle
+``formal/sva/brg_ingress_buf_sva``  brg_ingress_buf  ``unit/ingress``  read data (a 32-bit signature of every flit)
+                                                                       in order and unchanged; reads only of
+                                                                       non-empty queues; one credit per real flit,
+                                                                       to its pool and VC, at most two cycles late;
+                                                                       queue heads against the ghost counts
+``formal/sva/brg_match_sva``        brg_match        ``unit/match``    at most one operation taken per cycle and
+                                                                       none before the init sweep ends; results in
+                                                                       handshake order within 29 cycles; an
+                                                                       UNEXPECTED result carries the count of
+                                                                       earlier ones as its stamp; MATCHED and
+                                                                       UNEXPECTED results and MATCH and
+                                                                       POST_REJECTED events against ghost age
+                                                                       lists of every context, which a context
+                                                                       leaves at its first cancel, disable, resume
+                                                                       or hand-off
+``formal/sva/brg_eject_sva``        brg_eject        ``unit/ingress``  a complete packet at a queue head (with its
+                                                                       match result, if a message) is read within
+                                                                       1,072 cycles in which its stream is ready,
+                                                                       3,712 for a request; reads only of
+                                                                       non-empty queues
+``formal/sva/brg_credit_sva``       brg_ingress      ``unit/ingress``  the sender's credit view rebuilt at the
+                                                                       ports, plus the pending returns, never
+                                                                       exceeds a pool and fills it when idle; an
+                                                                       INIT never advertises more than the pool;
+                                                                       an overrun by the testbench drops the view
+                                                                       until the next INIT
+==================================  ===============  ================  ============================================
 
 The simulation bound of ``brg_eject_sva`` allows every other queue head of
 the stream to hold a packet of 65 flits read at half rate, plus 16 cycles.
+
+Models
+------
+
+``make model`` checks the Murphi models with Rumur outside CI: the link
+protocol, ordered flows, the flow table with the flow lookup of the dispatch,
+and the free pipeline of the tracker with its offer queue. A run passes only
+when it explores its whole state space without an error within five minutes.
+The content, sizes, state counts and times of the runs are given in the
+end-to-end tracking unit document, section Murphi models.
 
 Coverage
 --------
