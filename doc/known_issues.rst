@@ -10,47 +10,34 @@ Features not yet built
   parameters, and because the tables are macros while most cells are 512-bit
   datapath and control, smaller tables were judged not to bring the top near
   the 40,000 cells that ``make pnr`` takes (a judgement, not a measurement).
-  ``make pnr`` passes on brg_adapt only. brg_ord_tbl and brg_e2e (140 and
-  100 macros) have not been laid out, and the units above 40,000 cells
-  (brg_host_tx, brg_egress, brg_ingress, brg_eject, brg_match) cannot be laid
-  out by the target.
-- The gate-level X check (``make gate_xcheck``) fails: from an unknown start
-  in Icarus, the synthesized top drives an unknown ``o_cmd_tready`` from
-  cycle 4,100 after reset and an unknown ``o_evt_tvalid`` from cycle 4,106,
-  with idle inputs. The source is bit 4 of ``ram_count_r`` in the
-  match-request FIFO of each ingress port (``u_pkt.u_mreq``, a
-  ``brg_fifo_ram``), a register with a synchronous reset whose reset logic
-  the synthesis merged into its data input so that the reset value 0 comes
-  out only through the flop's own output and its inverse. For either value of
-  the flop the input is 0 in reset, so the register resets in hardware, but a
-  flop that starts unknown stays unknown in simulation. The unknown reaches
-  the matching engine's issue stage when the engine starts, 4,100 cycles
-  after reset, and from there the two outputs. A three-valued evaluation of
-  every register of the netlist with a low-active synchronous reset found no
-  other such register; registers whose reset passes an enable were not
-  screened. The check has no way yet to tell this case apart, so it fails.
-  The 400-cycle check and the top-level tests ``smoke`` and ``data_random`` on
-  the netlist against an RTL peer (``make gate_top``) pass. All of these ran on
-  the netlist of the RTL before the cross-unit paths were cut. Release 1.0
-  waits on this check and on layout.
+  ``make pnr`` passes on brg_adapt only. brg_csr misses fast-corner hold
+  (Missed targets). The layout of brg_ord_tbl did not finish: with the common
+  settings its global routing overflowed on 182,904 tracks, because its 140
+  macros block M1 to M4, and with its own settings in ``syn/config.mk`` (22%
+  utilization, an 8 um halo, routing up to M9, a clock leaf per macro) a
+  one-pass route still overflowed on 1,407 tracks and the overflow iterations
+  were stopped after 62 minutes. brg_e2e (100 macros) has not been laid out.
+  The units above 40,000 cells (brg_host_tx, brg_egress, brg_ingress,
+  brg_eject, brg_match) cannot be laid out by the target.
+- The full design meets 575 MHz after synthesis (19 ps in ``make synth``),
+  with ideal clocks and no wires. Without a layout of the top, wire delay is
+  not in that figure, and the layout of brg_ord_tbl shows that wires can
+  decide a path (Missed targets). Paths from ``i_rst_n`` are timed apart
+  (-52 ps), because the reset net reaches every reset gate unbuffered before
+  placement builds its tree.
 
 Missed targets
 --------------
 
-- The full design misses 575 MHz by 33 ps. ``make synth`` (hierarchical
-  synthesis of the full-size brg_top on ASAP7) gives a worst setup slack of
-  -33 ps after fanout repair, with 83 failing endpoints (990,455 cells, 839
-  macros), down from -674 ps and 10,261 endpoints before the cross-unit paths
-  were cut. Every failing endpoint is on one path: an ingress buffer's queue
-  count, through its read grant to the ejection engines and their read
-  request, which depends on the grant, back into the buffer's head and queue
-  registers. A registered non-empty flag per queue for the grant made it
-  worse (-176 ps, because the grant shares its net with about 200 queue
-  selects) and was taken back. Every unit meets the period when synthesized
-  alone. Paths from
-  ``i_rst_n`` are timed apart (95 ps), because the reset tree is built at
-  placement.
-
+- brg_ord_tbl misses setup after placement. After clock tree synthesis in
+  ``make pnr UNIT=brg_ord_tbl`` the worst slack was -777 ps with the common
+  settings and -1,898 ps with its own, against 367 ps after synthesis with
+  ideal wires. The count update reads one of the 32 macros of a count table,
+  selects the row, adds one and writes all 64 macros of that table and its
+  lookup copy in the same cycle. The macros spread over most of the die, and
+  wires take more than half of the path. The RTL needs a register between the
+  increment and the write ports, with the bypass of the updated count one
+  cycle deeper. It has not been built.
 - The layout of brg_csr (``make pnr UNIT=brg_csr``) misses hold at the fast
   corner by 20 ps on 127 outputs (``o_cfg``, ``o_axil_*``, ``o_irq``), each a
   flop through its output buffer. It is routed with no DRC violation and
@@ -63,10 +50,13 @@ Missed targets
 Formal proofs
 -------------
 
-``make formal`` runs five proofs, all bounded (the depths are in the Formal
-proofs section of the verification document). None is unbounded: ``abc pdr``
-ran 5 to 10 minutes on the order, ingress, credit and ejection harnesses
-without converging.
+``make formal`` runs six proofs (the depths are in the Formal proofs section
+of the verification document). Only the induction proof of brg_ingress_buf, at
+4 slots and 2 synthetic tails, is unbounded. The same proof at 8 slots takes
+674 seconds and runs in ``make formal_long``, outside CI. ``abc pdr`` ran 5 to
+10 minutes on the order, ingress, credit and ejection harnesses without
+converging, and the credit, order, matching and ejection proofs have no
+strengthening invariants.
 
 - The credit proof covers brg_ingress alone against a harness sender that
   keeps the egress counters, not the egress RTL, for 26 cycles with
@@ -77,16 +67,20 @@ without converging.
   flows per word and do not elaborate at the formal size of 8 flows. Of its
   75 steps, 64 are the table's start-up sweep, so it covers 11 cycles of
   traffic.
-- The ingress proof covers brg_ingress_buf alone for 11 steps; drops made in
-  the rest of brg_ingress are not covered.
+- The ingress proofs cover brg_ingress_buf alone, so drops made in the rest
+  of brg_ingress are not covered. The induction proof holds at 4 and at 8
+  slots, both with 2 synthetic tails. At 8 slots and 8 synthetic tails its
+  induction step did not finish in 15 minutes, so that size is proved for 11
+  steps only.
 - The matching proof is bounded to 40 cycles (about three operations per
   context) and assumes no hand-off, cancel, disable or resume. Those are
   checked in the matching unit tests by the bind module, up to a context's
   first such operation.
 - The ejection proof runs 16 steps with packets of at most two flits, too
-  short to reach its 24-cycle bound. The bound can hold for responses only:
-  complete responses are served before complete requests, so steady response
-  traffic can hold a complete request back without limit.
+  short to reach its 24-cycle delivery bound. It checks that at most four
+  responses start while a complete request of the stream waits, but the
+  delivery of a request within a number of cycles, which also rests on the
+  round-robin of the request tier, is not proved.
 
 Weaknesses
 ----------
@@ -106,11 +100,44 @@ Weaknesses
   packet at a granted read port, not a rate below one beat per cycle.
 - An ack flit read takes an ejection engine's read port when both engines are
   reading, which can leave one idle beat on a stream at full rate.
-- Dispatch loses rate when packets of one ordered flow on both host streams
-  are pinned to a port that the other engine holds. The flow lookup answers as
-  of its request cycle, so an ack reaches the dispatch up to two cycles after
-  it arrives and a flow stays pinned that much longer. Full host rate with
-  ordered packets is not shown (``unit/host_tx throughput_ordered`` below).
+- A response starts before its tail only while the other stream holds fewer
+  flits than the VC reserve (16) in its port's response queue. When a held
+  stream's queued responses fill that reserve and its stalled requests hold
+  the shared pool, a response for the other stream on that port that is
+  longer than the reserve left waits for the held stream
+  (``unit/ingress rsp_cut_rule``). A response for the held stream that is
+  longer than the credits left to it stops on the link with its VC held, so
+  the responses behind it on that port wait as well. The response queue count includes synthetic tails, which hold no
+  credit. No test places the other stream at exactly 15 and 16 queued flits.
+- A complete request that lacks its grant or prefetch room when the ejection
+  engine's wait count lets requests go first can be passed by a request of
+  another port. With requests on several ports, its wait is bounded only
+  while it has them at each request start.
+- Dispatch does not reach full host rate with ordered packets. When the next
+  packet of an ordered flow comes from the other host stream and finds its
+  pinned port held by the other engine at its decision, the choice fails and
+  its class is rewound. One round-robin pointer over the 16 stream and class
+  heads also lets each stream take its lowest eligible class first, so an
+  ordered head that the other stream waits for can stay behind. The flow
+  lookup answers as of its request cycle, so an ack reaches the dispatch up to
+  two cycles after it arrives. A per-stream pointer with a preference for such
+  heads and a port preference away from recently pinned ports gave 992 to
+  1,000 dispatches over twelve seeds, but the full-design synthesis then
+  failed by 94 ps on the path from the S1 register through head selection
+  into the class queues, so it was taken back (Failing tests below).
+- No simulation test fills the ingress buffer's ack output queue while the
+  packet tracker holds off its ready. A test bug in the queue's room count
+  that ignores that ready survived top ``data_random`` and ``ack_burst``; the
+  formal ingress proof finds it at step 6.
+- In ``top soak_mixed`` each host injection stream, offered beats at full
+  rate with mixed lengths, accepted about 0.956 of them, about one cycle per
+  packet. The stream rate figure counts header flits and is met
+  (``unit/host_tx stream_rate``).
+- The reference model applies a purge at once. A CTX_DISABLE that arrives
+  while the design still purges after RESUME_CTX (an error in the design) is
+  therefore not modelled, and no test sends one. The matching soak tests keep
+  each context's commands and messages apart in time, so races within one
+  context are covered by the matching unit tests only.
 - A freed packet ID is offered again two cycles after its free at the
   earliest, because the offered IDs wait in a two-entry register queue.
 - A write to CLASS_VC or LOCAL_NID reaches host injection one cycle after the
@@ -125,31 +152,33 @@ Weaknesses
 - The INIT rules of the link were model-checked without a control flit that
   carries both an INIT and an INIT_ACK, and without the ingress putting its
   INIT on the egress's INIT_ACK flit; the ingress and the top-level tests
-  cover both. The free pipeline model covers one entry of a flow-table flag
-  word, one cookie per ACK event and a one-entry candidate queue.
-- The table and tracker runs of the Murphi models describe the design before
-  the flow lookup answered from registers and before the packet-ID offer
-  queue. They were not updated, so the forwarding now done by the dispatch,
-  the offer queue and its delayed count of fresh IDs rest on the unit tests,
-  the top-level tests and the order proof.
+  cover both. The free pipeline model covers one flow-table entry, so one
+  lane of a flag word, and choices of a second entry only pass through the
+  dispatch and are made only while the entry is idle. It has two packet IDs
+  in its table part and three in its tracker part, one cookie per ACK event,
+  and one-entry candidate and event queues.
 - Mutants (``make mutants``, deliberate one-line test bugs in
   ``dv/mutants/mutants.tsv``): rows 16, 18 and 43 survive and are proved
   equivalent to the design by Yosys in every mutant run (reasons in
   ``dv/mutants/equivalent.tsv``). Row 42 survives and is waived without a
   proof (reason in ``dv/mutants/waivers.tsv``), because the flow table it
   touches is a separate unit whose read data it changes. Every other row is
-  killed. Rows 34 to 41 were written by hand for logic added after the draw
-  (counter forwarding, flag-bank and freed-generation forwarding, and the
-  dispatch line that replaced row 13), not drawn with the script.
+  killed. Rows 34 to 41 and 44 to 60 were written by hand for logic added
+  after the rows were drawn with the script, so they test what their writers
+  chose to test. Row 58 was removed with the dispatch logic it
+  pointed at.
 
 Failing tests
 -------------
 
-- ``unit/host_tx throughput_ordered 1`` delivers 981 of 1,000 packets in its
-  window and needs 996. Its flow-table stand-in acknowledges an ordered
-  packet in the cycle its update is presented, and the design before the
-  flow lookup was registered passed only by forwarding such same-cycle acks.
-  With acks held back four cycles that design also delivered 984, and 943 to
-  977 with 8 to 20 cycles. The top-level dispatch rate with the real tracker
-  (top ``dispatch_rate``) still passes at one dispatch per cycle. This test
-  passed before and now fails.
+- The ordered dispatch rate tests of host injection dispatch fewer than the
+  996 of 1,000 packets their window needs: ``unit/host_tx
+  throughput_ordered`` 981 at seed 1 and 959 at seed 10,
+  ``throughput_ordered_ack4`` 981 and ``throughput_ordered_ack16`` 946 at seed
+  1 and 958 at seed 5. The stand-in flow table acknowledges in the cycle of
+  the update, 4 cycles or 16 cycles after it. The rate is lost as described
+  under Weaknesses. ``throughput_ordered 1`` passed with an earlier design
+  of the flow lookup and with the per-stream selection that was taken back,
+  and fails with the design as it is. The top-level
+  dispatch rate with the real tracker (top ``dispatch_rate``) passes at one
+  dispatch per cycle.

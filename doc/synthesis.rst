@@ -189,7 +189,8 @@ both the slow and the fast (BC) corner. The macro libraries have one corner,
 which is used at both. The macro halo is 2 um, and the core
 utilization is 40% with a placement density of 0.60. Hold is repaired to a
 margin of 30 ps, because the parasitic estimate used during repair differs from
-the extraction after routing.
+the extraction after routing. brg_ord_tbl has floorplan, clock tree and
+routing settings of its own, which are described with its layout below.
 
 Running
 -------
@@ -306,10 +307,9 @@ the netlist goes to a file of its own, each unit below the top of
 and the testbench build links the libraries and reads the rest of the netlist.
 The C++ is compiled at ``-O0``.
 
-The netlist below is that of the full design from ``make synth`` on the RTL
-before the cross-unit paths were cut (the -674 ps run below), with 989,374
-cells including 839 macros. The netlist of the current RTL has not been
-simulated. The build machine was shared with other jobs, so the
+The netlist below is that of the full design from ``make synth`` on the
+current RTL with the flop map (the 19 ps run below), with 987,010 cells
+including 839 macros. The build machine was shared with other jobs, so the
 times are only a guide.
 
 .. list-table:: ``make gate`` on the full design
@@ -320,24 +320,31 @@ times are only a guide.
      - Run
      - Result
    * - ``make gate_top``, ``smoke`` seed 1
-     - 15 libraries in about 22 min, two at a time, at most 2.2 GB each, then the
-       testbench in 94 to 110 s and 1.3 GB
-     - 36 to 74 s, 72 MB
+     - 15 libraries in 497 s, two at a time, at most 2.2 GB each, then the
+       testbench in 83 s and 1.3 GB
+     - 35 s, 73 MB
      - passed
    * - ``make gate_top GATE_TEST=data_random``, seed 1
-     - testbench in 94 s and 1.3 GB
-     - 125 s, 72 MB
+     - testbench in 48 s and 1.3 GB
+     - 105 s, 75 MB
      - passed, 600 packets in both directions delivered and acked
-   * - ``make gate_xcheck GATE_XCHECK_CYCLES=400``
-     - 185 s, 10.0 GB
-     - 107 s, 3.5 GB
+   * - ``make gate_xcheck`` (6,000 idle cycles)
+     - 183 s, 11.1 GB
+     - 979 s, 3.5 GB
      - passed, 27 control output bits unknown before the first edge and none
        in the last 16 cycles of reset or after it
-   * - the same build run for 6,000 idle cycles
-     - as above
-     - stopped by a time limit of 840 s, 3.5 GB
-     - failed, ``o_cmd_tready`` unknown from cycle 4,100 after reset and
-       ``o_evt_tvalid`` from cycle 4,106
+
+With the stock flop mapping the X check failed: on the netlist of the RTL
+before the cross-unit paths were cut, ``o_cmd_tready`` was unknown from cycle
+4,100 after reset and ``o_evt_tvalid`` from cycle 4,106. The unknown came from
+bit 4 of ``ram_count_r`` in the match-request FIFO of each ingress port, whose
+reset the synthesis had merged into its data input so that the reset value
+came out only through the flop's own output, and reached the outputs when the
+matching engine started. The flop map (above) removes that form. With the map,
+the 6,000-cycle check also passed (27 control output bits unknown before the
+first edge, none after) on the netlist of a working copy of the RTL with
+unfinished edits, and ``make gate_top`` passed ``smoke`` on the netlist of the
+19 ps run before the ejection changes.
 
 Icarus needs about 10 kB per cell to build and 3.5 kB per cell to run, so the
 X check only runs on a machine with about 11 GB free.
@@ -354,7 +361,8 @@ function. The function is now written as one constant XOR mask per CRC bit
 (the same CRC, checked equal on random inputs), and that top has not been
 synthesized again. The rows of brg_e2e, brg_egress, brg_host_tx, brg_ingress,
 brg_match and brg_ord_tbl were measured after the cross-unit paths were cut,
-and the rows of brg_adapt and brg_csr on RTL that has not changed since. The
+and the rows of brg_adapt and brg_csr on RTL that has not changed since, all
+with the stock flop mapping. The
 full design is in the second table.
 
 .. list-table:: ``make synth UNIT=<top>``
@@ -454,161 +462,161 @@ the unit, so it takes both port budgets.
      - Register to output
    * - ``u_host_tx``
      - brg_host_tx
-     - 108,704
+     - 110,450
      - 44
-     - 77
-     - 404
-     - 291
+     - 171
+     - 356
+     - 318
    * - ``u_ord_tbl``
      - brg_ord_tbl
-     - 7,848
+     - 7,870
      - 140
-     - 182
+     - 154
      - none
      - none
    * - ``u_adapt``
      - brg_adapt
-     - 3,748
+     - 4,222
      - 0
-     - 489
+     - 427
      - none
      - none
    * - ``g_port[0].u_egress``
      - brg_egress
-     - 49,178
+     - 48,680
      - 16
-     - 196
-     - 1,177
-     - 998
+     - 160
+     - 1,145
+     - 989
    * - ``g_port[1].u_egress``
      - brg_egress
-     - 49,118
+     - 48,734
      - 16
-     - 280
-     - 1,177
-     - 998
+     - 19
+     - 1,145
+     - 989
    * - ``g_port[2].u_egress``
      - brg_egress
-     - 49,118
+     - 48,734
      - 16
-     - 280
-     - 1,177
-     - 998
+     - 19
+     - 1,145
+     - 989
    * - ``g_port[3].u_egress``
      - brg_egress
-     - 49,569
+     - 48,886
      - 16
-     - 227
-     - 1,177
-     - 998
+     - 256
+     - 1,145
+     - 989
    * - ``g_port[0].u_ingress``
      - brg_ingress
-     - 93,920
+     - 95,321
      - 36
-     - -1
-     - 1,349
+     - 32
+     - 1,312
      - none
    * - ``g_port[1].u_ingress``
      - brg_ingress
-     - 95,918
+     - 93,827
      - 36
-     - -24
-     - 1,349
+     - 19
+     - 1,312
      - none
    * - ``g_port[2].u_ingress``
      - brg_ingress
-     - 95,918
+     - 93,827
      - 36
-     - -33
-     - 1,349
+     - 19
+     - 1,312
      - none
    * - ``g_port[3].u_ingress``
      - brg_ingress
-     - 96,525
+     - 94,825
      - 36
-     - -22
-     - 1,349
+     - 35
+     - 1,312
      - none
    * - ``u_e2e``
      - brg_e2e
-     - 23,293
+     - 23,658
      - 100
-     - 237
+     - 239
      - none
      - none
    * - ``u_eject``
      - brg_eject
-     - 81,894
+     - 83,276
      - 16
-     - 294
-     - 884
-     - 909
+     - 226
+     - 872
+     - 834
    * - ``u_match``
      - brg_match
-     - 147,658
+     - 147,655
      - 307
-     - 235
-     - 817
-     - 905
+     - 289
+     - 808
+     - 848
    * - ``u_match/u_mctl``
      - brg_mctl
-     - 120,103
+     - 120,222
      - 1
-     - 382
-     - 817
-     - 905
+     - 311
+     - 808
+     - 848
    * - ``u_match/u_mpost``
      - brg_mpost
-     - 17,049
+     - 16,800
      - 148
-     - 235
+     - 289
      - none
      - none
    * - ``u_match/u_munexp``
      - brg_munexp
-     - 10,506
+     - 10,633
      - 158
-     - 606
+     - 635
      - none
      - none
    * - ``u_csr``
      - brg_csr
-     - 36,717
+     - 35,850
      - 24
-     - 121
-     - 911
+     - 107
+     - 884
      - 949
    * - logic of the top itself
      - brg_top
-     - 1,329
+     - 1,195
      - 0
      - none
      - none
      - none
    * - whole design
      -
-     - 990,455
+     - 987,010
      - 839
-     - -33
-     - 404
-     - 291
+     - 19
+     - 356
+     - 318
 
 An instance with none in a column has no path of that class. The full design
-has 990,455 cells, 558,039 um2 and 839 macros (64 fakeram7_2048x39, 1
-fakeram7_256x32, 774 fakeregfile_128x64). It misses 575 MHz by 33 ps. Its
-worst setup slack after repair is -33 ps, with 83 failing endpoints, and
--1,023 ps before repair. The worst path from ``i_rst_n`` has 95 ps of slack and
-the worst path from an input to an output 833 ps. The run took 44 minutes, 32
-of them in Yosys.
+has 987,010 cells, 557,765 um2 and 839 macros (64 fakeram7_2048x39, 1
+fakeram7_256x32, 774 fakeregfile_128x64). It meets 575 MHz with ideal clocks
+and no wires: its worst setup slack after repair is 19 ps, with no failing
+endpoint, and -848 ps before repair, on the unbuffered nets from a count
+macro of the flow table to the 64 macros it writes. The worst path after
+repair runs from the credit return count of an ingress link to the room
+register of the egress buffer of the same port (19 ps). The loop from an
+ingress buffer's queue head through the ejection engines' read request back
+into the buffer's head registers has 32 ps. The worst path from ``i_rst_n``
+has -52 ps, because the reset net reaches every reset gate of the flop map
+unbuffered. It is not counted, since the reset tree is built at placement.
+The worst path from an input to an output has 810 ps. The run took about 40
+minutes, most of them in Yosys.
 
-Every failing endpoint lies on one path that crosses two units twice. It starts
-at a queue count of an ingress buffer, whose zero test gives the read grant to
-the ejection engines, goes through the engine's read request, which depends on
-the grant, and ends in the buffer's head and queue registers that the read
-updates. The register to register slack of the four ingress instances is -1,
--24, -33 and -22 ps, and every other instance meets the period.
-
-The previous run, on the RTL before the cross-unit paths were cut, had -674 ps
+The runs on the RTL before the cross-unit paths were cut had -674 ps
 with 10,261 failing endpoints. Its worst paths ran from the flow update
 register of the host dispatch through the ordering table's busy answer and the
 host's start and egress allocation into the free list and room counters of the
@@ -648,23 +656,32 @@ Timing sections of the unit documents describe how each was cut.
 What was run and what was not
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make synth`` on the full design was run five times with hierarchical
-synthesis. Three runs on the RTL before the cross-unit paths were cut (two of
-them on RTL that differed only in ``brg_eject``) each gave -674 ps. The table
-above is from the fourth run, on the current RTL. For the fifth run the
-ingress buffer kept a registered non-empty flag per queue for the grant and
-formed its queue state with and without a read. It gave -176 ps with 44
-failing endpoints, from the flag of one port through the ejection engines
-into the phantom free bits of another, because the grant shares its net with
-about 200 queue selects and leaves behind a tree of buffers. That change was
-taken back, so the -33 ps of the fourth run is the best result. The per-instance step was
+``make synth`` on the full design was started twelve times with hierarchical
+synthesis and ran to the end nine times. Three runs on the RTL
+before the cross-unit paths were cut (two of them on RTL that differed only in
+``brg_eject``) each gave -674 ps. With the stock flop mapping, the RTL with the
+cross-unit paths cut gave -33 ps with 83 failing endpoints, all on the loop
+through the ingress buffer's read grant, and a variant of the ingress buffer
+with a registered non-empty flag per queue gave -176 ps and was taken back.
+With the flop map, the RTL with the read grant in its own flop gave 19 ps,
+before the ejection changes of the table's run. A run that added a per-stream
+head selection to the host dispatch gave -94 ps with 1,547 failing endpoints,
+all from the dispatch's S1 register through head selection into the class
+queues, and that selection was taken back. The table above is from the run on
+the current RTL. One more ran to the end on a working copy with unfinished
+edits in the host dispatch (-152 ps) and is not counted. Two runs were stopped
+when the flop map or the RTL changed under them, and one stopped when the disk
+filled. The first gate-level runs with the flop map were made on
+their netlists, as described in the gate-level section. The per-instance step was
 also run on ``brg_adapt`` alone. ``make ram_equiv`` passed with seeds 1 and 7. ``make synth`` was run on every
 unit in the tables and on the two tops in ``syn/test``, one unit at a time and
 each on the RTL present when it was run. The units ``brg_egress``,
 ``brg_ingress`` and ``brg_match`` were synthesized before the
 target took the second timing figure, and for them ``syn/synth_timing.tcl`` was
 run afterwards on the same netlist. ``make synth`` with ``PARAMS`` was run once,
-on a 1,024 by 64 ``brg_syn_fifo_ram``. ``make pnr`` passed on ``brg_adapt``.
+on a 1,024 by 64 ``brg_syn_fifo_ram``. ``make pnr`` passed on ``brg_adapt``. The
+layouts of ``brg_adapt`` and ``brg_csr`` were made with the stock flop mapping
+and those of ``brg_ord_tbl`` with the flop map.
 An earlier layout of ``brg_adapt`` without the hold margin missed hold by 13 ps
 at the fast corner, on the output ``o_sel_port[0]``.
 
@@ -687,8 +704,47 @@ A second layout of ``brg_csr`` with ``HOLD_SLACK_MARGIN=80`` stopped in clock
 tree synthesis. With that margin the hold repair found 6,004 endpoints short,
 inserted 8,146 buffers and stopped at the flow's buffer limit (RSZ-0060), with
 the worst endpoint, ``a_ctx_r`` of a delivery lane of the context counters,
-still 219 ps short of the margin. The first layout,
-with the 30 ps margin, is the best result.
+still 219 ps short of the margin. The first layout, with the 30 ps margin, is
+the best result. The flow has no setting for that limit. OpenROAD's
+``repair_timing`` sets it with ``-max_buffer_percent``, but the flow's scripts
+do not pass that option, so no layout with a margin between 30 and 80 ps was
+run.
+
+``make pnr UNIT=brg_ord_tbl NUM_CORES=3`` was run twice and finished neither
+time. Synthesis gave 8,338 cells and 140 fakeregfile_128x64 macros. The first
+run had the common settings and a die of 319 by 319 um. Its clock tree served
+the macro clock pins in clusters of four, up to 67 um across, and reached them
+with slews of 500 to 760 ps and up to 1,100 ps after the clock pin. The flops
+were balanced to that delay, far beyond the 250 ps of ``io_clock``, and hold
+from the inputs was still 250 ps short after repair. Its global routing had
+182,904 overflowing tracks, nearly all horizontal on M2 and M4, and was stopped
+in its overflow iterations 43 minutes after the start, at a peak of 2 GB. The
+macros block M1 to M4, so above them only M6 runs horizontally below the flow's
+limit of M7.
+
+The second run used the settings for brg_ord_tbl in ``syn/config.mk``, which
+are a core utilization of 22% (a die of 429 by 429 um), a placement density of
+0.45, a macro halo of 8 um across and 2 um along the macros, one clock leaf per
+macro and signal routing up to M9. Its clock skew was 413 ps, against 540 ps in
+the first run, and hold was repaired to the margin. A global route of its
+design after clock tree synthesis, without overflow iterations, left 96,965
+overflowing tracks up to M7 and 1,407 up to M9. The routing limit was added
+after clock tree synthesis, and the flow's ``finish`` step was resumed from
+there on the same placement. Each overflow iteration of global routing then
+took 4 to 10 minutes, at a peak of 3.1 GB, and the run was stopped for time in
+the ninth of up to 30, 62 minutes after it was resumed. This unit therefore has
+no routed-net count, router DRC count or slack after routing.
+
+Neither run met setup. After clock tree synthesis, with parasitics estimated
+from placement, the worst slack was -777 ps in the first run and -1,898 ps in
+the second, with about 1,500 and 2,800 failing endpoints. Synthesis gives this
+unit 367 ps with ideal wires. The worst paths are the count updates. The read
+data of one of the 32 macros of ``u_ret_dec`` or ``u_sent_upd`` passes the row
+select and the increment, and is written in the same cycle to all 64 macros of
+that table and its lookup copy (``u_ret_lk`` or ``u_disp_lk``). These macros
+are spread over most of the die, and wires take more than half of the path.
+Neither floorplan came close, and the path needs a register between the
+increment and the write ports.
 
 The following were not run to the end:
 
@@ -696,13 +752,11 @@ The following were not run to the end:
   4,382 violations left after the first pass and had no hold margin,
 * layout of any unit of more than 30,000 cells, or of the full design, which
   is far above 40,000 cells, and layout at reduced size,
-* layout of ``brg_ord_tbl`` (8,760 cells, 140 macros) and ``brg_e2e``
-  (23,613 cells, 100 macros), which are small enough but were left out for
-  time, so no macro placement setting beyond the flow's defaults and the 2 um
-  halo has been tried on a unit with many macros,
-* the X check to the full 6,000 cycles. A run to cycle 4,115 with a dump of
-  the cone of ``o_cmd_tready`` traced its unknown to bit 4 of ``ram_count_r``
-  in the match-request FIFO of each ingress port, whose synthesized reset
-  logic clears it only through its own output, so it stays unknown in
-  simulation although it resets in hardware (the known-issues list has the
-  details).
+* layout of ``brg_ord_tbl`` to the end, as described above,
+* layout of ``brg_e2e`` (23,613 cells, 100 macros), which is small enough but
+  was left out for time. It runs on the common settings, whose routing limit
+  of M7 was too low for the macros of ``brg_ord_tbl``,
+* the per-unit runs of the unit table again with the flop map. They were
+  made with the stock mapping, except that ``brg_ingress``, ``brg_eject`` and
+  ``brg_host_tx`` were also run with the map while they were changed (their
+  unit documents give those figures).

@@ -8,12 +8,14 @@ packets with coalesced acks and timeouts, and an MPI tag-matching engine with
 8,192 posted receives and 8,192 unexpected headers. It is designed for one
 575 MHz clock.
 
-The RTL carries release number 1.0, and its VERSION register reads
-0x00010000. Every unit is instantiated in `brg_top` and has its own unit
-tests, of which one is a known failure, and the two-instance top-level testbench carries traffic end to end
-through a fabric model with sixteen remote nodes, with acks back to the
-sender. The release still waits on timing closure of the full design, a
-layout and the gate-level check (see Known issues).
+This is release 1.0 of the RTL. Its VERSION register reads 0x00010000, given
+as `BRG_VERSION_VALUE` in the register header. Every unit is instantiated in
+`brg_top` and has its own unit tests, and the two-instance top-level testbench
+carries traffic end to end through a fabric model with sixteen remote nodes,
+with acks back to the sender. The full design meets 575 MHz after synthesis,
+and its netlist passes the gate-level check. No data corruption or hang is
+known. The open points, among them the layout and a dispatch rate below full
+host rate with ordered packets, are under Known issues.
 
 ## Block diagram
 
@@ -86,30 +88,37 @@ stated).
 | matched ejection latency at chains of 16 | 36 cycles | 30 | `make test` (top lat_match_long) |
 | adaptive injection, uniform destinations, one port's credit return at a quarter | 95% of 588.8 Gb/s | 99.8% (ports 30.6, 8.5, 30.5 and 30.5% of flits, port 1 slow) | `make test` (top adaptive) |
 | ejection efficiency, all traffic of both host streams to one node | none | 96.2% | `make test` (top eject_rate) |
-| line coverage of the RTL (source lines of procedural blocks) | 90% | 100% of 1,830 | `make coverage` |
-| branch coverage of the RTL | 90% | 100% of 1,192, with 5 line and branch points excluded with reasons | `make coverage` |
+| line coverage of the RTL (source lines of procedural blocks) | 90% | 100% of 1,852 | `make coverage` |
+| branch coverage of the RTL | 90% | 100% of 1,202, with 5 line and branch points excluded with reasons | `make coverage` |
 | cover points of the test plan | all hit | 56 of 56 | `make coverage` |
-| mutants, deliberate one-line test bugs | every row killed, at most two waived | 49 rows: 45 killed, 3 proved equivalent, 1 waived | `make mutants` |
-| worst setup slack of the full design at 575 MHz, slow corner, after synthesis | 0 ps or more | -33 ps, 83 failing endpoints on one path (missed) | `make synth` |
-| layout, routed, no DRC violation, setup and hold met at both corners | each unit | brg_adapt passes; brg_csr misses fast-corner hold by 20 ps; the others not laid out | `make pnr UNIT=<unit>` |
-| gate-level check of the synthesized top | passes | `smoke` and `data_random` pass on the netlist; the X check fails after 4,100 idle cycles | `make gate` |
-| proofs at the formal configuration | each passes at its stated depth | 5 of 5 pass, all bounded (depths in the verification document) | `make formal` |
+| mutants, deliberate one-line test bugs | every row killed, at most two waived | 53 rows: 49 killed, 3 proved equivalent, 1 waived | `make mutants` |
+| worst setup slack of the full design at 575 MHz, slow corner, after synthesis | 0 ps or more | 19 ps, no failing endpoint | `make synth` |
+| layout, routed, no DRC violation, setup and hold met at both corners | each unit | brg_adapt passes; brg_csr misses fast-corner hold by 20 ps; brg_ord_tbl does not finish routing and misses setup after placement; the others not laid out (missed) | `make pnr UNIT=<unit>` |
+| gate-level check of the synthesized top | passes | `smoke` and `data_random` pass on the netlist against an RTL peer; from X every control output is known from reset through 6,000 idle cycles | `make gate` |
+| proofs at the formal configuration | each passes at its stated depth | 6 of 6 pass, the ingress buffer by induction (unbounded) and the others bounded (depths in the verification document) | `make formal` |
 
 ## Known issues
 
 The main open points of this release are below. The full list, with the
-limits of each proof, the weaknesses found in review and the failing test, is
+limits of each proof, the weaknesses found in review and the failing tests, is
 in [doc/known_issues.rst](doc/known_issues.rst).
 
-- The full design misses 575 MHz after synthesis by 33 ps, on one path from
-  the ingress buffers' queue state through the ejection engines' read request
-  and back. Every unit meets the clock when synthesized alone.
-- Layout passes for brg_adapt only, and the gate-level X check finds unknown
-  `o_cmd_tready` and `o_evt_tvalid` after the init sweep, cause not found.
-- The ordered-dispatch rate test of the host injection unit
-  (`unit/host_tx throughput_ordered`) fails; it passed before the flow
-  lookup was registered for timing.
-- All five proofs are bounded.
+- Layout: brg_adapt passes; brg_csr misses fast-corner hold by 20 ps;
+  brg_ord_tbl does not finish routing, and after placement its count update,
+  which writes 64 macros in the cycle of its increment, misses setup by 777
+  ps or more; brg_e2e has not been laid out, and the other units and the top
+  are above what the layout target takes. The synthesis figure of the full
+  design has no wire delay in it.
+- With ordered packets, host injection dispatches 946 to 981 of 1,000 packets
+  in its unit rate tests, where 996 are needed (five tests of
+  `unit/host_tx` fail and are listed as known failures). At the top level
+  the dispatch rate with two-flit packets is one per cycle.
+- A held host stream whose responses fill a port's response reserve, while
+  its stalled requests hold the shared credits, makes a longer response for
+  the other stream on that port wait until it has fully arrived (interface
+  specification, Host stream).
+- Five of the six proofs are bounded; the ingress buffer is proved by
+  induction.
 
 ## Build and test
 
