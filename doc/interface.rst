@@ -30,6 +30,7 @@ POSTED_ENTRIES         8,192       posted receives
 UNEXP_ENTRIES          8,192       unexpected headers
 MATCH_BINS             2,048       bins per hashed index
 CHAIN_LIMIT            16          longest chain before hand-off
+AGE_WALK_LIMIT         16          age-list entries a masked post reads
 =====================  ==========  ==============================================
 
 A flit is 512 bits (64 bytes). A packet is one header flit and 0 to 64
@@ -74,7 +75,7 @@ Port                   Dir    Width   Meaning
 =====================  =====  ======  ===============================================
 i_cmd_tvalid           in     1       receive command valid
 o_cmd_tready           out    1       receive command accepted
-i_cmd_tdata            in     128     receive command
+i_cmd_tdata            in     256     receive command
 o_evt_tvalid           out    1       event valid
 i_evt_tready           in     1       event accepted
 o_evt_tdata            out    128     event record
@@ -447,9 +448,21 @@ Matching
 --------
 
 A message is a request-VC packet with opcode MSG. Its key is (ctx, rank, tag).
-A posted receive has the same key, where rank can be ANY_SOURCE and tag can be
-ANY_TAG, and a 32-bit cookie. Contexts 0 to 255 are matched once enabled. A
-message to a disabled or out-of-range context is delivered NOT_MATCHED.
+A posted receive has the same key, where rank can be ANY_SOURCE, a 32-bit
+ignore mask over the tag, and a 32-bit cookie. A set mask bit makes that tag
+bit a don't-care. A message is eligible for a post when the contexts are
+equal, the ranks are equal or the post has ANY_SOURCE, and
+``((message tag ^ post tag) & ~mask)`` is zero. Messages carry no mask.
+Contexts 0 to 255 are matched once enabled. A message to a disabled or
+out-of-range context is delivered NOT_MATCHED.
+
+The mask of a post is normalized when the command is taken. Its effective
+mask is all ones when any_tag is set and the mask field otherwise, so ANY_TAG
+is the mask of all ones. Everything after that uses the effective mask only:
+the index the post is placed on, the unexpected list it walks, the mask stored
+with it, and the compare of a CANCEL. A post with any_tag clear and a mask
+field of all ones behaves exactly as an ANY_TAG post, and a post with a mask
+field of zero exactly as before masks were added.
 
 A message matches the oldest eligible posted receive of its context, which is
 consumed: status MATCHED, handle = the post's cookie. With no match it is
@@ -470,16 +483,50 @@ the 80-bit value k, starting at bit 0 (the last slice holds 3 bits).
 ================  ==================================  =========================
 Index             Key k                               Holds
 ================  ==================================  =========================
-exact             {8'h00, ctx, rank, tag}             exact posts, every header
-ANY_SOURCE        {8'h5a, 24'h0, ctx, tag}            posts with ANY_SOURCE,
+exact             {8'h00, ctx, rank, tag}             posts with mask zero,
                                                       every header
-ANY_TAG           {8'ha5, 32'h0, ctx, rank}           posts with ANY_TAG, every
-                                                      header
-both wildcards    {8'h3c, 56'h0, ctx}                 posts with both wildcards
+ANY_SOURCE        {8'h5a, 24'h0, ctx, tag}            posts with ANY_SOURCE and
+                                                      mask zero, every header
+ANY_TAG           {8'ha5, 32'h0, ctx, rank}           posts with a nonzero
+                                                      mask, every header
+both wildcards    {8'h3c, 56'h0, ctx}                 posts with ANY_SOURCE and
+                                                      a nonzero mask
 ================  ==================================  =========================
 
-A chain holds every entry of its bin, of every context whose key folds to it.
-Its length is what the chain limit counts.
+The mask in this table is the effective mask. A chain holds every entry of its
+bin, of every context whose key folds to it. Its length is what the chain
+limit counts. A message walks the four posted chains of its key, and the first
+entry of a chain that is eligible under its own mask is the oldest eligible
+post of that chain.
+
+A new post walks one unexpected list, chosen by its effective mask and
+any_src, and takes the first header whose key is eligible for it. Every list
+is in arrival order, so that header is the oldest eligible one.
+
+============  ===========  ====================================================
+Mask          any_src      List walked
+============  ===========  ====================================================
+zero          clear        exact chain of (ctx, rank, tag)
+zero          set          ANY_SOURCE chain of (ctx, tag)
+nonzero       clear        ANY_TAG chain of (ctx, rank)
+all ones      set          head of the context's age list only
+other         set          the context's age list, at most AGE_WALK_LIMIT
+                           (16) entries
+============  ===========  ====================================================
+
+A hashed chain holds at most 16 entries, but an age list is bounded only by
+the store. When the age list of the context holds more than AGE_WALK_LIMIT
+headers and none of its first AGE_WALK_LIMIT headers is eligible, the post is
+not applied: the context hands off to software as at a full chain, with
+reason 4 (age walk) in the HANDOFF event, and the post is reported
+POST_REJECTED. An age list of at most AGE_WALK_LIMIT headers is walked to its
+end, and a post that finds no eligible header there is stored. An age list
+walked by a post counts as a chain for the match-rate and matched-latency
+targets and for the purge bound.
+
+Masked posts lengthen the ANY_TAG and both-wildcards chains, so a context that
+uses many of them reaches the chain limit, and hands off, sooner than one that
+posts the same receives without masks.
 
 Posts are ordered by a 32-bit per-context post sequence, starting at the value
 given at context enable. Post a is older than post b when ``a - b`` is
@@ -487,7 +534,8 @@ negative as a signed 32-bit number. This holds while the live posts of a
 context span fewer than 2^31 sequence numbers, which is a limit of the block.
 
 A context hands off to software when an append would make a chain longer than
-16 entries or a store has no free entry. The triggering operation is not
+16 entries, when a store has no free entry, or when a post's age walk reaches
+its limit as described above. The triggering operation is not
 applied: a message is delivered HANDED_OFF and a post is reported
 POST_REJECTED, and a HANDOFF event (before the POST_REJECTED) marks the cut.
 While a context is handed off, its messages are delivered HANDED_OFF and its
@@ -497,13 +545,17 @@ reason may be given.
 Receive commands
 ~~~~~~~~~~~~~~~~
 
+The receive command is 256 bits wide (``i_cmd_tdata``).
+
 ========  =========  ==========================================================
 Bits      Field      Meaning
 ========  =========  ==========================================================
+255:160   rsvd       zero
+159:128   mask       POST and CANCEL: tag ignore mask
 127:110   rsvd       zero
 109       repin      RESUME_FLOW: release the kept pin too
-108       any_src    POST: rank is ANY_SOURCE
-107       any_tag    POST: tag is ANY_TAG
+108       any_src    POST and CANCEL: rank is ANY_SOURCE
+107       any_tag    POST and CANCEL: tag is ANY_TAG (effective mask all ones)
 106:91    ctx        context
 90:67     rank       POST: source rank; RESUME_FLOW: bits 19:0 are the dst_nid
 66:35     tag        POST: tag; RESUME_FLOW: bits 2:0 are the class
@@ -511,6 +563,9 @@ Bits      Field      Meaning
 2:0       op         0 POST, 1 CANCEL, 2 CTX_ENABLE, 3 CTX_DISABLE,
                      4 RESUME_CTX, 5 RESUME_FLOW
 ========  =========  ==========================================================
+
+Reserved bits are ignored, and software must write them as zero. The mask
+field is ignored by every command but POST and CANCEL.
 
 CTX_ENABLE is accepted only for a DISABLED context. CTX_DISABLE takes the
 context through PURGING to DISABLED, and DISABLE_DONE is raised once the
@@ -530,9 +585,15 @@ of the previous one ending. DISABLE_DONE or RESUME_DONE follows within 256
 frames of the later of the end of the purge and the last delivery, while the
 event queue has room.
 
-CANCEL names a post by its full key as posted (ctx, rank, tag, any_src and
-any_tag) and its cookie. It removes the oldest post of that key and cookie and
-raises CANCEL_DONE, or raises CANCEL_MISS when there is none. A cancel for a
+CANCEL names a post by its key as posted and its cookie: ctx, rank or
+any_src, tag, effective mask and cookie. A post is named when its context,
+any_src, effective mask and cookie are equal to the command's, its rank is
+equal unless any_src is set, and its tag is equal in every bit that the mask
+leaves clear. The cancel removes the oldest post so named and raises
+CANCEL_DONE, or raises CANCEL_MISS when there is none. A cancel with any_tag
+set names an ANY_TAG post, or a post with a mask field of all ones, whatever
+its mask field; a cancel whose effective mask differs from the post's misses
+it. A cancel for a
 disabled, out-of-range or handed-off context raises CANCEL_MISS.
 
 At a hand-off the context's entries stay in the stores. HANDOFF_DONE is raised
@@ -568,7 +629,7 @@ Type     Name            Body fields (bits of the record)
 1        TIMEOUT         gen 51:48, pkt_id 47:36, dst_nid 35:16, cookie 15:0
 2        MATCH           stamp 79:48, cookie 47:16, ctx 15:0
 3        HANDOFF         reason 19:16 (1 chain, 2 posted full, 3 unexpected
-                         full), ctx 15:0
+                         full, 4 age walk), ctx 15:0
 4        HANDOFF_DONE    ctx 15:0
 5        DISABLE_DONE    ctx 15:0
 6        RESUME_DONE     ctx 15:0
@@ -618,7 +679,7 @@ first. Counters are 32 bits, wrap, and are read-only.
 Offset   Name            Access  Reset       Fields
 =======  ==============  ======  ==========  ==================================
 0x0000   ID              RO      0x42524754  block identifier
-0x0004   VERSION         RO      0x00010000  major 31:16, minor 15:0
+0x0004   VERSION         RO      0x00010001  major 31:16, minor 15:0
 0x0008   CONTROL         RW      0           0: ENABLE
 0x000C   LOCAL_NID       RW      0           19:0 node ID
 0x0010   CLASS_VC        RW      0xF0        bit c set: class c uses the response VC
@@ -757,6 +818,9 @@ ejection with matching                   16 cycles with chains of at most 2
                                          entries, 36 cycles at 16 entries
 match rate                               one decision per 4 cycles over 64
                                          contexts with chains of at most 2
+ejection stream                          a beat in every cycle in which tready
+                                         is high and a complete packet for the
+                                         stream waits
 adaptive injection                       at least 95% of 588.8 Gb/s offered
                                          (uniform, unordered) delivered over
                                          20,000 cycles with one port's credit
@@ -765,6 +829,9 @@ dispatch                                 one packet per cycle for both streams
                                          together, full host rate in two-flit
                                          packets
 =======================================  ====================================
+
+The chains of the matching figures include masked posts, and an age list
+walked by a post counts as a chain.
 
 Limits
 ------

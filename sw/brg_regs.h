@@ -29,7 +29,7 @@
 #define BRG_CTX_CNT(c)        (0x0320u + 4u * (c))
 
 #define BRG_ID_VALUE          0x42524754u
-#define BRG_VERSION_VALUE     0x00010000u
+#define BRG_VERSION_VALUE     0x00010001u
 
 /* CONTROL */
 #define BRG_CONTROL_ENABLE    (1u << 0)
@@ -111,6 +111,25 @@
 #define BRG_RCMD_CTX_DISABLE  3u
 #define BRG_RCMD_RESUME_CTX   4u
 #define BRG_RCMD_RESUME_FLOW  5u
+
+/* receive command fields, as bit positions of the 256-bit command;
+   a field of w bits at position p sits in bits p+w-1:p */
+#define BRG_RCMD_WIDTH        256u
+#define BRG_RCMD_OP_POS       0u
+#define BRG_RCMD_COOKIE_POS   3u
+#define BRG_RCMD_TAG_POS      35u
+#define BRG_RCMD_RANK_POS     67u
+#define BRG_RCMD_CTX_POS      91u
+#define BRG_RCMD_ANY_TAG_POS  107u
+#define BRG_RCMD_ANY_SRC_POS  108u
+#define BRG_RCMD_REPIN_POS    109u
+#define BRG_RCMD_MASK_POS     128u
+
+/* HANDOFF event reasons, bits 19:16 of the event record */
+#define BRG_HOFF_CHAIN        1u
+#define BRG_HOFF_POSTED       2u
+#define BRG_HOFF_UNEXP        3u
+#define BRG_HOFF_AGE_WALK     4u
 
 /* match status, bits 258:256 of the ejection header beat */
 #define BRG_MST_NONE          0u

@@ -343,7 +343,7 @@ module tb_csr;
     string test;
     regs = '{
         '{16'h0000, 32'h4252_4754, 32'h0, "ID"},
-        '{16'h0004, 32'h0001_0000, 32'h0, "VERSION"},
+        '{16'h0004, 32'h0001_0001, 32'h0, "VERSION"},
         '{16'h0008, 32'h0, 32'h1, "CONTROL"},
         '{16'h000C, 32'h0, 32'h000F_FFFF, "LOCAL_NID"},
         '{16'h0010, 32'hF0, 32'hFF, "CLASS_VC"},

@@ -212,7 +212,7 @@ class brg_top_tests;
 
     // kind 0 RO, 1 RW
     regs.push_back('{R_ID, 32'h4252_4754, 32'h0, 0});
-    regs.push_back('{R_VERSION, 32'h0001_0000, 32'h0, 0});
+    regs.push_back('{R_VERSION, 32'h0001_0001, 32'h0, 0});
     regs.push_back('{R_CONTROL, 32'h0, 32'h1, 1});
     regs.push_back('{R_LOCAL_NID, 32'h0, 32'hF_FFFF, 1});
     regs.push_back('{R_CLASS_VC, 32'hF0, 32'hFF, 1});

@@ -61,7 +61,7 @@ module brg_csr
 );
 
   localparam logic [31:0] ID_VALUE = 32'h4252_4754;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0001;
   localparam int NUM_CNT = 11;
   localparam int NUM_EVT_TYPES = 13;
   localparam logic [15:0] EVT_MASK = 16'((1 << NUM_EVT_TYPES) - 1);

@@ -19,6 +19,7 @@ package brg_pkg;
   localparam int UNEXP_ENTRIES = 8192;
   localparam int MATCH_BINS = 2048;
   localparam int CHAIN_LIMIT = 16;
+  localparam int AGE_WALK_LIMIT = 16;
   localparam int MAX_PAYLOAD_FLITS = 64;
   localparam int MAX_PKT_FLITS = MAX_PAYLOAD_FLITS + 1;
   localparam int MAX_PAYLOAD_BYTES = 4096;
@@ -58,7 +59,7 @@ package brg_pkg;
   localparam int CRC_W = 32;
   localparam int EVT_W = 128;
   localparam int CMD_W = 128;
-  localparam int RCMD_W = 128;
+  localparam int RCMD_W = 256;
   localparam int TIMER_W = 16;
 
   // virtual channels
@@ -170,6 +171,8 @@ package brg_pkg;
   // resume of a flow: destination NID in rank[19:0], class in tag[2:0]
   // enable: initial post sequence in cookie
   typedef struct packed {
+    logic [95:0]              rsvd_high;
+    logic [TAG_W-1:0]         mask;
     logic [17:0]              rsvd;
     logic                     repin;
     logic                     any_src;
@@ -215,7 +218,8 @@ package brg_pkg;
   typedef enum logic [3:0] {
     HOFF_CHAIN   = 4'd1,
     HOFF_POSTED  = 4'd2,
-    HOFF_UNEXP   = 4'd3
+    HOFF_UNEXP   = 4'd3,
+    HOFF_AGE     = 4'd4
   } handoff_reason_e;
 
   typedef struct packed {
