@@ -29,7 +29,7 @@ module tb_csr;
   logic [PORTS-1:0] link_up;
   logic         cmd_tvalid = 1'b0;
   logic         cmd_tready;
-  logic [127:0] cmd_tdata = '0;
+  logic [255:0] cmd_tdata = '0;
 
   int errors = 0;
   int checks = 0;
@@ -292,7 +292,7 @@ module tb_csr;
   task automatic send_cmd(input logic [2:0] op, input logic [15:0] ctx, input logic [23:0] rank,
                           input logic [31:0] tag, input logic [31:0] cookie);
     cmd_tvalid <= 1'b1;
-    cmd_tdata  <= {19'b0, 2'b00, ctx, rank, tag, cookie, op};
+    cmd_tdata  <= {128'b0, 19'b0, 2'b00, ctx, rank, tag, cookie, op};
     do @(posedge clk); while (!cmd_tready);
     cmd_tvalid <= 1'b0;
     @(posedge clk);

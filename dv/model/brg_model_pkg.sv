@@ -317,8 +317,8 @@ package brg_model_pkg;
     return a;
   endfunction
 
-  function automatic bit [127:0] rcmd_pack(rcmd_t r);
-    bit [127:0] v;
+  function automatic bit [255:0] rcmd_pack(rcmd_t r);
+    bit [255:0] v;
     v = '0;
     v[109] = r.repin;
     v[108] = r.any_src;

@@ -492,7 +492,7 @@ class match_model;
   endfunction
 
   // one beat of the receive command channel
-  function void command(bit [127:0] data);
+  function void command(bit [255:0] data);
     bit [2:0] op;
     int       ctx;
     op  = data[2:0];
@@ -508,10 +508,10 @@ class match_model;
     endcase
   endfunction
 
-  static function bit [127:0] encode(bit [2:0] op, bit [15:0] ctx, bit [23:0] rank = '0,
+  static function bit [255:0] encode(bit [2:0] op, bit [15:0] ctx, bit [23:0] rank = '0,
                                      bit [31:0] tag = '0, bit [31:0] cookie = '0,
                                      bit any_src = 1'b0, bit any_tag = 1'b0, bit repin = 1'b0);
-    bit [127:0] data;
+    bit [255:0] data;
     data = '0;
     data[109] = repin;
     data[108] = any_src;

@@ -16,7 +16,7 @@ class brg_top_env;
   longint t_reset_end[2];
   brg_axil_req after_reset[2];
   brg_pkt inj_after_reset[2][$];
-  bit [127:0] cmd_after_reset[2][$];
+  bit [255:0] cmd_after_reset[2][$];
   int raw_port[2];
   bit [511:0] raw_flit[2];
   bit [5:0] raw_side[2];

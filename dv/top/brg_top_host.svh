@@ -177,7 +177,7 @@ class brg_cmd_host;
   virtual brg_top_if vif;
   brg_top_sb sb;
   int inst;
-  bit [127:0] queue[$];
+  bit [255:0] queue[$];
   bit valid;
   int accepted;
 

@@ -24,7 +24,7 @@ interface brg_top_if (
   // receive commands, events and interrupt
   logic          cmd_tvalid;
   logic          cmd_tready;
-  logic [ 127:0] cmd_tdata;
+  logic [ 255:0] cmd_tdata;
   logic          evt_tvalid;
   logic          evt_tready;
   logic [ 127:0] evt_tdata;

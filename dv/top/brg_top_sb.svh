@@ -573,7 +573,7 @@ class brg_top_sb;
     end
   endfunction
 
-  function void on_cmd(int inst, bit [127:0] cmd, longint cycle);
+  function void on_cmd(int inst, bit [255:0] cmd, longint cycle);
     rcmd_t r;
     r.repin = cmd[109];
     r.any_src = cmd[108];

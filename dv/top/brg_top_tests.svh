@@ -298,7 +298,7 @@ class brg_top_tests;
     // interrupt cause, write one to clear
     sb.allow_rx_err[ERR_BAD_COMMAND] = 1;
     env.write_ok(0, R_IRQ_ENABLE, 32'h1000);
-    env.cmd[0].queue.push_back(128'h6);
+    env.cmd[0].queue.push_back(256'h6);
     env.wait_cycles(200);
     need(sb.err_count[0][ERR_BAD_COMMAND] == 1, "bad receive command raised no ERROR BAD_COMMAND");
     env.read_ok(0, R_IRQ_CAUSE, data);

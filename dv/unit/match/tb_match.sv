@@ -46,7 +46,7 @@ module tb_match;
   logic [PORTS-1:0] mreq_ready;
   logic cmd_valid = 1'b0;
   logic cmd_ready;
-  logic [127:0] cmd_data = '0;
+  logic [255:0] cmd_data = '0;
   logic mres_valid;
   logic [MRES_W-1:0] mres;
   logic [STREAMS-1:0] mdlv_valid = '0;
@@ -109,7 +109,7 @@ module tb_match;
 
   // stimulus queues and what is presented
   msg_t port_queue[PORTS][$];
-  bit [127:0] cmd_queue[$];
+  bit [255:0] cmd_queue[$];
   msg_t port_cur[PORTS];
   bit [7:0] ticket_next[PORTS];
   flight_t flight[PORTS][256];
@@ -202,7 +202,7 @@ module tb_match;
     return n;
   endfunction
 
-  function automatic bit [15:0] cmd_ctx(bit [127:0] data);
+  function automatic bit [15:0] cmd_ctx(bit [255:0] data);
     return data[106:91];
   endfunction
 
@@ -458,7 +458,7 @@ module tb_match;
   function automatic void drive_offers();
     bit [PORTS-1:0] valid_next;
     bit cmd_next;
-    bit [127:0] cmd_next_data;
+    bit [255:0] cmd_next_data;
     bit [7:0] ticket;
     msg_t m;
     int c;
@@ -672,7 +672,7 @@ module tb_match;
     port_queue[port].push_back(m);
   endtask
 
-  task automatic command(bit [127:0] data);
+  task automatic command(bit [255:0] data);
     cmd_queue.push_back(data);
   endtask
 
