@@ -167,6 +167,7 @@ package brg_model_pkg;
     bit [31:0] tag;
     bit [31:0] cookie;
     bit [2:0]  op;
+    bit [31:0] mask;
   } rcmd_t;
 
   // sideband
@@ -320,6 +321,7 @@ package brg_model_pkg;
   function automatic bit [255:0] rcmd_pack(rcmd_t r);
     bit [255:0] v;
     v = '0;
+    v[159:128] = r.mask;
     v[109] = r.repin;
     v[108] = r.any_src;
     v[107] = r.any_tag;

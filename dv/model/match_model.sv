@@ -6,6 +6,7 @@ class match_model;
   localparam int UNEXP_ENTRIES = 8192;
   localparam int NUM_BINS = 2048;
   localparam int CHAIN_LIMIT = 16;
+  localparam int AGE_WALK_LIMIT = 16;
 
   // match status
   localparam bit [2:0] ST_NONE = 3'd0;
@@ -29,6 +30,7 @@ class match_model;
   localparam bit [3:0] HOFF_CHAIN = 4'd1;
   localparam bit [3:0] HOFF_POSTED = 4'd2;
   localparam bit [3:0] HOFF_UNEXP = 4'd3;
+  localparam bit [3:0] HOFF_AGE = 4'd4;
   localparam bit [7:0] ERR_BAD_COMMAND = 8'd9;
   localparam bit [7:0] ERR_CTX_STATE = 8'd10;
   localparam bit [3:0] SRC_COMMAND = 4'd15;
@@ -41,7 +43,8 @@ class match_model;
   localparam bit [2:0] OP_RESUME_CTX = 3'd4;
   localparam bit [2:0] OP_RESUME_FLOW = 3'd5;
 
-  // posted indexes: 0 exact, 1 ANY_SOURCE, 2 ANY_TAG, 3 both
+  // posted indexes: 0 exact, 1 ANY_SOURCE, 2 ANY_TAG, 3 both; a post with a
+  // nonzero effective mask sits on ANY_TAG, or on both with ANY_SOURCE
   localparam int IDX_EXACT = 0;
   localparam int IDX_ANY_SRC = 1;
   localparam int IDX_ANY_TAG = 2;
@@ -75,10 +78,13 @@ class match_model;
     bit              repin;
   } flow_resume_t;
 
+  // tag holds only the bits the mask leaves clear, and any_tag is set for a
+  // mask of all ones
   typedef struct {
     bit [31:0] seq;
     bit [23:0] rank;
     bit [31:0] tag;
+    bit [31:0] mask;
     bit        any_src;
     bit        any_tag;
     bit [31:0] cookie;
@@ -185,16 +191,30 @@ class match_model;
     return diff[31];
   endfunction
 
+  // masks
+
+  static function bit [31:0] effective_mask(bit any_tag, bit [31:0] mask);
+    return any_tag ? '1 : mask;
+  endfunction
+
+  static function bit tag_eligible(bit [31:0] post_tag, bit [31:0] mask, bit [31:0] tag);
+    return ((post_tag ^ tag) & ~mask) == '0;
+  endfunction
+
   static function bit [10:0] post_bin(bit [15:0] ctx, bit [23:0] rank, bit any_src, bit [31:0] tag,
-                                      bit any_tag);
-    if (any_src && any_tag) return bin_both(ctx);
+                                      bit any_tag, bit [31:0] mask = '0);
+    bit wild;
+    wild = effective_mask(any_tag, mask) != '0;
+    if (any_src && wild) return bin_both(ctx);
     if (any_src) return bin_any_src(ctx, tag);
-    if (any_tag) return bin_any_tag(ctx, rank);
+    if (wild) return bin_any_tag(ctx, rank);
     return bin_exact(ctx, rank, tag);
   endfunction
 
-  static function int post_index(bit any_src, bit any_tag);
-    return any_src && any_tag ? IDX_BOTH : any_src ? IDX_ANY_SRC : any_tag ? IDX_ANY_TAG : IDX_EXACT;
+  static function int post_index(bit any_src, bit any_tag, bit [31:0] mask = '0);
+    bit wild;
+    wild = effective_mask(any_tag, mask) != '0;
+    return any_src && wild ? IDX_BOTH : any_src ? IDX_ANY_SRC : wild ? IDX_ANY_TAG : IDX_EXACT;
   endfunction
 
   // queries
@@ -295,7 +315,7 @@ class match_model;
     best = -1;
     foreach (posts[ctx][i]) begin
       if ((posts[ctx][i].any_src || posts[ctx][i].rank == rank) &&
-          (posts[ctx][i].any_tag || posts[ctx][i].tag == tag)) begin
+          tag_eligible(posts[ctx][i].tag, posts[ctx][i].mask, tag)) begin
         if (best < 0 || seq_older(posts[ctx][i].seq, posts[ctx][best].seq)) best = i;
       end
     end
@@ -360,23 +380,40 @@ class match_model;
   // receive commands
 
   function void post(int ctx, bit [23:0] rank, bit any_src, bit [31:0] tag, bit any_tag,
-                     bit [31:0] cookie);
+                     bit [31:0] cookie, bit [31:0] mask = '0);
     int best;
     int index;
+    int walk;
+    bit [31:0] effective;
     bit [10:0] bin;
 
     if (ctx >= NUM_CTX || ctx_state[ctx] != CTX_ON) begin
       raise(EV_POST_REJECTED, ctx, cookie);
       return;
     end
+    effective = effective_mask(any_tag, mask);
 
     // oldest eligible unexpected header, by arrival
     best = -1;
     foreach (headers[ctx][i]) begin
-      if ((any_src || headers[ctx][i].rank == rank) && (any_tag || headers[ctx][i].tag == tag)) begin
+      if ((any_src || headers[ctx][i].rank == rank) &&
+          tag_eligible(tag, effective, headers[ctx][i].tag)) begin
         if (best < 0 || seq_older(headers[ctx][i].stamp, headers[ctx][best].stamp)) best = i;
       end
     end
+
+    // partial mask with ANY_SOURCE walks the age list, at most AGE_WALK_LIMIT headers
+    walk = headers[ctx].size();
+    if (any_src && effective != '0 && effective != '1) begin
+      if (best >= AGE_WALK_LIMIT) best = -1;
+      if (best < 0 && walk > AGE_WALK_LIMIT) begin
+        hand_off(ctx, HOFF_AGE);
+        raise(EV_POST_REJECTED, ctx, cookie);
+        arm_handoff_done(ctx);
+        return;
+      end
+    end
+
     if (best >= 0) begin
       raise(EV_MATCH, ctx, cookie, headers[ctx][best].stamp);
       unlink_header(ctx, best);
@@ -384,8 +421,8 @@ class match_model;
     end
 
     // store, or cut
-    index = post_index(any_src, any_tag);
-    bin   = post_bin(16'(ctx), rank, any_src, tag, any_tag);
+    index = post_index(any_src, any_tag, mask);
+    bin   = post_bin(16'(ctx), rank, any_src, tag, any_tag, mask);
     if (posted_live >= POSTED_ENTRIES || posted_len[index][bin] >= CHAIN_LIMIT) begin
       hand_off(ctx, posted_live >= POSTED_ENTRIES ? HOFF_POSTED : HOFF_CHAIN);
       raise(EV_POST_REJECTED, ctx, cookie);
@@ -396,9 +433,10 @@ class match_model;
       post_t p;
       p.seq = seq_next[ctx];
       p.rank = any_src ? '0 : rank;
-      p.tag = any_tag ? '0 : tag;
+      p.tag = tag & ~effective;
+      p.mask = effective;
       p.any_src = any_src;
-      p.any_tag = any_tag;
+      p.any_tag = effective == '1;
       p.cookie = cookie;
       p.index = index;
       p.bin = bin;
@@ -409,17 +447,19 @@ class match_model;
     end
   endfunction
 
-  // the oldest live post of the context with this key and cookie; the rank
-  // of an ANY_SOURCE post and the tag of an ANY_TAG post take no part
+  // the oldest live post of the context with this key, effective mask and
+  // cookie; the rank of an ANY_SOURCE post and the masked tag bits take no part
   function void cancel(int ctx, bit [23:0] rank, bit any_src, bit [31:0] tag, bit any_tag,
-                       bit [31:0] cookie);
+                       bit [31:0] cookie, bit [31:0] mask = '0);
     int best;
+    bit [31:0] effective;
     best = -1;
+    effective = effective_mask(any_tag, mask);
     if (ctx < NUM_CTX && ctx_state[ctx] == CTX_ON) begin
       foreach (posts[ctx][i]) begin
         if (posts[ctx][i].cookie == cookie && posts[ctx][i].any_src == any_src &&
-            posts[ctx][i].any_tag == any_tag && (any_src || posts[ctx][i].rank == rank) &&
-            (any_tag || posts[ctx][i].tag == tag) &&
+            posts[ctx][i].mask == effective && (any_src || posts[ctx][i].rank == rank) &&
+            tag_eligible(posts[ctx][i].tag, effective, tag) &&
             (best < 0 || seq_older(
                 posts[ctx][i].seq, posts[ctx][best].seq
             )))
@@ -498,8 +538,9 @@ class match_model;
     op  = data[2:0];
     ctx = int'(data[106:91]);
     case (op)
-      OP_POST: post(ctx, data[90:67], data[108], data[66:35], data[107], data[34:3]);
-      OP_CANCEL: cancel(ctx, data[90:67], data[108], data[66:35], data[107], data[34:3]);
+      OP_POST: post(ctx, data[90:67], data[108], data[66:35], data[107], data[34:3], data[159:128]);
+      OP_CANCEL:
+      cancel(ctx, data[90:67], data[108], data[66:35], data[107], data[34:3], data[159:128]);
       OP_CTX_ENABLE: enable(ctx, data[34:3]);
       OP_CTX_DISABLE: disable_ctx(ctx);
       OP_RESUME_CTX: resume_ctx(ctx);
@@ -510,9 +551,11 @@ class match_model;
 
   static function bit [255:0] encode(bit [2:0] op, bit [15:0] ctx, bit [23:0] rank = '0,
                                      bit [31:0] tag = '0, bit [31:0] cookie = '0,
-                                     bit any_src = 1'b0, bit any_tag = 1'b0, bit repin = 1'b0);
+                                     bit any_src = 1'b0, bit any_tag = 1'b0, bit repin = 1'b0,
+                                     bit [31:0] mask = '0);
     bit [255:0] data;
     data = '0;
+    data[159:128] = mask;
     data[109] = repin;
     data[108] = any_src;
     data[107] = any_tag;

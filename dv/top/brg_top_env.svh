@@ -261,8 +261,9 @@ class brg_top_env;
 
   function void post_cmd(int i, bit [2:0] op, bit [15:0] ctx, bit [23:0] rank = 0,
                          bit [31:0] tag = 0, bit [31:0] cookie = 0, bit any_src = 0,
-                         bit any_tag = 0, bit repin = 0);
+                         bit any_tag = 0, bit repin = 0, bit [31:0] mask = 0);
     rcmd_t r;
+    r.mask = mask;
     r.op = op;
     r.ctx = ctx;
     r.rank = rank;

@@ -575,6 +575,7 @@ class brg_top_sb;
 
   function void on_cmd(int inst, bit [255:0] cmd, longint cycle);
     rcmd_t r;
+    r.mask = cmd[159:128];
     r.repin = cmd[109];
     r.any_src = cmd[108];
     r.any_tag = cmd[107];

@@ -278,7 +278,7 @@
     env.inj_after_reset[1].push_back(probe);
     env.cmd_after_reset[1].push_back(rcmd_pack('{repin: 0, any_src: 0, any_tag: 0, ctx: 16'd5,
                                                  rank: 24'h0, tag: 32'h0, cookie: 32'hCAFE_0005,
-                                                 op: RC_CANCEL}));
+                                                 op: RC_CANCEL, mask: 32'h0}));
     h = '{dst_nid: sb.nid[1], src_nid: sb.nid[0], cls: 3'd0, ordered: 1'b0, opcode: OPC_DATA,
           ctx: 16'd0, rank: 24'h0, tag: 32'hDEAD, len: 13'd0, pkt_id: 12'hFFF, gen: 4'hF};
     sd = '{ctrl: 0, vc: 2'(VC_REQ), head: 1, tail: 1, pool: 0};
