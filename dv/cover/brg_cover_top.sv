@@ -3,6 +3,9 @@ module brg_cover_top
 (
     input logic                                  i_clk,
     input logic                                  i_rst_n,
+    input logic                                  i_cmd_tvalid,
+    input logic                                  o_cmd_tready,
+    input logic [                    RCMD_W-1:0] i_cmd_tdata,
     input logic                                  o_evt_tvalid,
     input logic                                  i_evt_tready,
     input logic [                     EVT_W-1:0] o_evt_tdata,
@@ -18,9 +21,13 @@ module brg_cover_top
 
   evt_t         evt;
   evt_error_t   evt_error;
+  evt_handoff_t evt_handoff;
+  rcmd_t        rcmd;
 
   assign evt         = evt_t'(o_evt_tdata);
   assign evt_error   = evt_error_t'(evt.body);
+  assign evt_handoff = evt_handoff_t'(evt.body);
+  assign rcmd        = rcmd_t'(i_cmd_tdata);
 
   // events
   covergroup cg_event with function sample (evt_type_e kind);
@@ -58,8 +65,18 @@ module brg_cover_top
   endgroup
 
 
+  covergroup cg_handoff with function sample (handoff_reason_e reason);
+    cp_reason: coverpoint reason {
+      bins chain = {HOFF_CHAIN};
+      bins posted = {HOFF_POSTED};
+      bins unexp = {HOFF_UNEXP};
+      bins age = {HOFF_AGE};
+    }
+  endgroup
+
   cg_event   cover_event = new;
   cg_error   cover_error = new;
+  cg_handoff cover_handoff = new;
 
   always_ff @(posedge i_clk) begin
     if (i_rst_n && o_evt_tvalid && i_evt_tready) begin
@@ -67,6 +84,27 @@ module brg_cover_top
       if (evt.kind == EVT_ERROR) begin
         cover_error.sample(evt_error.code);
       end
+      if (evt.kind == EVT_HANDOFF) begin
+        cover_handoff.sample(evt_handoff.reason);
+      end
+    end
+  end
+
+  // posts and cancels by op, any_src and mask kind (zero, partial, all-ones field, any_tag)
+  logic [1:0] mask_kind;
+
+  assign mask_kind = rcmd.any_tag ? 2'd3 : rcmd.mask == '1 ? 2'd2 : rcmd.mask != '0 ? 2'd1 : 2'd0;
+
+  covergroup cg_mask with function sample (logic [3:0] kind);
+    cp_kind: coverpoint kind {bins kind[] = {[0 : 15]};}
+  endgroup
+
+  cg_mask cover_mask = new;
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && i_cmd_tvalid && o_cmd_tready &&
+        (rcmd.op == RCMD_POST || rcmd.op == RCMD_CANCEL)) begin
+      cover_mask.sample({rcmd.op == RCMD_CANCEL, rcmd.any_src, mask_kind});
     end
   end
 
@@ -128,6 +166,9 @@ endmodule
 bind brg_top brg_cover_top u_cover_top (
     .i_clk       (i_clk),
     .i_rst_n     (i_rst_n),
+    .i_cmd_tvalid(i_cmd_tvalid),
+    .o_cmd_tready(o_cmd_tready),
+    .i_cmd_tdata (i_cmd_tdata),
     .o_evt_tvalid(o_evt_tvalid),
     .i_evt_tready(i_evt_tready),
     .o_evt_tdata (o_evt_tdata),

@@ -97,6 +97,19 @@ class brg_top_tests;
       "msoak_mixed": msoak_mixed();
       "msoak_full": msoak_full();
       "msoak_handoff": msoak_handoff();
+      "mask_order": mask_order();
+      "mask_any_tag": mask_any_tag();
+      "mask_chain": mask_chain();
+      "mask_overlap": mask_overlap();
+      "mask_unexp": mask_unexp();
+      "mask_age_walk": mask_age_walk();
+      "mask_cancel": mask_cancel();
+      "mask_lat": mask_lat();
+      "mask_rate": mask_rate();
+      "mask_overflow": mask_overflow();
+      "mask_random": mask_random();
+      "mask_reset": mask_reset();
+      "mask_first_cmd": mask_first_cmd();
       default: begin
         $display("FAIL unknown test %s", test);
         $fatal(1, "unknown test");
@@ -1003,4 +1016,5 @@ class brg_top_tests;
 `include "brg_top_tests_stress.svh"
 `include "brg_top_tests_soak.svh"
 `include "brg_top_tests_msoak.svh"
+`include "brg_top_tests_mask.svh"
 endclass
