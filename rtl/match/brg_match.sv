@@ -8,6 +8,7 @@ module brg_match
     parameter  int UNEXP_ENTRIES  = brg_pkg::UNEXP_ENTRIES,
     parameter  int MATCH_BINS     = brg_pkg::MATCH_BINS,
     parameter  int CHAIN_LIMIT    = brg_pkg::CHAIN_LIMIT,
+    parameter  int AGE_WALK_LIMIT = brg_pkg::AGE_WALK_LIMIT,
     localparam int BANK_ENTRIES   = POSTED_ENTRIES / NUM_INDEX,
     localparam int PPTR_W         = 2 + ((BANK_ENTRIES > 1) ? $clog2(BANK_ENTRIES) : 1),
     localparam int UPTR_W         = (UNEXP_ENTRIES > 1) ? $clog2(UNEXP_ENTRIES) : 1,
@@ -66,6 +67,7 @@ module brg_match
   logic [CTX_W-1:0] post_walk_ctx;
   logic [RANK_W-1:0] post_walk_rank;
   logic [TAG_W-1:0] post_walk_tag;
+  logic [TAG_W-1:0] post_walk_tag_mask;
   logic post_purge_rd_en;
   logic [PPTR_W-1:0] post_purge_rd_ptr;
   logic [CTX_W-1:0] post_purge_ctx;
@@ -93,6 +95,7 @@ module brg_match
   logic [CTX_W-1:0] post_key_wr_ctx;
   logic [RANK_W-1:0] post_key_wr_rank;
   logic [TAG_W-1:0] post_key_wr_tag;
+  logic [TAG_W-1:0] post_key_wr_mask;
   logic [SEQ_W-1:0] post_key_wr_seq;
   logic [POST_COOKIE_W-1:0] post_key_wr_cookie;
   logic post_next_wr_en;
@@ -127,8 +130,9 @@ module brg_match
   logic [RANK_W-1:0] unexp_walk_rank;
   logic [TAG_W-1:0] unexp_walk_tag;
   logic unexp_walk_any_src;
-  logic unexp_walk_any_tag;
+  logic [TAG_W-1:0] unexp_walk_mask;
   logic unexp_walk_more;
+  logic unexp_walk_over;
   logic unexp_cand_found;
   logic [UPTR_W-1:0] unexp_cand_ptr;
   logic [CTX_W-1:0] unexp_cand_ctx;
@@ -199,6 +203,7 @@ module brg_match
       .o_post_walk_ctx      (post_walk_ctx),
       .o_post_walk_rank     (post_walk_rank),
       .o_post_walk_tag      (post_walk_tag),
+      .o_post_walk_tag_mask (post_walk_tag_mask),
       .o_post_walk_by_cookie(post_walk_by_cookie),
       .o_post_walk_cookie   (post_walk_cookie),
       .i_post_walk_more     (post_walk_more),
@@ -219,6 +224,7 @@ module brg_match
       .o_post_key_wr_ctx    (post_key_wr_ctx),
       .o_post_key_wr_rank   (post_key_wr_rank),
       .o_post_key_wr_tag    (post_key_wr_tag),
+      .o_post_key_wr_mask   (post_key_wr_mask),
       .o_post_key_wr_seq    (post_key_wr_seq),
       .o_post_key_wr_cookie (post_key_wr_cookie),
       .o_post_next_wr_en    (post_next_wr_en),
@@ -251,8 +257,9 @@ module brg_match
       .o_unexp_walk_rank    (unexp_walk_rank),
       .o_unexp_walk_tag     (unexp_walk_tag),
       .o_unexp_walk_any_src (unexp_walk_any_src),
-      .o_unexp_walk_any_tag (unexp_walk_any_tag),
+      .o_unexp_walk_mask    (unexp_walk_mask),
       .i_unexp_walk_more    (unexp_walk_more),
+      .i_unexp_walk_over    (unexp_walk_over),
       .i_unexp_cand_found   (unexp_cand_found),
       .i_unexp_cand_ptr     (unexp_cand_ptr),
       .i_unexp_cand_ctx     (unexp_cand_ctx),
@@ -323,6 +330,7 @@ module brg_match
       .i_walk_ctx      (post_walk_ctx),
       .i_walk_rank     (post_walk_rank),
       .i_walk_tag      (post_walk_tag),
+      .i_walk_tag_mask (post_walk_tag_mask),
       .i_walk_by_cookie(post_walk_by_cookie),
       .i_walk_cookie   (post_walk_cookie),
       .o_walk_more     (post_walk_more),
@@ -343,6 +351,7 @@ module brg_match
       .i_key_wr_ctx    (post_key_wr_ctx),
       .i_key_wr_rank   (post_key_wr_rank),
       .i_key_wr_tag    (post_key_wr_tag),
+      .i_key_wr_mask   (post_key_wr_mask),
       .i_key_wr_seq    (post_key_wr_seq),
       .i_key_wr_cookie (post_key_wr_cookie),
       .i_next_wr_en    (post_next_wr_en),
@@ -358,10 +367,11 @@ module brg_match
   );
 
   brg_munexp #(
-      .NUM_CTX      (NUM_CTX),
-      .UNEXP_ENTRIES(UNEXP_ENTRIES),
-      .MATCH_BINS   (MATCH_BINS),
-      .CHAIN_LIMIT  (CHAIN_LIMIT)
+      .NUM_CTX       (NUM_CTX),
+      .UNEXP_ENTRIES (UNEXP_ENTRIES),
+      .MATCH_BINS    (MATCH_BINS),
+      .CHAIN_LIMIT   (CHAIN_LIMIT),
+      .AGE_WALK_LIMIT(AGE_WALK_LIMIT)
   ) u_munexp (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -385,8 +395,9 @@ module brg_match
       .i_walk_rank   (unexp_walk_rank),
       .i_walk_tag    (unexp_walk_tag),
       .i_walk_any_src(unexp_walk_any_src),
-      .i_walk_any_tag(unexp_walk_any_tag),
+      .i_walk_mask   (unexp_walk_mask),
       .o_walk_more   (unexp_walk_more),
+      .o_walk_over   (unexp_walk_over),
       .o_cand_found  (unexp_cand_found),
       .o_cand_ptr    (unexp_cand_ptr),
       .o_cand_ctx    (unexp_cand_ctx),

@@ -45,8 +45,8 @@ package brg_match_pkg;
   /* verilator lint_on UNUSEDPARAM */
 
   // index of a post, which is also the unexpected list its walk follows
-  function automatic logic [1:0] post_index(input logic any_src, input logic any_tag);
-    return {any_tag, any_src};
+  function automatic logic [1:0] post_index(input logic any_src, input logic masked);
+    return {masked, any_src};
   endfunction
 
   // an operation as taken from its queue
@@ -57,6 +57,7 @@ package brg_match_pkg;
     logic [CTX_W-1:0]         ctx;
     logic [RANK_W-1:0]        rank;
     logic [TAG_W-1:0]         tag;
+    logic [TAG_W-1:0]         mask;
     logic [POST_COOKIE_W-1:0] cookie;
     logic [PORT_W-1:0]        port;
     logic [TICKET_W-1:0]      ticket;

@@ -57,6 +57,7 @@ module brg_mctl
     output logic      [        CTX_W-1:0]                    o_post_walk_ctx,
     output logic      [       RANK_W-1:0]                    o_post_walk_rank,
     output logic      [        TAG_W-1:0]                    o_post_walk_tag,
+    output logic      [        TAG_W-1:0]                    o_post_walk_tag_mask,
     output logic                                             o_post_walk_by_cookie,
     output logic      [POST_COOKIE_W-1:0]                    o_post_walk_cookie,
     input  logic                                             i_post_walk_more,
@@ -77,6 +78,7 @@ module brg_mctl
     output logic      [        CTX_W-1:0]                    o_post_key_wr_ctx,
     output logic      [       RANK_W-1:0]                    o_post_key_wr_rank,
     output logic      [        TAG_W-1:0]                    o_post_key_wr_tag,
+    output logic      [        TAG_W-1:0]                    o_post_key_wr_mask,
     output logic      [        SEQ_W-1:0]                    o_post_key_wr_seq,
     output logic      [POST_COOKIE_W-1:0]                    o_post_key_wr_cookie,
     output logic                                             o_post_next_wr_en,
@@ -110,8 +112,9 @@ module brg_mctl
     output logic      [       RANK_W-1:0]                    o_unexp_walk_rank,
     output logic      [        TAG_W-1:0]                    o_unexp_walk_tag,
     output logic                                             o_unexp_walk_any_src,
-    output logic                                             o_unexp_walk_any_tag,
+    output logic      [        TAG_W-1:0]                    o_unexp_walk_mask,
     input  logic                                             i_unexp_walk_more,
+    input  logic                                             i_unexp_walk_over,
     input  logic                                             i_unexp_cand_found,
     input  logic      [       UPTR_W-1:0]                    i_unexp_cand_ptr,
     input  logic      [        CTX_W-1:0]                    i_unexp_cand_ctx,
@@ -401,6 +404,7 @@ module brg_mctl
   assign o_post_walk_ctx = s1_r.op.ctx;
   assign o_post_walk_rank = s1_r.op.rank;
   assign o_post_walk_tag = s1_r.op.tag;
+  assign o_post_walk_tag_mask = s1_r.op.mask;
 
   assign o_unexp_walk_start = at_walk && s1_valid_r && s1_r.probe && (s1_r.op.kind == OP_POST);
   assign o_unexp_walk_list = s1_r.op.index;
@@ -409,7 +413,7 @@ module brg_mctl
   assign o_unexp_walk_rank = s1_r.op.rank;
   assign o_unexp_walk_tag = s1_r.op.tag;
   assign o_unexp_walk_any_src = s1_r.op.index[0];
-  assign o_unexp_walk_any_tag = s1_r.op.index[1];
+  assign o_unexp_walk_mask = s1_r.op.mask;
 
   always_ff @(posedge i_clk) begin
     if (at_walk) begin
@@ -496,6 +500,7 @@ module brg_mctl
       .i_post_cand_cookie (i_post_cand_cookie),
       .i_post_place_valid (i_post_place_valid),
       .i_unexp_cand_found (i_unexp_cand_found),
+      .i_unexp_walk_over  (i_unexp_walk_over),
       .i_unexp_cand_ptr   (i_unexp_cand_ptr),
       .i_unexp_cand_ctx   (i_unexp_cand_ctx),
       .i_unexp_cand_rank  (i_unexp_cand_rank),
@@ -601,6 +606,7 @@ module brg_mctl
       .o_post_key_wr_ctx   (o_post_key_wr_ctx),
       .o_post_key_wr_rank  (o_post_key_wr_rank),
       .o_post_key_wr_tag   (o_post_key_wr_tag),
+      .o_post_key_wr_mask  (o_post_key_wr_mask),
       .o_post_key_wr_seq   (o_post_key_wr_seq),
       .o_post_key_wr_cookie(o_post_key_wr_cookie),
       .o_post_next_wr_en   (write_post_next_wr_en),

@@ -45,6 +45,7 @@ module brg_mctl_decide
     input  logic        [ NUM_INDEX-1:0]                    i_post_place_valid,
     // unexpected candidate and the late bin read of its lists
     input  logic                                            i_unexp_cand_found,
+    input  logic                                            i_unexp_walk_over,
     input  logic        [    UPTR_W-1:0]                    i_unexp_cand_ptr,
     input  logic        [     CTX_W-1:0]                    i_unexp_cand_ctx,
     input  logic        [    RANK_W-1:0]                    i_unexp_cand_rank,
@@ -240,6 +241,14 @@ module brg_mctl_decide
           evt0_valid = 1'b1;
           evt0 = ctx_event(EVT_MATCH, i_s2.op.ctx, i_s2.op.cookie, i_unexp_cand_stamp);
           cnt_inc[CNT_POST_MATCH] = 1'b1;
+        end else if (i_unexp_walk_over) begin
+          state_wr = 1'b1;
+          evt0_valid = 1'b1;
+          evt0 = handoff_event(i_s2.op.ctx, HOFF_AGE);
+          evt1_valid = 1'b1;
+          evt1 = ctx_event(EVT_POST_REJECTED, i_s2.op.ctx, i_s2.op.cookie, '0);
+          cnt_inc[CNT_HANDOFF] = 1'b1;
+          cnt_inc[CNT_REJECT] = 1'b1;
         end else if ((32'(i_s2_post_len[i_s2.op.index]) >= CHAIN_LIMIT) ||
                      !i_post_place_valid[i_s2.op.index]) begin
           state_wr = 1'b1;

@@ -99,6 +99,16 @@ module brg_mctl_issue
 
   assign cmd = rcmd_t'(i_cmd_tdata);
 
+  // effective mask, all ones for ANY_TAG, only for posts and cancels
+  logic [TAG_W-1:0] cmd_mask;
+
+  always_comb begin
+    cmd_mask = '0;
+    if ((cmd.op == RCMD_POST) || (cmd.op == RCMD_CANCEL)) begin
+      cmd_mask = cmd.any_tag ? '1 : cmd.mask;
+    end
+  end
+
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       cand_op[p] = '0;
@@ -115,8 +125,9 @@ module brg_mctl_issue
     cand_op[CMD_CAND].ctx = cmd.ctx;
     cand_op[CMD_CAND].rank = cmd.rank;
     cand_op[CMD_CAND].tag = cmd.tag;
+    cand_op[CMD_CAND].mask = cmd_mask;
     cand_op[CMD_CAND].cookie = cmd.cookie;
-    cand_op[CMD_CAND].index = post_index(cmd.any_src, cmd.any_tag);
+    cand_op[CMD_CAND].index = post_index(cmd.any_src, cmd_mask != '0);
     unique case (cmd.op)
       RCMD_POST: cand_op[CMD_CAND].kind = OP_POST;
       RCMD_CANCEL: cand_op[CMD_CAND].kind = OP_CANCEL;

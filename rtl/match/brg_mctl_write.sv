@@ -61,6 +61,7 @@ module brg_mctl_write
     output logic [        CTX_W-1:0]                o_post_key_wr_ctx,
     output logic [       RANK_W-1:0]                o_post_key_wr_rank,
     output logic [        TAG_W-1:0]                o_post_key_wr_tag,
+    output logic [        TAG_W-1:0]                o_post_key_wr_mask,
     output logic [        SEQ_W-1:0]                o_post_key_wr_seq,
     output logic [POST_COOKIE_W-1:0]                o_post_key_wr_cookie,
     output logic                                    o_post_next_wr_en,
@@ -128,6 +129,7 @@ module brg_mctl_write
     o_post_key_wr_ctx    = i_op.ctx;
     o_post_key_wr_rank   = i_op.rank;
     o_post_key_wr_tag    = i_op.tag;
+    o_post_key_wr_mask   = i_op.mask;
     o_post_key_wr_seq    = i_seq;
     o_post_key_wr_cookie = i_op.cookie;
     o_post_next_wr_en    = 1'b0;

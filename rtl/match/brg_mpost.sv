@@ -35,6 +35,7 @@ module brg_mpost
     input  logic [                   CTX_W-1:0]                    i_walk_ctx,
     input  logic [                  RANK_W-1:0]                    i_walk_rank,
     input  logic [                   TAG_W-1:0]                    i_walk_tag,
+    input  logic [                   TAG_W-1:0]                    i_walk_tag_mask,
     input  logic                                                   i_walk_by_cookie,
     input  logic [           POST_COOKIE_W-1:0]                    i_walk_cookie,
     output logic                                                   o_walk_more,
@@ -57,6 +58,7 @@ module brg_mpost
     input  logic [                   CTX_W-1:0]                    i_key_wr_ctx,
     input  logic [                  RANK_W-1:0]                    i_key_wr_rank,
     input  logic [                   TAG_W-1:0]                    i_key_wr_tag,
+    input  logic [                   TAG_W-1:0]                    i_key_wr_mask,
     input  logic [                   SEQ_W-1:0]                    i_key_wr_seq,
     input  logic [           POST_COOKIE_W-1:0]                    i_key_wr_cookie,
     input  logic                                                   i_next_wr_en,
@@ -73,7 +75,7 @@ module brg_mpost
 );
 
   localparam int BIN_DATA_W = 2 * PTR_W + LEN_W;
-  localparam int ENTRY_W = CTX_W + RANK_W + TAG_W + SEQ_W + POST_COOKIE_W;
+  localparam int ENTRY_W = CTX_W + RANK_W + 2 * TAG_W + SEQ_W + POST_COOKIE_W;
   localparam int TOTAL_FREE_W = $clog2(POSTED_ENTRIES + 1);
 
   typedef struct packed {
@@ -86,6 +88,7 @@ module brg_mpost
     logic [CTX_W-1:0]         ctx;
     logic [RANK_W-1:0]        rank;
     logic [TAG_W-1:0]         tag;
+    logic [TAG_W-1:0]         mask;
     logic [SEQ_W-1:0]         seq;
     logic [POST_COOKIE_W-1:0] cookie;
   } entry_t;
@@ -158,7 +161,8 @@ module brg_mpost
         .PTR_W       (PTR_W),
         .LEN_W       (LEN_W),
         .COMPARE_RANK((i == 0) || (i == 2)),
-        .COMPARE_TAG ((i == 0) || (i == 1))
+        .COMPARE_TAG ((i == 0) || (i == 1)),
+        .MASKED_TAG  ((i == 2) || (i == 3))
     ) u_walk (
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
@@ -169,6 +173,7 @@ module brg_mpost
         .i_ctx        (i_walk_ctx),
         .i_rank       (i_walk_rank),
         .i_tag        (i_walk_tag),
+        .i_mask       (i_walk_tag_mask),
         .i_by_cookie  (i_walk_by_cookie),
         .i_cookie     (i_walk_cookie),
         .i_window     (i_walk_window),
@@ -179,6 +184,7 @@ module brg_mpost
         .i_rd_ctx     (bank_entry[pend_bank].ctx),
         .i_rd_rank    (bank_entry[pend_bank].rank),
         .i_rd_tag     (bank_entry[pend_bank].tag),
+        .i_rd_mask    (bank_entry[pend_bank].mask),
         .i_rd_seq     (bank_entry[pend_bank].seq),
         .i_rd_cookie  (bank_entry[pend_bank].cookie),
         .i_rd_next    (bank_next[pend_bank]),
@@ -254,6 +260,7 @@ module brg_mpost
             ctx: i_key_wr_ctx,
             rank: i_key_wr_rank,
             tag: i_key_wr_tag,
+            mask: i_key_wr_mask,
             seq: i_key_wr_seq,
             cookie: i_key_wr_cookie
         };

@@ -4,7 +4,8 @@ module brg_mpost_walk
     parameter int PTR_W = 13,
     parameter int LEN_W = 5,
     parameter bit COMPARE_RANK = 1'b1,
-    parameter bit COMPARE_TAG = 1'b1
+    parameter bit COMPARE_TAG = 1'b1,
+    parameter bit MASKED_TAG = 1'b0
 ) (
     input  logic                     i_clk,
     input  logic                     i_rst_n,
@@ -16,6 +17,7 @@ module brg_mpost_walk
     input  logic [        CTX_W-1:0] i_ctx,
     input  logic [       RANK_W-1:0] i_rank,
     input  logic [        TAG_W-1:0] i_tag,
+    input  logic [        TAG_W-1:0] i_mask,
     // a cancel also compares the cookie
     input  logic                     i_by_cookie,
     input  logic [POST_COOKIE_W-1:0] i_cookie,
@@ -29,6 +31,7 @@ module brg_mpost_walk
     input  logic [        CTX_W-1:0] i_rd_ctx,
     input  logic [       RANK_W-1:0] i_rd_rank,
     input  logic [        TAG_W-1:0] i_rd_tag,
+    input  logic [        TAG_W-1:0] i_rd_mask,
     input  logic [        SEQ_W-1:0] i_rd_seq,
     input  logic [POST_COOKIE_W-1:0] i_rd_cookie,
     input  logic [        PTR_W-1:0] i_rd_next,
@@ -69,6 +72,7 @@ module brg_mpost_walk
   logic [CTX_W-1:0] ctx_r;
   logic [RANK_W-1:0] rank_r;
   logic [TAG_W-1:0] tag_r;
+  logic [TAG_W-1:0] mask_r;
   logic by_cookie_r;
   logic [POST_COOKIE_W-1:0] cookie_r;
 
@@ -91,6 +95,7 @@ module brg_mpost_walk
   logic [CTX_W-1:0] cur_ctx;
   logic [RANK_W-1:0] cur_rank;
   logic [TAG_W-1:0] cur_tag;
+  logic [TAG_W-1:0] cur_mask;
   logic cur_by_cookie;
   logic [POST_COOKIE_W-1:0] cur_cookie;
   logic key_hit;
@@ -110,6 +115,7 @@ module brg_mpost_walk
       cur_ctx    = i_ctx;
       cur_rank   = i_rank;
       cur_tag    = i_tag;
+      cur_mask   = i_mask;
       cur_by_cookie = i_by_cookie;
       cur_cookie = i_cookie;
       cur_found  = 1'b0;
@@ -122,6 +128,7 @@ module brg_mpost_walk
       cur_ctx    = ctx_r;
       cur_rank   = rank_r;
       cur_tag    = tag_r;
+      cur_mask   = mask_r;
       cur_by_cookie = by_cookie_r;
       cur_cookie = cookie_r;
       cur_found  = found_r;
@@ -129,6 +136,8 @@ module brg_mpost_walk
   end
 
   // compare of the entry read in the previous cycle
+  // A masked chain compares the tag under the mask stored with the entry, and
+  // a cancel also names that mask.
   always_comb begin
     key_hit = 1'b1;
     if (COMPARE_RANK) begin
@@ -136,6 +145,10 @@ module brg_mpost_walk
     end
     if (COMPARE_TAG) begin
       key_hit = key_hit && (i_rd_tag == tag_r);
+    end
+    if (MASKED_TAG) begin
+      key_hit = key_hit && (((i_rd_tag ^ tag_r) & ~i_rd_mask) == '0);
+      key_hit = key_hit && (!by_cookie_r || (i_rd_mask == mask_r));
     end
     hit = pend_r && (i_rd_ctx == ctx_r) && key_hit && (!by_cookie_r || (i_rd_cookie == cookie_r));
   end
@@ -204,6 +217,7 @@ module brg_mpost_walk
     ctx_r       <= cur_ctx;
     rank_r      <= cur_rank;
     tag_r       <= cur_tag;
+    mask_r      <= cur_mask;
     by_cookie_r <= cur_by_cookie;
     cookie_r    <= cur_cookie;
     if (capture) begin

@@ -1,17 +1,18 @@
 module brg_munexp
   import brg_pkg::*;
 #(
-    parameter  int NUM_CTX       = brg_pkg::NUM_CTX,
-    parameter  int UNEXP_ENTRIES = brg_pkg::UNEXP_ENTRIES,
-    parameter  int MATCH_BINS    = brg_pkg::MATCH_BINS,
-    parameter  int CHAIN_LIMIT   = brg_pkg::CHAIN_LIMIT,
-    localparam int NUM_LIST      = 4,
-    localparam int NUM_HASHED    = 3,
-    localparam int LIST_W        = 2,
-    localparam int PTR_W         = (UNEXP_ENTRIES > 1) ? $clog2(UNEXP_ENTRIES) : 1,
-    localparam int BIN_IDX_W     = (MATCH_BINS > 1) ? $clog2(MATCH_BINS) : 1,
-    localparam int CTX_IDX_W     = (NUM_CTX > 1) ? $clog2(NUM_CTX) : 1,
-    localparam int COUNT_W       = $clog2(UNEXP_ENTRIES + 1)
+    parameter  int NUM_CTX        = brg_pkg::NUM_CTX,
+    parameter  int UNEXP_ENTRIES  = brg_pkg::UNEXP_ENTRIES,
+    parameter  int MATCH_BINS     = brg_pkg::MATCH_BINS,
+    parameter  int CHAIN_LIMIT    = brg_pkg::CHAIN_LIMIT,
+    parameter  int AGE_WALK_LIMIT = brg_pkg::AGE_WALK_LIMIT,
+    localparam int NUM_LIST       = 4,
+    localparam int NUM_HASHED     = 3,
+    localparam int LIST_W         = 2,
+    localparam int PTR_W          = (UNEXP_ENTRIES > 1) ? $clog2(UNEXP_ENTRIES) : 1,
+    localparam int BIN_IDX_W      = (MATCH_BINS > 1) ? $clog2(MATCH_BINS) : 1,
+    localparam int CTX_IDX_W      = (NUM_CTX > 1) ? $clog2(NUM_CTX) : 1,
+    localparam int COUNT_W        = $clog2(UNEXP_ENTRIES + 1)
 ) (
     input  logic                                 i_clk,
     input  logic                                 i_rst_n,
@@ -38,8 +39,10 @@ module brg_munexp
     input  logic [    RANK_W-1:0]                i_walk_rank,
     input  logic [     TAG_W-1:0]                i_walk_tag,
     input  logic                                 i_walk_any_src,
-    input  logic                                 i_walk_any_tag,
+    input  logic [     TAG_W-1:0]                i_walk_mask,
     output logic                                 o_walk_more,
+    // the age list held more than AGE_WALK_LIMIT headers, so the walk stopped early
+    output logic                                 o_walk_over,
     output logic                                 o_cand_found,
     output logic [     PTR_W-1:0]                o_cand_ptr,
     output logic [     CTX_W-1:0]                o_cand_ctx,
@@ -199,7 +202,10 @@ module brg_munexp
   logic [RANK_W-1:0] rank_r;
   logic [TAG_W-1:0] tag_r;
   logic any_src_r;
-  logic any_tag_r;
+  logic [TAG_W-1:0] mask_r;
+  logic over_r;
+  logic over_nxt;
+  logic [COUNT_W-1:0] start_len;
   logic found_r;
   logic found_nxt;
   logic cur_active;
@@ -213,10 +219,15 @@ module brg_munexp
   logic [NUM_LIST-1:0][PTR_W-1:0] rd_prev;
   logic [NUM_LIST-1:0][PTR_W-1:0] rd_next;
 
+  // an age list walk reads at most AGE_WALK_LIMIT headers
+  assign start_len = o_bin_len[i_walk_list];
+  assign over_nxt  = i_walk_start ? ((i_walk_list == LIST_W'(NUM_LIST - 1)) &&
+                                     (32'(start_len) > AGE_WALK_LIMIT)) : over_r;
+
   always_comb begin
     if (i_walk_start) begin
-      cur_active = (o_bin_len[i_walk_list] != '0);
-      cur_remain = o_bin_len[i_walk_list];
+      cur_active = (start_len != '0);
+      cur_remain = over_nxt ? COUNT_W'(AGE_WALK_LIMIT) : start_len;
       cur_addr   = o_bin_head[i_walk_list];
       cur_found  = 1'b0;
     end else begin
@@ -227,14 +238,11 @@ module brg_munexp
     end
   end
 
-  // compare of the entry read in the previous cycle
+  // compare of the entry read in the previous cycle, tag under the post's mask
   always_comb begin
-    hit = pend_r && (rd_key.ctx == ctx_r);
+    hit = pend_r && (rd_key.ctx == ctx_r) && (((rd_key.tag ^ tag_r) & ~mask_r) == '0);
     if (!any_src_r) begin
       hit = hit && (rd_key.rank == rank_r);
-    end
-    if (!any_tag_r) begin
-      hit = hit && (rd_key.tag == tag_r);
     end
   end
 
@@ -242,7 +250,10 @@ module brg_munexp
   assign found_nxt = cur_found || capture;
   assign addr_nxt = pend_r ? rd_next[list_r] : cur_addr;
   // the read does not wait for the compare, and the one issued at a match is not used
-  assign walk_read = cur_active && i_walk_window && (cur_remain != '0) && !cur_found;
+  // At a start the count is not tested: a list that is not empty has one read left,
+  // and the limit stays off the read enable.
+  assign walk_read = cur_active && i_walk_window && (i_walk_start || (remain_r != '0)) &&
+      !cur_found;
   assign active_nxt = cur_active && !found_nxt;
   assign remain_nxt = walk_read ? cur_remain - 1'b1 : cur_remain;
   assign o_walk_more = active_nxt && (remain_nxt != '0);
@@ -253,11 +264,13 @@ module brg_munexp
       remain_r <= '0;
       pend_r   <= 1'b0;
       found_r  <= 1'b0;
+      over_r   <= 1'b0;
     end else begin
       active_r <= active_nxt;
       remain_r <= remain_nxt;
       pend_r   <= walk_read;
       found_r  <= found_nxt;
+      over_r   <= over_nxt;
     end
   end
 
@@ -272,7 +285,7 @@ module brg_munexp
       rank_r    <= i_walk_rank;
       tag_r     <= i_walk_tag;
       any_src_r <= i_walk_any_src;
-      any_tag_r <= i_walk_any_tag;
+      mask_r    <= i_walk_mask;
     end
   end
 
@@ -311,6 +324,7 @@ module brg_munexp
   end
 
   assign o_cand_found = found_r;
+  assign o_walk_over  = over_r;
   assign o_cand_ptr   = cand_ptr_r;
   assign o_cand_ctx   = cand_key_r.ctx;
   assign o_cand_rank  = cand_key_r.rank;
@@ -403,6 +417,9 @@ module brg_munexp
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_walk_start |-> !pend_r)
   else $error("brg_munexp: walk start with a read in flight");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(remain_r) <= AGE_WALK_LIMIT || !over_r)
+  else $error("brg_munexp: age walk past its limit");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_en |-> o_alloc_valid)
   else $error("brg_munexp: allocation from an empty store");
