@@ -199,6 +199,16 @@
     end
     env.drain(40000);
 
+    // ANY_SOURCE with the mask field all ones, and with any_tag, while no header is stored
+    mk_post(71, 24'h0, 32'h1, 32'hB100_000A, 1, 0, MK_ONES);
+    mk_post(71, 24'h0, 32'h0, 32'hB100_000B, 1, 1, 32'h0);
+    mk_settle();
+    msgs.push_back(mk_msg(71, 24'h23, 32'hAAAA));
+    want.push_back(32'hB100_000A);
+    msgs.push_back(mk_msg(71, 24'h24, 32'hBBBB));
+    want.push_back(32'hB100_000B);
+    env.drain(40000);
+
     // a zero mask is exact
     mk_post(71, 24'h21, 32'h80, 32'hB100_0006, 0, 0, 32'h0);
     mk_settle();
@@ -221,16 +231,6 @@
     want.push_back(32'hB100_0009);
     env.drain(40000);
 
-    // ANY_SOURCE with the mask field all ones, and with any_tag
-    mk_post(71, 24'h0, 32'h1, 32'hB100_000A, 1, 0, MK_ONES);
-    mk_post(71, 24'h0, 32'h0, 32'hB100_000B, 1, 1, 32'h0);
-    mk_settle();
-    msgs.push_back(mk_msg(71, 24'h23, 32'hAAAA));
-    want.push_back(32'hB100_000A);
-    msgs.push_back(mk_msg(71, 24'h24, 32'hBBBB));
-    want.push_back(32'hB100_000B);
-    env.drain(40000);
-
     // posts against stored headers (0x21, 0x81) and the three below, in arrival order
     msgs.push_back(mk_msg(71, 24'h25, 32'h100));
     want.push_back(0);
@@ -249,7 +249,7 @@
     need(event_count(1, EV_MATCH, 71) == 4, $sformatf(
          "%0d MATCH events for four posts that take stored headers", event_count(1, EV_MATCH, 71)));
     need(mk_match_stamp(71, 0) == msgs[12].seen_handle &&
-         mk_match_stamp(71, 1) == msgs[5].seen_handle &&
+         mk_match_stamp(71, 1) == msgs[7].seen_handle &&
          mk_match_stamp(71, 2) == msgs[13].seen_handle &&
          mk_match_stamp(71, 3) == msgs[14].seen_handle,
          "posts with all-ones masks took other headers than the oldest eligible");
@@ -683,7 +683,7 @@
         int j;
         c = 128 + (k * 37) % 64;
         j = k / 64;
-        msgs.push_back(env.send_cmd(0, k % 2, env.cmd_of(1, $urandom_range(7), 0, 0, OPC_MSG, 16'(c),
+        msgs.push_back(env.send_cmd(0, k % 2, env.cmd_of(1, $urandom_range(3), 0, 0, OPC_MSG, 16'(c),
                                                           24'($urandom), {8'(round), 8'(j), 8'(c),
                                                                           8'($urandom)})));
       end
@@ -765,7 +765,7 @@
         int k;
         do k = $urandom_range(MK_OVERFLOW_POSTS - 1); while (taken.exists(k));
         taken[k] = 1;
-        msgs.push_back(env.send_cmd(0, j % 2, env.cmd_of(1, $urandom_range(7), 0, 0, OPC_MSG,
+        msgs.push_back(env.send_cmd(0, j % 2, env.cmd_of(1, $urandom_range(3), 0, 0, OPC_MSG,
                                                           16'(post_ctx[k]), post_rank[k],
                                                           post_tag[k] | 32'($urandom_range(255)))));
       end
@@ -899,6 +899,14 @@
           bit fits;
           rank = (i == deep || $urandom_range(9) == 0) ? 24'($urandom) : ranks[i][$urandom_range(2)];
           tag = bases[i][$urandom_range(2)] ^ ($urandom & 32'h1FF);
+
+          // half of the others aimed at a live post, with random bits under its mask
+          if (i != deep && m.live_posts(c) > 0 && $urandom_range(1) == 0) begin
+            match_model::post_t p;
+            p = m.posts[c][$urandom_range(m.live_posts(c) - 1)];
+            if (!p.any_src) rank = p.rank;
+            tag = p.tag | ($urandom & p.mask);
+          end
           key_bins[0] = match_model::bin_exact(16'(c), rank, tag);
           key_bins[1] = match_model::bin_any_src(16'(c), tag);
           key_bins[2] = match_model::bin_any_tag(16'(c), rank);
@@ -909,7 +917,7 @@
           end
           if (!fits) continue;
           for (int k = 0; k < 3; k++) planned[k*2048+int'(key_bins[k])]++;
-          msgs.push_back(mk_msg(c, rank, tag, c % 8));
+          msgs.push_back(mk_msg(c, rank, tag, c % 4));
         end
       end
       env.drain(100000);
@@ -959,7 +967,7 @@
       int c;
       c = 90 + n % 4;
       void'(mk_msg(c, 24'h90 + 24'($urandom_range(3)), 32'(c) << 16 | 32'($urandom_range(16'h7FF)),
-                   c % 8, 64 * $urandom_range(3)));
+                   c % 4, 64 * $urandom_range(3)));
       if (n % 2 == 0) begin
         int src;
         src = (n / 2) % 2;
@@ -991,11 +999,11 @@
                                           32'h0000_0F0F);
     mk_settle();
     for (int c = 90; c < 94; c++) begin
-      msgs.push_back(mk_msg(c, 24'h91, 32'(c) << 16 | 32'h0000_010A, c % 8));
+      msgs.push_back(mk_msg(c, 24'h91, 32'(c) << 16 | 32'h0000_10A0, c % 4));
       want.push_back(0);
-      msgs.push_back(mk_msg(c, 24'h91, 32'(c) << 16 | 32'h0000_0505, c % 8));
+      msgs.push_back(mk_msg(c, 24'h91, 32'(c) << 16 | 32'h0000_0505, c % 4));
       want.push_back(32'h9200_0000 + 32'(c));
-      msgs.push_back(mk_msg(c, 24'h77, 32'h00FF_1234, c % 8));
+      msgs.push_back(mk_msg(c, 24'h77, 32'h00FF_1234, c % 4));
       want.push_back(0);
     end
     env.drain(100000);
