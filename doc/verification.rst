@@ -36,7 +36,7 @@ host injection         One per instance, for both streams. Offers each packet
 host ejection          One per instance. tready per stream is random with a set
                        probability, held low or held high. Checks that a beat
                        is held stable until it is taken.
-receive commands       Sends 128-bit commands in order.
+receive commands       Sends 256-bit commands in order.
 events                 Takes events with a random tready (70% by default) and
                        checks that a record is held until it is taken.
 AXI4-Lite master       One access at a time, address and data of a write
@@ -181,6 +181,23 @@ the nine per-context counters of the Registers section for contexts 0 to 255,
 counted from the same operations: posts and cancels as the channel takes them,
 messages with their delivered status, and MATCH, HANDOFF, POST_REJECTED and
 ERROR CTX_STATE as the reference raises them.
+
+The reference follows the tag ignore masks of the Matching section. A post or
+cancel takes its effective mask when the channel accepts it: all ones when
+any_tag is set and the mask field otherwise. A post keeps its effective mask
+and the tag bits that the mask leaves clear, and a post with a nonzero
+effective mask counts on the ANY_TAG chain of its context and rank, or on the
+both-wildcards chain of its context when it has ANY_SOURCE. A message is
+eligible for a post when the ranks are equal or the post has ANY_SOURCE and
+the tags are equal in every bit the post's mask leaves clear. It takes the
+eligible post with the oldest post sequence. A post takes the oldest eligible
+stored header of its context, except that a post with ANY_SOURCE and an
+effective mask that is neither zero nor all ones looks only at the first
+AGE_WALK_LIMIT (16) headers of the context's age list. When that list holds
+more headers and none of the first 16 is eligible, the context is handed off
+with reason 4 and the post is rejected. A cancel removes the oldest post with
+the same context, any_src, effective mask and cookie, the same rank unless
+any_src is set, and a tag equal in the bits the mask leaves clear.
 
 The scoreboard checks:
 
@@ -535,6 +552,104 @@ inside a handshake.
 
 With ``+ack_trace`` the scoreboard prints every delivery that must be acked and
 every ack flit an instance sends, with cycle, port and pairs.
+
+Tag ignore masks
+----------------
+
+The tests below cover the tag ignore masks of the Matching and Receive
+commands sections at B, with every status, handle, MATCH stamp and matching
+event checked by the scoreboard against the reference. Each test offers
+commands and messages in separate phases, and a phase starts only after the
+previous one has taken effect (commands taken and 400 cycles passed, messages
+delivered), so that the engine and the reference take the operations of a
+context in one order. Messages travel on request-VC classes (0 to 3 under
+the reset CLASS_VC). Beyond the scoreboard, each test states the outcome it
+was written for, worked out from the specification, and fails if the run
+does not show it.
+
+==================  ===========================================================
+Test                Stimulus and checks
+==================  ===========================================================
+mask_order          A masked post older than an exact post that the same
+                    message matches, then younger. The older post wins in
+                    both orders, also among a masked ANY_SOURCE post, an
+                    ANY_SOURCE post, an exact post and a masked post posted
+                    in both orders. A message that differs from a masked post
+                    in a bit the mask leaves clear, or in its rank, is stored.
+mask_any_tag        A mask field of all ones with any_tag clear, any_tag with
+                    a zero and a nonzero mask field, a zero mask and exact
+                    posts, in both age orders, with and without ANY_SOURCE.
+                    Then four posts with all-ones masks take stored headers:
+                    the ANY_TAG walk takes the first header of its rank, and
+                    the ANY_SOURCE ones take the head of the age list.
+mask_chain          Sixteen masked posts of one rank (masks 0x1, 0xF0, all
+                    ones and any_tag) behind three exact posts of that rank
+                    fill the ANY_TAG chain, and the seventeenth is rejected
+                    with a HANDOFF of reason 1. The same with sixteen masked
+                    ANY_SOURCE posts on the both-wildcards chain behind four
+                    ANY_SOURCE posts with a zero mask.
+mask_overlap        Four posts whose masks overlap, all eligible for one
+                    message, are taken in post order. Posted in the reverse
+                    order, two messages find two of them each. A stored
+                    header is taken by the only one of three masked posts
+                    whose mask covers its difference.
+mask_unexp          Five stored headers of which only later ones are eligible:
+                    a masked post walks the ANY_TAG chain and takes the first
+                    eligible header of its rank, two masked ANY_SOURCE posts
+                    take the first eligible headers of the age list, and a
+                    masked post with none eligible is stored and matched by a
+                    later message.
+mask_age_walk       Masked ANY_SOURCE posts over age lists of 16 headers (one
+                    post stored with none eligible, one takes the sixteenth),
+                    of 17 with none eligible and with only the seventeenth
+                    eligible (HANDOFF reason 4 and POST_REJECTED in both), of
+                    20 with the fourth eligible (taken), and all-ones masks
+                    with and without any_tag over 20 headers (each takes the
+                    head). The two contexts handed off are resumed and match
+                    again.
+mask_cancel         Cancels of masked posts: other bits under the mask (done),
+                    another mask, a zero mask, any_tag, a tag bit the mask
+                    leaves clear, another rank, and any_src clear for an
+                    ANY_SOURCE post (all missed), and ANY_SOURCE with another
+                    rank (done). An
+                    ANY_TAG post posted with a zero mask field is cancelled by
+                    any_tag with a nonzero mask field, a mask field of all
+                    ones by any_tag and ANY_TAG by a mask field of all ones,
+                    while a zero mask or 0x7FFFFFFF misses ANY_TAG. Eight
+                    cancels of each any_src and mask kind for a cookie never
+                    posted miss. Messages then find exactly the posts left.
+mask_lat            Matched latency with masked ANY_SOURCE posts, below.
+mask_rate           Match rate with masked ANY_SOURCE posts, below.
+mask_overflow       Rate and latency with 2,200 masked posts on the ANY_TAG
+                    index, below.
+mask_random         Twelve contexts, 24 rounds of commands and messages: posts
+                    with masks drawn from zero, 0x3, 0xF, 0xF0, 0xFF, 0x100,
+                    0xFFFFFF00, all ones, any_tag and random values, 30% with
+                    ANY_SOURCE, cancels that name a live post or differ from
+                    it in one field, and messages of which half are aimed at
+                    a live post. Chains are kept below 14 entries. Every sixth
+                    round one context gets 18 more headers and then a masked
+                    ANY_SOURCE post, and handed-off contexts are resumed. It
+                    must see at least 100 masked posts, 300 messages, 50
+                    matched and 50 stored, 20 MATCH events, 5 cancels done
+                    and 5 missed, and one age walk hand-off.
+mask_reset          Four contexts with 24 masked posts, 160 messages and data
+                    in both directions, 24 more masked posts queued, then B is
+                    reset as in ``reset_traffic``. STORE_STATUS must read its
+                    reset value, and after re-enabling, a fresh masked post
+                    matches while keys of the posts before the reset find
+                    nothing.
+mask_first_cmd      The first commands after a reset of B are a CTX_ENABLE
+                    with a nonzero mask field, which it ignores, and a masked
+                    post, which a message then matches. After a second reset
+                    a masked post to the disabled context is rejected and a
+                    masked cancel misses.
+==================  ===========================================================
+
+The top bind file samples the HANDOFF reason of every HANDOFF event (chain,
+posted full, unexpected full, age walk) and every POST and CANCEL taken, by
+op, any_src and mask kind (zero, partial, a mask field of all ones, any_tag),
+4 and 16 points.
 
 Performance figures
 -------------------

@@ -549,12 +549,14 @@
     mk_finish();
   endtask
 
-  // one message per post, eligible for that post only, sent in one burst; the rate is
-  // the decisions between the first and the last header beat at B
+  // one message per post, eligible for that post only, sent in one burst. the rate is the
+  // decisions between the first and the last header beat at B over the cycles of that
+  // span in which some message had reached B and was not yet ejected
   task mk_burst(brg_pkt msgs[$], output real rate, output int worst);
     longint first_head;
     longint last_eject;
     longint first_eject;
+    int starved;
     env.drain(100000);
     first_head = -1;
     first_eject = -1;
@@ -570,10 +572,18 @@
     end
     need(count_status(msgs, ST_MATCHED) == msgs.size(), $sformatf(
          "%0d of %0d burst messages matched", count_status(msgs, ST_MATCHED), msgs.size()));
-    rate = (last_eject > first_eject) ?
-        real'(msgs.size() - 1) / real'(last_eject - first_eject) : 0.0;
-    $display("%s: %0d messages, first header flit at B cycle %0d, header beats from %0d to %0d",
-             name, msgs.size(), first_head, first_eject, last_eject);
+    starved = 0;
+    for (longint t = first_eject; t < last_eject; t++) begin
+      bit waiting;
+      waiting = 0;
+      foreach (msgs[i]) if (msgs[i].t_rx_head <= t && msgs[i].t_eject > t) waiting = 1;
+      if (!waiting) starved++;
+    end
+    rate = (last_eject > first_eject + longint'(starved)) ?
+        real'(msgs.size() - 1) / real'(last_eject - first_eject - longint'(starved)) : 0.0;
+    $display(
+        "%s: %0d messages, first header flit at B cycle %0d, header beats from %0d to %0d, %0d cycles with none waiting",
+        name, msgs.size(), first_head, first_eject, last_eject, starved);
   endtask
 
   // latency of single matched messages, from the header flit at B to the header beat
