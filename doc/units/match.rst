@@ -43,8 +43,9 @@ sits in its own array, so every update is one whole-word write.
 ================================  =========  ======  ========================
 Table                             Rows       Bits    RAM
 ================================  =========  ======  ========================
-posted key (per bank, 4 banks)    2,048      136     1p: ctx, rank, tag,
-                                                     sequence, cookie
+posted key (per bank, 4 banks)    2,048      168     1p: ctx, rank, tag,
+                                                     mask, sequence,
+                                                     cookie
 posted next (per bank)            2,048      13      1p
 posted bins (per index, 4)        2,048      31      2p: head, tail, length
 unexpected key                    8,192      104     1p: ctx, rank, tag, stamp
@@ -101,7 +102,9 @@ other slots and written in slot 0 by the purge.
 
 Walks read one entry per cycle. A walk that needs more than two reads holds
 the frame in slot 2 (the stretch) for one cycle per further read, so the stage
-2 writes of the other operation move out with it. The four posted walkers run
+2 writes of the other operation move out with it. An age list walked by a
+post stretches the frame like a chain of the same length, up to
+``AGE_WALK_LIMIT`` reads. The four posted walkers run
 in parallel. When two of them want one bank in one cycle, which happens only
 after an overflow placed entries in a foreign bank, the lower index goes first
 and the other keeps its pointer and retries in the next cycle. A walk stops at
@@ -126,14 +129,19 @@ message, context     NOT_MATCHED when the context is out of range, DISABLED,
 not active           or PURGING after a disable. HANDED_OFF when PURGING
                      after a hand-off or a resume, or SOFTWARE.
 post, context        The unexpected list of its index is walked: the exact
-active               chain, the (context, tag) chain for ANY_SOURCE, the
-                     (context, rank) chain for ANY_TAG, or the context's age
-                     list when both are wildcards, whose head always fits.
-                     The first match is the oldest. It is unlinked from all
-                     four lists and a MATCH event carries the post's cookie
-                     and the header's stamp. Otherwise the post is appended to
-                     the posted chain of its index with the context's post
-                     sequence, which then advances.
+active               chain for a zero mask, the (context, tag) chain for
+                     ANY_SOURCE with a zero mask, the (context, rank) chain
+                     for any other mask, or the context's age list for
+                     ANY_SOURCE with a mask. A header is eligible when its
+                     context is equal, its rank is equal unless ANY_SOURCE,
+                     and its tag is equal outside the mask, so an all-ones
+                     mask takes the head of the age list. An age list walk
+                     reads at most ``AGE_WALK_LIMIT`` headers. The first
+                     match is the oldest. It is unlinked from all four lists
+                     and a MATCH event carries the post's cookie and the
+                     header's stamp. Otherwise the post is appended to the
+                     posted chain of its index with its mask and the
+                     context's post sequence, which then advances.
 post, context not    POST_REJECTED event with the cookie. This includes
 active               DISABLED and out-of-range contexts.
 context enable       From DISABLED: ACTIVE, post sequence set from the cookie
@@ -149,16 +157,30 @@ context resume       From SOFTWARE: PURGING with the resume kind. Once the
 flow resume          Taken at once from the command channel; one cycle later
                      ``o_flow_resume_valid`` pulses with
                      ``flow_hash(rank[19:0], tag[2:0])`` and the repin bit.
-cancel, context      The posted chain named by the command's rank, tag and
-active               wildcard flags (the key the post was made with) is
-                     walked for the first entry of the context with that
-                     key and cookie, which is the oldest. It is unlinked
-                     and CANCEL_DONE carries the cookie. Otherwise
-                     CANCEL_MISS.
+cancel, context      The posted chain named by the command's rank, tag,
+active               any_src and effective mask (the key the post was made
+                     with) is walked for the first entry of the context with
+                     that key and cookie, which is the oldest. On the ANY_TAG
+                     and both-wildcards chains the stored mask must equal the
+                     command's, and the tags are compared outside it. The
+                     entry is unlinked and CANCEL_DONE carries the cookie.
+                     Otherwise CANCEL_MISS.
 cancel, context      CANCEL_MISS, whether PURGING, SOFTWARE, DISABLED or
 not active           out of range.
 unknown opcode       ERROR BAD_COMMAND, consumed.
 ===================  ========================================================
+
+The mask of a POST or CANCEL is normalized once, in brg_mctl_issue, when the
+command is decoded: the effective mask is all ones when any_tag is set and the
+mask field otherwise, and zero for every other command. It travels in the
+operation record (``op_t.mask``), and nothing after the decode reads any_tag.
+The index of a post is ``{mask != 0, any_src}``: exact (0), ANY_SOURCE (1),
+ANY_TAG (2) and both wildcards (3). It numbers the posted index and the
+unexpected list alike. A message carries a zero mask and walks all four posted
+chains, where an entry is eligible when its context is equal, its rank is
+equal on the exact and ANY_TAG chains, and its tag is equal outside the mask
+stored with it. Entries of the exact and ANY_SOURCE chains always hold a zero
+mask, so those walkers compare the whole tag.
 
 ERROR events from the matching engine carry source 15, and detail holds the
 context in bits 15:0 and the command opcode in bits 18:16.
@@ -173,9 +195,19 @@ An append that would make one of its chains longer than ``CHAIN_LIMIT`` (16),
 or that finds its store without a free entry, is not applied. A message is
 delivered HANDED_OFF, a post gets a HANDOFF event followed by POST_REJECTED,
 and for a message the HANDOFF event alone marks the cut. The reason is chain
-(1), posted store full (2) or unexpected store full (3); a post that meets a
-full chain in a full store reports posted store full. The context goes to
-PURGING with the hand-off kind.
+(1), posted store full (2) or unexpected store full (3). A post that meets a
+full chain in a full store reports posted store full.
+
+A post that walks the age list of a context holding more than
+``AGE_WALK_LIMIT`` headers reads only the first ``AGE_WALK_LIMIT`` of them.
+When none of those is eligible, the post is not applied and is handed off in
+the same way with reason 4 (age walk), ahead of the store and chain checks,
+since it would not have been appended either way. An age list of at most
+``AGE_WALK_LIMIT`` headers is walked to its end, and a post that finds none
+there is stored. ``AGE_WALK_LIMIT`` is a parameter of brg_match and
+brg_munexp, ``brg_pkg::AGE_WALK_LIMIT`` (16) by default.
+
+In every case the context goes to PURGING with the hand-off kind.
 
 A handed-off context keeps its entries. It reaches SOFTWARE with HANDOFF_DONE
 once every result produced for it has been delivered, and its entries are
@@ -390,11 +422,12 @@ brg_mpost port group       Meaning
 =========================  ======================================================
 bin read and data          per index: row, then head, tail and length
 bin write                  per index: enable, row, head, tail, length
-walk                       start, index mask, window, key, cookie compare flag
-                           and cookie, ``more``
+walk                       start, index mask, window, key, tag mask, cookie
+                           compare flag and cookie, ``more``
 candidate                  per index: found, pointer, predecessor, next, head
                            and tail flags, sequence, cookie
-key and next write         one key word and one next word per cycle
+key and next write         one key word (with the mask) and one next word per
+                           cycle
 purge read                 pointer in slot 0, then context and next pointer
 place, alloc, free         per index the pointer an append would take, then
                            alloc and free strobes, total free count
@@ -407,7 +440,9 @@ bin read and data          three hashed rows and a context, then head, tail and
                            length of each of the four lists
 bin write                  per list: enable, head, tail, length; three rows and
                            a context
-walk                       start, list, window, key, wildcard flags, ``more``
+walk                       start, list, window, key, ANY_SOURCE flag, tag
+                           mask, ``more``, and ``over`` (the age list was longer
+                           than the walk limit)
 candidate                  found, pointer, key, stamp, prev and next on every
                            list (with slot 3 writes forwarded)
 key, prev and next write   one key word and per list one prev and one next word
@@ -539,8 +574,20 @@ Design decisions
   and a cancel that leaves them zero looks on the exact chain of rank 0 and
   tag 0.
 * The index of a post is carried with the operation as two bits
-  (``{any_tag, any_src}``), which number the posted index and the unexpected
-  list alike.
+  (``{mask != 0, any_src}``), which number the posted index and the
+  unexpected list alike. The effective mask is formed once at the decode, so
+  that an all-ones mask field and the any_tag bit cannot lead to different
+  lists, stored masks or cancel compares.
+* Masked posts share the ANY_TAG and both-wildcards indexes with ANY_TAG
+  posts instead of having indexes of their own, so a message still walks
+  four chains. Each posted entry stores its mask, which costs 32 bits per key
+  word, and a masked walker compares the tag under the stored mask.
+* The age list walk of a masked ANY_SOURCE post is bounded by
+  ``AGE_WALK_LIMIT`` rather than by the store, so that one post cannot hold
+  the frame for thousands of cycles. The count is clamped at the start of
+  the walk into the walker's register, and the read enable of the first read
+  tests only that the list is not empty, so the limit compare stays off the
+  RAM enable.
 * Posts to DISABLED or out-of-range contexts are rejected with POST_REJECTED.
 * Disable is accepted from ACTIVE and SOFTWARE, and refused while PURGING.
 * The undelivered count covers every result of the context, not only the

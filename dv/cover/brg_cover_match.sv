@@ -58,6 +58,7 @@ module brg_cover_match
       bins chain = {HOFF_CHAIN};
       bins posted_full = {HOFF_POSTED};
       bins unexp_full = {HOFF_UNEXP};
+      bins age_walk = {HOFF_AGE};
     }
   endgroup
 
@@ -66,6 +67,78 @@ module brg_cover_match
   always_ff @(posedge i_clk) begin
     if (i_rst_n && o_evt_valid && i_evt_ready && (o_evt.kind == EVT_HANDOFF)) begin
       cover_handoff.sample(evt_handoff.reason);
+    end
+  end
+
+endmodule
+
+module brg_cover_mask
+  import brg_pkg::*;
+  import brg_match_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic walk_start,
+    input op_t  walk_op,
+    input logic append,
+    input logic cancel,
+    input op_t  s2_op,
+    input logic decide,
+    input logic post_found,
+    input logic walk_over
+);
+
+  typedef enum logic [1:0] {
+    MASK_ZERO  = 2'd0,
+    MASK_ONES  = 2'd1,
+    MASK_OTHER = 2'd2
+  } mask_kind_e;
+
+  function automatic mask_kind_e kind_of(input logic [TAG_W-1:0] mask);
+    if (mask == '0) return MASK_ZERO;
+    if (mask == '1) return MASK_ONES;
+    return MASK_OTHER;
+  endfunction
+
+  // list walked by a post, placement of a stored post, and cancels, by index and mask kind
+  covergroup cg_mask_kind with function sample (logic [1:0] index, mask_kind_e kind);
+    cp_form: coverpoint {
+      index, kind
+    } {
+      bins exact = {{2'd0, MASK_ZERO}};
+      bins any_source = {{2'd1, MASK_ZERO}};
+      bins any_tag = {{2'd2, MASK_ONES}};
+      bins masked = {{2'd2, MASK_OTHER}};
+      bins both_wildcards = {{2'd3, MASK_ONES}};
+      bins masked_any_source = {{2'd3, MASK_OTHER}};
+    }
+  endgroup
+
+  cg_mask_kind cover_post_walk = new;
+  cg_mask_kind cover_post_place = new;
+  cg_mask_kind cover_cancel = new;
+
+  // outcome of a masked age list walk
+  covergroup cg_age_walk with function sample (logic [1:0] outcome);
+    cp_outcome: coverpoint outcome {bins found = {2'd0}; bins stored = {2'd1}; bins over = {2'd2};}
+  endgroup
+
+  cg_age_walk cover_age_walk = new;
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n) begin
+      if (walk_start && (walk_op.kind == OP_POST)) begin
+        cover_post_walk.sample(walk_op.index, kind_of(walk_op.mask));
+      end
+      if (append) begin
+        cover_post_place.sample(s2_op.index, kind_of(s2_op.mask));
+      end
+      if (cancel) begin
+        cover_cancel.sample(s2_op.index, kind_of(s2_op.mask));
+      end
+      if (decide && (s2_op.index == 2'd3) && (kind_of(s2_op.mask) == MASK_OTHER)) begin
+        cover_age_walk.sample(post_found ? 2'd0 : walk_over ? 2'd2 : 2'd1);
+      end
     end
   end
 
@@ -80,10 +153,7 @@ module brg_cover_purge (
 
   // purge waiting on a lock held by an operation
   covergroup cg_purge_wait with function sample (logic [1:0] lock);
-    cp_lock: coverpoint lock {
-      bins header = {2'b01};
-      bins row = {2'b10};
-    }
+    cp_lock: coverpoint lock {bins header = {2'b01}; bins row = {2'b10};}
   endgroup
 
   cg_purge_wait cover_purge_wait = new;
@@ -123,4 +193,17 @@ bind brg_mctl_purge brg_cover_purge u_cover_purge (
     .i_rst_n (i_rst_n),
     .hdr_wait(i_at_late && (state_r == ST_HDR_LOCK) && hdr_clash),
     .row_wait(i_at_late && (state_r == ST_ROW_LOCK) && row_clash)
+);
+
+bind brg_mctl brg_cover_mask u_cover_mask (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .walk_start(o_unexp_walk_start),
+    .walk_op   (s1_r.op),
+    .append    (at_write && do_post_append_r),
+    .cancel    (at_bins && s2_valid_r && s2_r.probe && (s2_r.op.kind == OP_CANCEL)),
+    .s2_op     (s2_r.op),
+    .decide    (at_bins && s2_valid_r && s2_r.probe && (s2_r.op.kind == OP_POST)),
+    .post_found(i_unexp_cand_found),
+    .walk_over (i_unexp_walk_over)
 );

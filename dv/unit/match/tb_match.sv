@@ -148,6 +148,8 @@ module tb_match;
   longint first_accept;
   longint first_result;
   longint result_cycles[$];
+  longint match_cycles[$];
+  int n_handoff_reason[16];
   longint last_result;
 
   // per-context counter increments, seen and worked out from the checked outputs
@@ -229,7 +231,8 @@ module tb_match;
     if (cmd_valid && cmd_ready) begin
       if (cmd_data[2:0] == match_model::OP_POST) count_want(int'(cmd_ctx(cmd_data)), CNT_POST);
       if (cmd_data[2:0] == match_model::OP_CANCEL) count_want(int'(cmd_ctx(cmd_data)), CNT_CANCEL);
-      if (cmd_data[2:0] == match_model::OP_CTX_DISABLE) disable_cycle[int'(cmd_ctx(cmd_data))] = cycle;
+      if (cmd_data[2:0] == match_model::OP_CTX_DISABLE)
+        disable_cycle[int'(cmd_ctx(cmd_data))] = cycle;
       model.command(cmd_data);
       last_progress = cycle;
       collect();
@@ -332,7 +335,11 @@ module tb_match;
       );
     n_events++;
     n_kind[kind]++;
-    if (kind == match_model::EV_MATCH) count_want(int'(ctx), CNT_POST_MATCH);
+    if (kind == match_model::EV_MATCH) begin
+      count_want(int'(ctx), CNT_POST_MATCH);
+      match_cycles.push_back(cycle);
+    end
+    if (kind == match_model::EV_HANDOFF) n_handoff_reason[evt[19:16]]++;
     if (kind == match_model::EV_HANDOFF) count_want(int'(ctx), CNT_HANDOFF);
     if (kind == match_model::EV_POST_REJECTED) count_want(int'(ctx), CNT_REJECT);
     if (kind == match_model::EV_ERROR && evt[7:0] == match_model::ERR_CTX_STATE)
@@ -587,7 +594,8 @@ module tb_match;
         if (key_bins[l] == 11'(u_dut.u_match.u_mctl.u_purge.hdr_bin_r[l])) begin
           n_head_blocked++;
           if (mreq_ready[p])
-            fail($sformatf("port %0d message taken into bin 0x%03x held by the purge", p, key_bins[l]));
+            fail($sformatf(
+                 "port %0d message taken into bin 0x%03x held by the purge", p, key_bins[l]));
           break;
         end
       end
@@ -605,8 +613,8 @@ module tb_match;
         seen = cnt_seen.exists(c) ? cnt_seen[c][b] : 0;
         want = cnt_want.exists(c) ? cnt_want[c][b] : 0;
         if (seen != want)
-          fail($sformatf("context %0d counter bit %0d: %0d increments, expected %0d", c, b, seen,
-                         want));
+          fail($sformatf(
+               "context %0d counter bit %0d: %0d increments, expected %0d", c, b, seen, want));
       end
     end
   endtask
@@ -624,10 +632,11 @@ module tb_match;
       waited++;
     end
     if (!ctx_peek_done) fail($sformatf("context read of %0d not answered", ctx));
-    else if (waited > 8) fail($sformatf("context read of %0d answered after %0d cycles", ctx, waited));
+    else if (waited > 8)
+      fail($sformatf("context read of %0d answered after %0d cycles", ctx, waited));
     if (waited > read_worst) read_worst = waited;
     state = ctx_peek[33:32];
-    seq = ctx_peek[31:0];
+    seq   = ctx_peek[31:0];
     n_reads++;
   endtask
 
@@ -790,6 +799,7 @@ module tb_match;
 
   `include "tests_exact.svh"
   `include "tests_later.svh"
+  `include "tests_masks.svh"
 
   initial begin
     model = new();

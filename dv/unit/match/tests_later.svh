@@ -578,6 +578,6 @@
       "ctx_read": test_ctx_read();
       "purge_bound": test_purge_bound();
       "purge_lock": test_purge_lock();
-      default: $fatal(1, "FAIL unknown test %s", name);
+      default: run_test_masks(name);
     endcase
   endtask

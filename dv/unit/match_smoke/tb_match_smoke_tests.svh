@@ -110,7 +110,7 @@ task automatic audit_posted();
   int total;
   logic [PPTR_W-1:0] head, tail, cur;
   int len;
-  logic [135:0] entry;
+  logic [167:0] entry;
   total = 0;
   for (int idx = 0; idx < 4; idx++) begin
     for (int b = 0; b < MATCH_BINS; b++) begin
@@ -134,9 +134,20 @@ task automatic audit_posted();
           2: entry = u_dut.u_mpost.g_bank[2].u_key.mem_r[at];
           default: entry = u_dut.u_mpost.g_bank[3].u_key.mem_r[at];
         endcase
-        if (BIN_W'(list_bin(idx, entry[135:120], entry[119:96], entry[95:64])) != BIN_W'(b)) begin
+        if (BIN_W'(list_bin(idx, entry[167:152], entry[151:128], entry[127:96])) != BIN_W'(b)) begin
           fail($sformatf(
                "audit: posted index %0d bin %0d holds entry %0h of another bin", idx, b, cur));
+          break;
+        end
+        // a post with a mask sits on the ANY_TAG or both-wildcards index only
+        if ((entry[95:64] != '0) != (idx >= 2)) begin
+          fail($sformatf(
+               "audit: posted index %0d bin %0d holds entry %0h with mask %08h",
+               idx,
+               b,
+               cur,
+               entry[95:64]
+               ));
           break;
         end
         total++;
