@@ -519,7 +519,8 @@ the store. When the age list of the context holds more than AGE_WALK_LIMIT
 headers and none of its first AGE_WALK_LIMIT headers is eligible, the post is
 not applied: the context hands off to software as at a full chain, with
 reason 4 (age walk) in the HANDOFF event, and the post is reported
-POST_REJECTED. An age list of at most AGE_WALK_LIMIT headers is walked to its
+POST_REJECTED. The reason is 4 also when the post's chain or the posted store
+is full at the same time. An age list of at most AGE_WALK_LIMIT headers is walked to its
 end, and a post that finds no eligible header there is stored. An age list
 walked by a post counts as a chain for the match-rate and matched-latency
 targets and for the purge bound.
