@@ -47,6 +47,18 @@ Missed targets
   layout with a hold margin of 80 ps stopped in clock tree synthesis at the
   flow's limit of hold buffers.
 
+- The match rate misses one decision per 4 cycles when masked posts overflow
+  the ANY_TAG bank. In the unit test mask_overflow (``make test``, 2,560
+  masked posts over 64 contexts, every chain at most 2, an exact post behind
+  each of the 512 overflowed ones) it was 0.2493 per cycle, 2,559 decisions in
+  10,266 cycles. An overflowed entry sits in the bank of another index, so the
+  message's walks of both indexes read one single-port bank, the lower index
+  goes first, and a frame whose reads do not fit slots 1 and 2 is stretched.
+  The latency of single messages to overflowed keys stayed within its target
+  (6 cycles against 9). Keeping these collisions off the decision path needs
+  more read bandwidth per bank or a placement that never shares a bank
+  between the chains of one message, and neither has been built.
+
 Formal proofs
 -------------
 

@@ -181,8 +181,8 @@ backpressure and the delivery delay.
 Tests
 -----
 
-Tests are listed in ``dv/unit/match/tests.txt``, and every one of them passes
-on the engine.
+Tests are listed in ``dv/unit/match/tests.txt``. Every one of them passes on
+the engine except mask_overflow, which is a known failure (Measurements).
 
 ==================  ============================================================
 Test                Checks
@@ -249,7 +249,52 @@ purge_lock          cancels on a purged header's bins as posted bins, which
                     of being offered; then messages on a purged header's
                     unexpected bins, which must not be taken while the purge
                     holds the header lock
+mask_place          every post form (zero mask exact and ANY_SOURCE, ANY_TAG
+                    from the any_tag bit and from an all-ones mask field, a
+                    partial mask with and without ANY_SOURCE, an all-ones field
+                    with ANY_SOURCE) against one message, for every pair of
+                    forms in both orders; tags that differ only under a mask
+mask_walk           a post against stored headers on each list it can walk:
+                    the exact and (context, tag) chains, the (context, rank)
+                    chain with an all-ones field and any_tag clear and with a
+                    mask that leaves only later headers eligible, the head of
+                    the age list for an all-ones mask with ANY_SOURCE, and an
+                    age list walk for a partial mask
+age_limit           masked ANY_SOURCE posts over age lists of AGE_WALK_LIMIT
+                    (16) headers with none eligible (stored) or the last one
+                    eligible, and of 17 headers with the 17th or none eligible
+                    (HANDOFF reason 4, then POST_REJECTED) or the first one
+                    eligible
+mask_cancel         cancels of a masked post by a tag equal outside the mask,
+                    of ANY_TAG posts posted with a zero mask field, by the
+                    any_tag bit and by an all-ones field, and cancels that
+                    name another mask, a zero mask, another tag bit outside
+                    the mask or ANY_SOURCE, which miss
+mask_random         6,000 random operations over 32 contexts with masks of
+                    zero, all ones (half of them from the any_tag bit over a
+                    random mask field), the low tag bits and all but the low
+                    tag bits, and cancels naming the key as posted or with one
+                    mask or tag bit changed
+mask_rate           decisions over 64 contexts: 384 messages against chains
+                    of at most 2 that hold masked posts on the ANY_TAG and
+                    both-wildcards indexes, and 128 masked ANY_SOURCE posts
+                    that each take a header from an age list of at most 2,
+                    in random order
+mask_latency        latency of messages that match the second entry of masked
+                    ANY_TAG and both-wildcards chains of 2, and of a message
+                    offered right behind a masked ANY_SOURCE post that walks
+                    an age list of 2
+mask_overflow       2,560 masked posts over 64 contexts, every chain at most 2,
+                    so that 512 overflow the ANY_TAG bank into the other banks,
+                    with an exact post of each overflowed key behind it; the
+                    latency of 64 messages to overflowed keys, then the rate
+                    over all 2,560 keys
 ==================  ============================================================
+
+The mask tests build their commands with the mask in bits 159:128 of the
+receive command and are checked against the model like the others. Their
+counts (matches, hand-offs with reason 4, cancels done and missed) are also
+worked out by hand from the specification and checked with the test.
 
 Every test also checks the counter lane: the increments raised on
 ``o_ctx_cnt`` are summed per context and bit and compared at the end with the
@@ -279,7 +324,21 @@ match rate                  0.25      0.250 per cycle (2,047 intervals, all
 context read answer         8         5 cycles (ctx_read, about 600 reads)
 disable to DISABLE_DONE     19,040    1,601 cycles (purge_bound seed 1)
 under steady traffic
+latency, masked chains of   9         5 cycles (mask_latency, 96 messages)
+2 and behind a masked age
+walk of 2
+match rate with masked      0.25      0.250 per cycle (mask_rate seed 1,
+posts and masked age walks            484 intervals)
+latency, ANY_TAG bank       9         6 cycles (mask_overflow, 64
+overflowed                            messages)
+match rate, ANY_TAG bank    0.25      0.2493 per cycle (mask_overflow seed
+overflowed                            1, 2,559 intervals), missed
 ==========================  ========  ======================================
+
+The rate of mask_rate counts the results and the MATCH events of the posts
+that fall between the first and the last result, over the cycles between
+those two results, because a MATCH event leaves one cycle after a result
+decided in the same slot.
 
 The purge_bound target is the bound of the specification for the test's
 context (8 headers, 8 posts, 3 rows, 14 entries on them) in frames, taken at

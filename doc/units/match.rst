@@ -395,10 +395,20 @@ handshake to result, chains of at most 2   9 cycles   5 cycles
 handshake to result, chain of 16           29 cycles  19 cycles
 decisions, 64 contexts, chains of at most  1 per 4    4.000 cycles per
 2, posts and messages mixed                cycles     decision
+handshake to result, masked chains of 2,   9 cycles   5 cycles
+and behind a masked age walk of 2
+decisions, 64 contexts, walked lists of    1 per 4    4.000 cycles per
+at most 2 with masked posts on the chains  cycles     decision
+and masked ANY_SOURCE posts on age lists
+handshake to result, ANY_TAG bank          9 cycles   6 cycles
+overflowed
+decisions, ANY_TAG bank overflowed         1 per 4    4.012 cycles per
+                                           cycles     decision (missed)
 =========================================  =========  ===================
 
 The figures are measured by ``make test`` (unit/match_smoke latency for the
-offer, unit/match latency_short, latency_long and match_rate for the rest).
+offer, unit/match latency_short, latency_long and match_rate, and for masks
+mask_latency, mask_rate and mask_overflow).
 
 The peak rate of the frame equals the target, so there is no margin. The
 rate holds while some queue head is not blocked by the stage 1 operation. Any
@@ -406,6 +416,15 @@ lost frame lowers it: a restart after a late lock costs one frame, and a walk
 over a chain of three or more entries stretches its frame. With keys drawn at
 random (so that a few chains reach three entries) 4.001 to 4.003 cycles per
 decision were measured.
+
+Masked posts do not change the frame. A masked walker compares the tag under
+the stored mask, one gate level more than the exact compare, within the same
+cycle. An age list walk of at most two headers fits slots 1 and 2 like a
+chain of two. When masked posts overflow the ANY_TAG bank, an overflowed
+entry sits in the bank of another index, and a message whose walks of two
+indexes read that bank in one cycle loses a read to the lower index. When the
+reads no longer fit slots 1 and 2 the frame stretches, which lowered the rate
+of mask_overflow to 4.012 cycles per decision (listed in the known issues).
 
 Interfaces between the units
 ----------------------------
@@ -616,8 +635,10 @@ from a small exact-matching model applied in the order in which the engine
 takes operations, which is the order of effect within a context. After most
 tests a structural audit reads both stores through the RAM models and checks
 that every chain reaches its tail in exactly its length, that prev pointers
-mirror next pointers, that every entry folds to the bin it hangs on, and that
-the entries on chains are exactly the allocated ones.
+mirror next pointers, that every entry folds to the bin it hangs on, that a
+posted entry holds a nonzero mask exactly when it hangs on the ANY_TAG or
+both-wildcards index, and that the entries on chains are exactly the
+allocated ones.
 
 ============  ==============================================================
 Test          Checks

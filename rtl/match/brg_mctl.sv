@@ -907,6 +907,14 @@ module brg_mctl
   else $error("brg_mctl: posted append without a free entry");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_post_alloc_en |-> (s2_r.op.mask != '0) == s2_r.op.index[1])
+  else $error("brg_mctl: masked post appended outside the ANY_TAG and both-wildcards indexes");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_unexp_walk_start && (s1_r.op.index == 2'(LIST_AGE)) |-> s1_r.op.mask != '0)
+  else $error("brg_mctl: age list walk without a mask");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(purge_post_free_r && (write_post_free_en || o_post_alloc_en)) &&
       !(purge_unexp_free_r && (write_unexp_free_en || o_unexp_alloc_en)))
   else $error("brg_mctl: purge free meets a free or an allocation of the operation");
