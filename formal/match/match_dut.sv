@@ -3,6 +3,7 @@ module match_dut
 #(
     localparam int PORTS = 2,
     localparam int CONTEXTS = 2,
+    localparam int WALK_LIMIT = 2,
     localparam int CTX_SEL_W = 1
 ) (
     input  logic                    i_clk,
@@ -43,7 +44,8 @@ module match_dut
       .POSTED_ENTRIES(4),
       .UNEXP_ENTRIES (4),
       .MATCH_BINS    (2),
-      .CHAIN_LIMIT   (4)
+      .CHAIN_LIMIT   (4),
+      .AGE_WALK_LIMIT(WALK_LIMIT)
   ) u_match (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),

@@ -6,6 +6,7 @@ module match_formal
     localparam int POSTS = 4,
     localparam int HEADERS = 4,
     localparam int KEY_W = 2,
+    localparam int WALK_LIMIT = 2,
     localparam int RESULT_DEPTH = 4,
     localparam int EVENT_DEPTH = 16,
     localparam int STAMP_W = 8,
@@ -20,18 +21,25 @@ module match_formal
     input logic                        i_cmd_ctx,
     input logic [KEY_W-1:0]            i_cmd_rank,
     input logic [KEY_W-1:0]            i_cmd_tag,
+    input logic [KEY_W-1:0]            i_cmd_mask,
+    input logic                        i_cmd_mask_high,
     input logic                        i_cmd_any_src,
     input logic                        i_cmd_any_tag,
     input logic [SEQ_W-1:0]            i_seq,
     input logic                        i_evt_ready
 );
 
+  // a ghost mask keeps the tag bits in its low bits and one bit that stands
+  // for every mask bit above them, so that a mask can be all ones or other
+  // while it covers the whole harness tag
+  typedef logic [KEY_W:0] mask_t;
+
   typedef struct packed {
     logic             ctx;
     logic [KEY_W-1:0] rank;
     logic [KEY_W-1:0] tag;
     logic             any_src;
-    logic             any_tag;
+    mask_t            mask;
     logic [7:0]       cookie;
   } post_t;
 
@@ -50,7 +58,14 @@ module match_formal
     logic [7:0]          issued;
   } result_t;
 
+  typedef enum logic [1:0] {
+    OUTCOME_MATCH,
+    OUTCOME_HANDOFF,
+    OUTCOME_REJECTED
+  } outcome_e;
+
   typedef struct packed {
+    outcome_e           kind;
     logic               ctx;
     logic [7:0]         cookie;
     logic [STAMP_W-1:0] stamp;
@@ -70,6 +85,7 @@ module match_formal
   logic                 evt_valid;
   evt_t                 evt;
   evt_ctx_t             evt_body;
+  evt_handoff_t         evt_handoff;
 
   always_ff @(posedge i_clk) begin
     first_r <= 1'b0;
@@ -97,12 +113,18 @@ module match_formal
       .i_evt_ready (i_evt_ready)
   );
 
+  function automatic logic tag_fits(input logic [KEY_W-1:0] message_tag,
+                                    input logic [KEY_W-1:0] post_tag, input mask_t mask);
+    return ((message_tag ^ post_tag) & ~mask[KEY_W-1:0]) == '0;
+  endfunction
+
   // ghost age lists, oldest first, and the outcomes still due
   post_t   [       POSTS-1:0]               post_r;
   logic    [             2:0]               post_count_r;
   header_t [     HEADERS-1:0]               header_r;
   logic    [             2:0]               header_count_r;
   logic    [    CONTEXTS-1:0]               active_r;
+  logic    [    CONTEXTS-1:0]               handed_off_r;
   logic    [             1:0]               enabled_r;
   logic    [     STAMP_W-1:0]               stamp_r;
   logic    [             7:0]               cookie_r;
@@ -122,6 +144,8 @@ module match_formal
   logic                                     cmd_ctx_r;
   logic    [       KEY_W-1:0]               cmd_rank_r;
   logic    [       KEY_W-1:0]               cmd_tag_r;
+  logic    [       KEY_W-1:0]               cmd_mask_r;
+  logic                                     cmd_mask_high_r;
   logic                                     cmd_any_src_r;
   logic                                     cmd_any_tag_r;
   logic    [       SEQ_W-1:0]               cmd_seq_r;
@@ -131,8 +155,12 @@ module match_formal
   logic                                     post_ctx;
   logic    [       KEY_W-1:0]               post_rank;
   logic    [       KEY_W-1:0]               post_tag;
+  logic    [       KEY_W-1:0]               post_mask_field;
+  logic                                     post_mask_high;
   logic                                     post_any_src;
   logic                                     post_any_tag;
+  mask_t                                    post_mask;
+  logic                                     post_walk;
   logic    [       SEQ_W-1:0]               enable_seq;
 
   always_comb begin
@@ -144,16 +172,25 @@ module match_formal
     post_ctx = cmd_held_r ? cmd_ctx_r : i_cmd_ctx;
     post_rank = cmd_held_r ? cmd_rank_r : i_cmd_rank;
     post_tag = cmd_held_r ? cmd_tag_r : i_cmd_tag;
+    post_mask_field = cmd_held_r ? cmd_mask_r : i_cmd_mask;
+    post_mask_high = cmd_held_r ? cmd_mask_high_r : i_cmd_mask_high;
     post_any_src = cmd_held_r ? cmd_any_src_r : i_cmd_any_src;
     post_any_tag = cmd_held_r ? cmd_any_tag_r : i_cmd_any_tag;
     enable_seq = cmd_held_r ? cmd_seq_r : i_seq;
   end
 
-  // oldest eligible entry for each offer
+  // effective mask and the age walk
+  assign post_mask = post_any_tag ? '1 : {post_mask_high, post_mask_field};
+  assign post_walk = post_any_src && post_mask != '0 && post_mask != '1;
+
+  // oldest eligible entry for each offer; a walking post sees only the first
+  // WALK_LIMIT headers of its context
   logic [PORTS-1:0]      msg_hit;
   logic [PORTS-1:0][1:0] msg_pos;
   logic                  post_hit;
   logic [      1:0]      post_pos;
+  logic [      2:0]      post_ctx_headers;
+  logic                  post_handoff;
   logic                  enabling;
   logic [PORTS-1:0]      msg_take;
   logic                  cmd_take;
@@ -164,10 +201,10 @@ module match_formal
     for (int p = 0; p < PORTS; p++) begin
       msg_hit[p] = 1'b0;
       msg_pos[p] = '0;
-      for (int i = POSTS - 1; i >= 0; i--) begin
-        if (3'(i) < post_count_r && post_r[i].ctx == msg_ctx[p]
+      for (int i = 0; i < POSTS; i++) begin
+        if (!msg_hit[p] && 3'(i) < post_count_r && post_r[i].ctx == msg_ctx[p]
             && (post_r[i].any_src || post_r[i].rank == msg_rank[p])
-            && (post_r[i].any_tag || post_r[i].tag == msg_tag[p])) begin
+            && tag_fits(msg_tag[p], post_r[i].tag, post_r[i].mask)) begin
           msg_hit[p] = 1'b1;
           msg_pos[p] = 2'(i);
         end
@@ -175,20 +212,25 @@ module match_formal
     end
     post_hit = 1'b0;
     post_pos = '0;
-    for (int i = HEADERS - 1; i >= 0; i--) begin
-      if (3'(i) < header_count_r && header_r[i].ctx == post_ctx
-          && (post_any_src || header_r[i].rank == post_rank)
-          && (post_any_tag || header_r[i].tag == post_tag)) begin
-        post_hit = 1'b1;
-        post_pos = 2'(i);
+    post_ctx_headers = '0;
+    for (int i = 0; i < HEADERS; i++) begin
+      if (3'(i) < header_count_r && header_r[i].ctx == post_ctx) begin
+        if (!post_hit && (post_any_src || header_r[i].rank == post_rank)
+            && tag_fits(header_r[i].tag, post_tag, post_mask)
+            && (!post_walk || post_ctx_headers < 3'(WALK_LIMIT))) begin
+          post_hit = 1'b1;
+          post_pos = 2'(i);
+        end
+        post_ctx_headers = post_ctx_headers + 1'b1;
       end
     end
+    post_handoff = post_walk && !post_hit && post_ctx_headers > 3'(WALK_LIMIT);
   end
 
   // context 0 and then context 1 are enabled before any post, and messages
   // may come from the start. An offer stays until taken, and a new one is made
   // only while its store has room for it and every offer held, so that no
-  // context is handed off.
+  // store fills and no chain passes the chain limit.
   assign enabling = enabled_r != 2'd2;
 
   always_comb begin
@@ -223,6 +265,7 @@ module match_formal
       cmd.ctx = CTX_W'(post_ctx);
       cmd.rank = RANK_W'(post_rank);
       cmd.tag = TAG_W'(post_tag);
+      cmd.mask = {{(TAG_W - KEY_W) {post_mask_high}}, post_mask_field};
       cmd.any_src = post_any_src;
       cmd.any_tag = post_any_tag;
       cmd.cookie = POST_COOKIE_W'(cookie_r);
@@ -246,6 +289,7 @@ module match_formal
       post_count_r   <= '0;
       header_count_r <= '0;
       active_r       <= '0;
+      handed_off_r   <= '0;
       enabled_r      <= '0;
       stamp_r        <= '0;
       cookie_r       <= '0;
@@ -284,6 +328,7 @@ module match_formal
         event_count = event_count - 1'b1;
       end
 
+      // messages
       for (int p = 0; p < PORTS; p++) begin
         if (msg_take[p]) begin
           result = '0;
@@ -292,6 +337,8 @@ module match_formal
           result.issued = cycle_r;
           if (!active_r[msg_ctx[p]]) begin
             result.status = MST_NOT_MATCHED;
+          end else if (handed_off_r[msg_ctx[p]]) begin
+            result.status = MST_HANDED_OFF;
           end else if (msg_hit[p]) begin
             result.status = MST_MATCHED;
             result.handle = HANDLE_W'(posts[msg_pos[p]].cookie);
@@ -321,13 +368,35 @@ module match_formal
         end
       end
 
+      // commands
       if (cmd_take && enabling) begin
         active_r[enabled_r[0]] <= 1'b1;
         enabled_r <= enabled_r + 1'b1;
       end else if (cmd_take) begin
-        if (post_hit) begin
+        if (handed_off_r[post_ctx] || post_handoff) begin
+          if (post_handoff && event_count != 5'(EVENT_DEPTH)) begin
+            events[event_count[3:0]] = '{
+                kind: OUTCOME_HANDOFF,
+                ctx: post_ctx,
+                cookie: '0,
+                stamp: '0
+            };
+            event_count = event_count + 1'b1;
+          end
           if (event_count != 5'(EVENT_DEPTH)) begin
             events[event_count[3:0]] = '{
+                kind: OUTCOME_REJECTED,
+                ctx: post_ctx,
+                cookie: cookie_r,
+                stamp: '0
+            };
+            event_count = event_count + 1'b1;
+          end
+          handed_off_r[post_ctx] <= 1'b1;
+        end else if (post_hit) begin
+          if (event_count != 5'(EVENT_DEPTH)) begin
+            events[event_count[3:0]] = '{
+                kind: OUTCOME_MATCH,
                 ctx: post_ctx,
                 cookie: cookie_r,
                 stamp: headers[post_pos].stamp
@@ -346,7 +415,7 @@ module match_formal
               rank: post_rank,
               tag: post_tag,
               any_src: post_any_src,
-              any_tag: post_any_tag,
+              mask: post_mask,
               cookie: cookie_r
           };
           post_count = post_count + 1'b1;
@@ -374,6 +443,8 @@ module match_formal
       cmd_ctx_r <= post_ctx;
       cmd_rank_r <= post_rank;
       cmd_tag_r <= post_tag;
+      cmd_mask_r <= post_mask_field;
+      cmd_mask_high_r <= post_mask_high;
       cmd_any_src_r <= post_any_src;
       cmd_any_tag_r <= post_any_tag;
       cmd_seq_r <= enable_seq;
@@ -381,6 +452,7 @@ module match_formal
   end
 
   assign evt_body = evt_ctx_t'(evt.body);
+  assign evt_handoff = evt_handoff_t'(evt.body);
 
   always_ff @(posedge i_clk) begin
     if (rst_n) begin
@@ -388,24 +460,33 @@ module match_formal
       assert ($countones({msg_take, cmd_take}) <= 1);
 
       // a message gets one result, in handshake order, from the oldest
-      // eligible post of its context or as an unexpected entry with the next
-      // stamp
+      // eligible post of its context under the post's mask or as an
+      // unexpected entry with the next stamp
       if (mres_valid) begin
         assert (result_count_r != '0);
         assert (mres.port == PORT_W'(result_r[0].port) && mres.ticket == result_r[0].ticket
             && mres.status == result_r[0].status);
-        if (result_r[0].status != MST_NOT_MATCHED) begin
+        if (result_r[0].status == MST_MATCHED || result_r[0].status == MST_UNEXPECTED) begin
           assert (mres.handle == result_r[0].handle);
         end
       end
 
-      // a post that finds a header takes the oldest eligible one, and the
-      // engine raises no other event
+      // a post that finds a header takes the oldest eligible one, a walk
+      // that finds none within the limit of a longer age list hands the
+      // context off, and the engine raises no other event
       if (evt_valid) begin
         assert (event_count_r != '0);
-        assert (evt.kind == EVT_MATCH && evt_body.ctx == CTX_W'(event_r[0].ctx)
-            && evt_body.cookie == POST_COOKIE_W'(event_r[0].cookie)
-            && evt_body.stamp == HANDLE_W'(event_r[0].stamp) && evt_body.rsvd == '0);
+        if (event_r[0].kind == OUTCOME_MATCH) begin
+          assert (evt.kind == EVT_MATCH && evt_body.ctx == CTX_W'(event_r[0].ctx)
+              && evt_body.cookie == POST_COOKIE_W'(event_r[0].cookie)
+              && evt_body.stamp == HANDLE_W'(event_r[0].stamp) && evt_body.rsvd == '0);
+        end else if (event_r[0].kind == OUTCOME_HANDOFF) begin
+          assert (evt.kind == EVT_HANDOFF && evt_handoff.reason == HOFF_AGE
+              && evt_handoff.ctx == CTX_W'(event_r[0].ctx));
+        end else begin
+          assert (evt.kind == EVT_POST_REJECTED && evt_body.ctx == CTX_W'(event_r[0].ctx)
+              && evt_body.cookie == POST_COOKIE_W'(event_r[0].cookie));
+        end
       end
 
       // results are due within the chain-of-16 latency
@@ -417,14 +498,26 @@ module match_formal
       if (msg_take != '0) begin
         assert (result_count_r != 3'(RESULT_DEPTH));
       end
-      if (cmd_take && !enabling && post_hit) begin
-        assert (event_count_r != 5'(EVENT_DEPTH));
+      if (cmd_take && !enabling) begin
+        assert (event_count_r <= 5'(EVENT_DEPTH - 2));
       end
 
       // nothing is taken before the init sweep ends
       if (!init_done) begin
         assert (msg_take == '0 && !cmd_take);
       end
+    end
+  end
+
+  // reach of the walk cases, run by match_cover.sby
+  always_ff @(posedge i_clk) begin
+    if (rst_n) begin
+      cover (evt_valid && event_r[0].kind == OUTCOME_HANDOFF);
+      cover (evt_valid && event_r[0].kind == OUTCOME_REJECTED && event_count_r == 5'd1);
+      cover (cmd_take && !enabling && post_walk && post_hit && post_ctx_headers > 3'(WALK_LIMIT));
+      cover (cmd_take && !enabling && post_walk && !post_hit && post_ctx_headers == 3'(WALK_LIMIT));
+      cover (msg_take != '0 && msg_hit != '0 && post_count_r == 3'd2 && post_r[0].mask != '0
+          && post_r[0].mask != '1);
     end
   end
 

@@ -3,6 +3,7 @@ module brg_match_sva
 #(
     parameter int NUM_PORTS = brg_pkg::NUM_PORTS,
     parameter int NUM_CTX = brg_pkg::NUM_CTX,
+    parameter int AGE_WALK_LIMIT = brg_pkg::AGE_WALK_LIMIT,
     parameter int RESULT_LIMIT = 29
 ) (
     input logic                  i_clk,
@@ -24,7 +25,8 @@ module brg_match_sva
   typedef enum logic [1:0] {
     WANT_APPEND,
     WANT_MATCH,
-    WANT_REJECT
+    WANT_REJECT,
+    WANT_HANDOFF
   } want_e;
 
   typedef struct {
@@ -32,7 +34,7 @@ module brg_match_sva
     logic [RANK_W-1:0]        rank;
     logic [TAG_W-1:0]         tag;
     logic                     any_src;
-    logic                     any_tag;
+    logic [TAG_W-1:0]         mask;
   } post_t;
 
   typedef struct {
@@ -62,13 +64,16 @@ module brg_match_sva
 
   // the ghost follows each context from reset until an operation it does not
   // model (cancel, disable, resume) or a hand-off. The outcomes of operations
-  // issued before a cancel, disable or resume are still checked, but none
-  // after a hand-off, which the ghost sees only once it is reported.
+  // issued before a cancel, disable or resume are still checked, and so are
+  // those before an age walk hand-off, which the ghost predicts. Other
+  // hand-offs are seen only once reported, and no outcome of the context is
+  // checked after that.
   post_t                           post_q        [NUM_CTX]      [$];
   header_t                         header_q      [NUM_CTX]      [$];
   logic                            tracked_r     [NUM_CTX];
   logic                            active_r      [NUM_CTX];
   logic                            lost_r        [NUM_CTX];
+  logic                            age_cut_r     [NUM_CTX];
   result_t                         result_q      [      $];
   post_op_t                        post_op_q     [      $];
   logic            [ HANDLE_W-1:0] stamp_of      [int unsigned];
@@ -78,6 +83,7 @@ module brg_match_sva
 
   rcmd_t                           cmd;
   evt_ctx_t                        evt_body;
+  evt_handoff_t                    evt_handoff;
   logic            [NUM_PORTS-1:0] msg_take;
   logic                            cmd_take;
   logic                            decisions_ok;
@@ -88,18 +94,28 @@ module brg_match_sva
   logic                            event_found;
   logic                            event_ok;
   logic                            skipped_ok;
+  logic                            event_age;
+  logic                            age_found;
+  logic                            age_ok;
   logic                            result_late;
 
   assign cmd = rcmd_t'(i_cmd_tdata);
   assign evt_body = evt_ctx_t'(o_evt.body);
+  assign evt_handoff = evt_handoff_t'(o_evt.body);
   assign cmd_take = i_cmd_tvalid && o_cmd_tready && cmd.op != RCMD_RESUME_FLOW;
   assign msg_take = i_mreq_valid & o_mreq_ready;
   assign decisions_ok = $countones({msg_take, cmd_take}) <= 1;
   assign event_pop = o_evt_valid && i_evt_ready;
   assign event_post = event_pop && (o_evt.kind == EVT_MATCH || o_evt.kind == EVT_POST_REJECTED);
+  assign event_age = event_pop && o_evt.kind == EVT_HANDOFF && evt_handoff.reason == HOFF_AGE;
 
   function automatic logic in_range(input logic [CTX_W-1:0] ctx);
     return 32'(ctx) < NUM_CTX;
+  endfunction
+
+  function automatic logic tag_fits(input logic [TAG_W-1:0] message_tag,
+                                    input logic [TAG_W-1:0] post_tag, input logic [TAG_W-1:0] mask);
+    return ((message_tag ^ post_tag) & ~mask) == '0;
   endfunction
 
   // results, in handshake order
@@ -141,13 +157,31 @@ module brg_match_sva
           end
           if (post_op_q[i].checked && !lost_r[int'(evt_body.ctx)]
               && o_evt.kind == EVT_POST_REJECTED) begin
-            event_ok = post_op_q[i].want == WANT_REJECT;
+            event_ok = post_op_q[i].want == WANT_REJECT
+                || (post_op_q[i].want == WANT_HANDOFF && age_cut_r[int'(evt_body.ctx)]);
           end
         end else if (!event_found && post_op_q[i].checked && !lost_r[int'(post_op_q[i].ctx)]
             && post_op_q[i].want != WANT_APPEND) begin
           skipped_ok = 1'b0;
         end
       end
+    end
+  end
+
+  // an age walk hand-off belongs to the first post of its context still
+  // waiting for an event, which the ghost saw walk to the limit in vain
+  always_comb begin
+    age_found = 1'b0;
+    age_ok = 1'b1;
+    if (event_age && in_range(evt_handoff.ctx) && !lost_r[int'(evt_handoff.ctx)]) begin
+      foreach (post_op_q[i]) begin
+        if (!age_found && post_op_q[i].ctx == evt_handoff.ctx
+            && (post_op_q[i].want != WANT_APPEND || !post_op_q[i].checked)) begin
+          age_found = 1'b1;
+          age_ok = !post_op_q[i].checked || post_op_q[i].want == WANT_HANDOFF;
+        end
+      end
+      age_ok = age_ok && age_found;
     end
   end
 
@@ -159,6 +193,7 @@ module brg_match_sva
         tracked_r[c] <= 1'b1;
         active_r[c] <= 1'b0;
         lost_r[c] <= 1'b0;
+        age_cut_r[c] <= 1'b0;
       end
       result_q.delete();
       post_op_q.delete();
@@ -183,9 +218,11 @@ module brg_match_sva
         end
         void'(post_op_q.pop_front());
       end
-      if (event_pop && o_evt.kind == EVT_HANDOFF && in_range(evt_body.ctx)) begin
-        tracked_r[int'(evt_body.ctx)] <= 1'b0;
-        lost_r[int'(evt_body.ctx)] <= 1'b1;
+      if (event_age && age_found && age_ok) begin
+        age_cut_r[int'(evt_handoff.ctx)] <= 1'b1;
+      end else if (event_pop && o_evt.kind == EVT_HANDOFF && in_range(evt_handoff.ctx)) begin
+        tracked_r[int'(evt_handoff.ctx)] <= 1'b0;
+        lost_r[int'(evt_handoff.ctx)] <= 1'b1;
       end
       if (o_mres_valid && result_known && o_mres.status == MST_HANDED_OFF && in_range(
               result_q[0].ctx
@@ -214,7 +251,7 @@ module brg_match_sva
             pick = -1;
             foreach (post_q[ctx][i]) begin
               if (pick < 0 && (post_q[ctx][i].any_src || post_q[ctx][i].rank == i_mreq[p].rank)
-                  && (post_q[ctx][i].any_tag || post_q[ctx][i].tag == i_mreq[p].tag)) begin
+                  && tag_fits(i_mreq[p].tag, post_q[ctx][i].tag, post_q[ctx][i].mask)) begin
                 pick = i;
               end
             end
@@ -235,12 +272,18 @@ module brg_match_sva
         end
       end
 
-      // a post takes the oldest eligible header of its context, or appends
+      // a post takes the oldest eligible header of its context, or appends. A
+      // post with ANY_SOURCE and a mask neither zero nor all ones reads at
+      // most AGE_WALK_LIMIT headers, and hands off when the list is longer.
       if (cmd_take) begin
         int ctx;
         ctx = int'(cmd.ctx);
         if (cmd.op == RCMD_POST) begin
           post_op_t op;
+          logic [TAG_W-1:0] mask;
+          logic walk;
+          mask = cmd.any_tag ? '1 : cmd.mask;
+          walk = cmd.any_src && mask != '0 && mask != '1;
           op.ctx = cmd.ctx;
           op.cookie = cmd.cookie;
           op.checked = in_range(cmd.ctx) && tracked_r[ctx];
@@ -251,7 +294,8 @@ module brg_match_sva
             pick = -1;
             foreach (header_q[ctx][i]) begin
               if (pick < 0 && (cmd.any_src || header_q[ctx][i].rank == cmd.rank)
-                  && (cmd.any_tag || header_q[ctx][i].tag == cmd.tag)) begin
+                  && tag_fits(header_q[ctx][i].tag, cmd.tag, mask)
+                  && (!walk || i < AGE_WALK_LIMIT)) begin
                 pick = i;
               end
             end
@@ -259,13 +303,16 @@ module brg_match_sva
               op.want = WANT_MATCH;
               op.id   = header_q[ctx][pick].id;
               header_q[ctx].delete(pick);
+            end else if (walk && header_q[ctx].size() > AGE_WALK_LIMIT) begin
+              op.want = WANT_HANDOFF;
+              tracked_r[ctx] <= 1'b0;
             end else begin
               post_t e;
               e.cookie = cmd.cookie;
               e.rank = cmd.rank;
               e.tag = cmd.tag;
               e.any_src = cmd.any_src;
-              e.any_tag = cmd.any_tag;
+              e.mask = mask;
               post_q[ctx].push_back(e);
             end
           end
@@ -292,12 +339,15 @@ module brg_match_sva
   a_post_event :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       event_post |-> event_found && event_ok && skipped_ok);
+  a_age_handoff :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) event_age |-> age_ok);
 
 endmodule
 
 bind brg_match brg_match_sva #(
-    .NUM_PORTS(NUM_PORTS),
-    .NUM_CTX  (NUM_CTX)
+    .NUM_PORTS     (NUM_PORTS),
+    .NUM_CTX       (NUM_CTX),
+    .AGE_WALK_LIMIT(AGE_WALK_LIMIT)
 ) u_brg_match_sva (
     .i_clk       (i_clk),
     .i_rst_n     (i_rst_n),
