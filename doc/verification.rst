@@ -730,6 +730,36 @@ dispatch rate       ``dispatch_rate``. Every fabric link runs at one flit per
                     least 5,998 first beats and 5,996 headers (the margin is
                     the pipeline at the window edges), and ID_STATUS, polled
                     throughout, must never read zero.
+masked latency      ``mask_lat``. B enables context 82 and stores two headers
+                    that no post below takes, then posts a masked ANY_SOURCE
+                    receive (mask 0xFF) that no message matches. Eight times,
+                    one masked ANY_SOURCE post is added (it walks the age
+                    list of 2 and is stored, so the both-wildcards chain
+                    holds 2), STORE_STATUS must read 8,190 free posted and
+                    unexpected entries, and one message of 0 to 448 bytes
+                    that only the new post matches is sent from A, as in
+                    ``lat_match_short``. The worst is compared with 16 cycles.
+masked match rate   ``mask_rate``. B enables contexts 128 to 191, whose
+                    both-wildcards bins differ, and stores one header in each.
+                    Four rounds: each context gets two masked ANY_SOURCE posts
+                    (mask 0xFF, disjoint tags), which walk the age list of 1
+                    and are stored, so each chain holds 2, and then A sends
+                    128 header-only messages on classes 0 to 3, each eligible
+                    for one post only, in one burst with fixed fabric delays
+                    of 40 cycles. The rate is the decisions between the first
+                    and the last header beat at B, divided by the cycles of
+                    that span in which some message had reached B's ingress
+                    and was not yet ejected. The lowest round is compared
+                    with 0.25 (one decision per 4 cycles).
+overflowed index    ``mask_overflow``. 2,200 masked posts (mask 0xFF, without
+                    ANY_SOURCE) over contexts 128 to 191, with ranks drawn so
+                    that no ANY_TAG bin holds more than 2, so the ANY_TAG
+                    index holds more posts than it has bins. STORE_STATUS must
+                    read 5,992 free posted entries. Then the latency of eight
+                    single messages as in ``mask_lat`` and the rate of four
+                    bursts of 128 messages as in ``mask_rate``, each message
+                    eligible for one post only, are compared with 16 cycles
+                    and 0.25.
 ==================  ===========================================================
 
 Formal proofs
@@ -1014,8 +1044,10 @@ cover points   56          56      all     all
 =============  ==========  ======  ======  ======
 
 All 191 test runs of the two lists wrote their data, and all but the one
-known failure passed. A line point is a source line of a block that
-Verilator counts. Five points on the four lines listed below are excluded.
+known failure passed. The hand-off reason and receive command mask points of
+the top bind file were added later and are not in these figures. A line point
+is a source line of a block that Verilator counts. Five points on the four
+lines listed below are excluded.
 
 The tests below were written for points that the other tests missed. Their
 expected values come from the unit documents and the testbench models.
@@ -1074,7 +1106,8 @@ Not covered
 The following are not checked by the top-level tests yet:
 
 * an overrun on the shared pool, and an overrun head flit,
-* the match-rate target at the top level,
+* the match-rate target at the top level for posts without masks
+  (``mask_rate`` and ``mask_overflow`` measure it with masked posts),
 * the order of HANDOFF, HANDOFF_DONE, DISABLE_DONE and RESUME_DONE against
   the deliveries of their context, except in handoff_inflight,
 * a repeated INIT (no INIT_ACK within 1,024 cycles),
