@@ -59,6 +59,13 @@ Missed targets
   more read bandwidth per bank or a placement that never shares a bank
   between the chains of one message, and neither has been built.
 
+- The top-level test mask_overflow (``make test``, 2,200 masked posts without
+  ANY_SOURCE over 64 contexts, every chain at most 2) misses the same target.
+  Two of its four bursts of 128 messages took 512 cycles from the first to the
+  last header beat at B, 0.248 decisions per cycle, with a message waiting at
+  B in every one of those cycles, and the other two took 508. Its single
+  messages met the latency target (worst 16 cycles against 16).
+
 Formal proofs
 -------------
 
