@@ -646,6 +646,40 @@ mask_first_cmd      The first commands after a reset of B are a CTX_ENABLE
                     masked cancel misses.
 ==================  ===========================================================
 
+The mask tests were run with the result targets of ``make test`` on the
+design with masks. The figures are those printed in their logs.
+
+==================  ======  =======  ==========================================
+Test                Seeds   Result   Figures
+==================  ======  =======  ==========================================
+mask_order          1       pass
+mask_any_tag        1       pass
+mask_chain          1       pass
+mask_overlap        1       pass
+mask_unexp          1       pass
+mask_age_walk       1       pass
+mask_cancel         1       pass
+mask_lat            1       pass     worst latency 16 cycles (target 16)
+mask_rate           1       pass     0.250 decisions per cycle in each of the
+                                     four rounds (target 0.25)
+mask_overflow       1       fail     worst latency 16 cycles (target 16),
+                                     0.248 decisions per cycle in two rounds
+                                     and 0.250 in the other two (target 0.25)
+mask_random         1 2 3   pass     692 to 728 messages, 71 to 88 MATCH
+                                     events, 12 age walk hand-offs per seed
+mask_reset          1       pass
+mask_first_cmd      1       pass
+==================  ======  =======  ==========================================
+
+``mask_overflow`` is a known failure, listed in the known issues. In the same
+run and build, the top-level tests smoke, data_random, lat_match_short,
+lat_match_long, match_exact, handoff_chain, seq_wrap, wild_older,
+handoff_inflight, reset_channels, ctx_counters, evt_lost, posted_full,
+unexp_full, purge_traffic and msoak_full (seed 1), msoak_mixed and
+msoak_handoff (seeds 1 and 2) passed, and so did random_exact and random_wild
+(seed 1) of the matching unit testbench, which uses the same reference. The
+other tests of the lists were not run with the masks.
+
 The top bind file samples the HANDOFF reason of every HANDOFF event (chain,
 posted full, unexpected full, age walk) and every POST and CANCEL taken, by
 op, any_src and mask kind (zero, partial, a mask field of all ones, any_tag),
@@ -1108,6 +1142,10 @@ The following are not checked by the top-level tests yet:
 * an overrun on the shared pool, and an overrun head flit,
 * the match-rate target at the top level for posts without masks
   (``mask_rate`` and ``mask_overflow`` measure it with masked posts),
+* a MATCH event that the reference expects and an instance never raises,
+  except in the mask tests, which check for it at their end (the scoreboard
+  pairs the MATCH events that are raised, and its final check leaves MATCH
+  out),
 * the order of HANDOFF, HANDOFF_DONE, DISABLE_DONE and RESUME_DONE against
   the deliveries of their context, except in handoff_inflight,
 * a repeated INIT (no INIT_ACK within 1,024 cycles),
