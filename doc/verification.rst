@@ -683,7 +683,7 @@ other tests of the lists were not run with the masks.
 The top bind file samples the HANDOFF reason of every HANDOFF event (chain,
 posted full, unexpected full, age walk) and every POST and CANCEL taken, by
 op, any_src and mask kind (zero, partial, a mask field of all ones, any_tag),
-4 and 16 points.
+4 and 16 points. All 20 were hit in the run above.
 
 Performance figures
 -------------------

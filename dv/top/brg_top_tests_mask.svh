@@ -84,7 +84,7 @@
     return '1;
   endfunction
 
-  // MATCH events the model expects and B never raised; the scoreboard pairs only those raised
+  // MATCH events the model expects and B never raised, which the scoreboard does not pair
   function void mk_no_match_left();
     match_model m;
     int n;
@@ -330,7 +330,7 @@
     end
     env.drain(40000);
 
-    // posted in the other order; 0x01FF is eligible for the first and last, 0x0F05 for the middle
+    // posted in the other order, 0x01FF eligible for the first and last, 0x0F05 for the middle
     mk_post(74, 24'h40, 32'h0, 32'hD100_0014, 0, 0, 32'hFFFF_0FFF);
     mk_post(74, 24'h0, 32'h0105, 32'hD100_0013, 1, 0, 32'h0000_0F0F);
     mk_post(74, 24'h40, 32'h0005, 32'hD100_0012, 0, 0, 32'h0000_0F00);
@@ -523,8 +523,6 @@
     need(done == 5 && miss == 8, $sformatf(
          "all-ones cancels: %0d done and %0d missed in all, expected 5 and 8", done, miss));
 
-    // what is left: the post missed by every cancel, the ANY_SOURCE post with the wrong rank,
-    // and the ANY_TAG post named with other masks
     // a cancel of each any_src and mask kind for a cookie never posted
     for (int k = 0; k < 8; k++)
       mk_cancel(81, 24'h60, 32'h4400, 32'hAB00_00FF, k / 4 == 1, k % 4 == 3,
@@ -532,6 +530,8 @@
     mk_settle();
     need(event_count(1, EV_CANCEL_MISS, 81) == 16, "cancels of a cookie never posted did not miss");
 
+    // what is left: the post missed by every cancel, the ANY_SOURCE post with the wrong rank,
+    // and the ANY_TAG post named with other masks
     msgs.push_back(mk_msg(81, 24'h60, 32'h44CD));
     want.push_back(32'hAB00_0002);
     msgs.push_back(mk_msg(81, 24'h60, 32'h44CD));
@@ -1002,7 +1002,7 @@
     env.read_ok(1, R_STORE_STATUS, status);
     need(status == 32'h2000_2000, $sformatf("STORE_STATUS %h after the reset", status));
 
-    // fresh masked posts; keys of the posts before the reset find nothing
+    // fresh masked posts, and keys of the posts before the reset find nothing
     for (int c = 90; c < 94; c++) enable_ctx(1, c);
     env.wait_cycles(200);
     for (int c = 90; c < 94; c++) mk_post(c, 24'h0, 32'(c) << 16, 32'h9200_0000 + 32'(c), 1, 0,
