@@ -607,6 +607,11 @@ mask_age_walk       Masked ANY_SOURCE posts over age lists of 16 headers (one
                     with and without any_tag over 20 headers (each takes the
                     head). The two contexts handed off are resumed and match
                     again.
+mask_age_first      Sixteen masked ANY_SOURCE posts fill the both-wildcards
+                    chain of a context, 17 headers that none of them takes are
+                    stored, and one more masked ANY_SOURCE post finds none
+                    eligible in the first 16. The hand-off reason must be 4
+                    although the chain is full as well.
 mask_cancel         Cancels of masked posts: other bits under the mask (done),
                     another mask, a zero mask, any_tag, a tag bit the mask
                     leaves clear, another rank, and any_src clear for an
@@ -658,6 +663,7 @@ mask_chain          1       pass
 mask_overlap        1       pass
 mask_unexp          1       pass
 mask_age_walk       1       pass
+mask_age_first      1       pass
 mask_cancel         1       pass
 mask_lat            1       pass     worst latency 16 cycles (target 16)
 mask_rate           1       pass     0.250 decisions per cycle in each of the

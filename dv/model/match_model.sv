@@ -383,7 +383,6 @@ class match_model;
                      bit [31:0] cookie, bit [31:0] mask = '0);
     int best;
     int index;
-    int walk;
     bit [31:0] effective;
     bit [10:0] bin;
 
@@ -402,11 +401,11 @@ class match_model;
       end
     end
 
-    // partial mask with ANY_SOURCE walks the age list, at most AGE_WALK_LIMIT headers
-    walk = headers[ctx].size();
+    // a partial mask with ANY_SOURCE reads at most AGE_WALK_LIMIT headers of the age
+    // list, which is the order of headers[ctx]
     if (any_src && effective != '0 && effective != '1) begin
       if (best >= AGE_WALK_LIMIT) best = -1;
-      if (best < 0 && walk > AGE_WALK_LIMIT) begin
+      if (best < 0 && headers[ctx].size() > AGE_WALK_LIMIT) begin
         hand_off(ctx, HOFF_AGE);
         raise(EV_POST_REJECTED, ctx, cookie);
         arm_handoff_done(ctx);

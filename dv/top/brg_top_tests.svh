@@ -103,6 +103,7 @@ class brg_top_tests;
       "mask_overlap": mask_overlap();
       "mask_unexp": mask_unexp();
       "mask_age_walk": mask_age_walk();
+      "mask_age_first": mask_age_first();
       "mask_cancel": mask_cancel();
       "mask_lat": mask_lat();
       "mask_rate": mask_rate();

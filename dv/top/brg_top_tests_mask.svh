@@ -474,6 +474,32 @@
     mk_finish();
   endtask
 
+  // an age walk cut while the post's chain is also full gives reason 4
+  task mask_age_first();
+    brg_pkt msgs[$];
+    env.bringup();
+    enable_ctx(1, 83);
+    env.wait_cycles(100);
+    for (int n = 0; n < 16; n++)
+      mk_post(83, 24'h0, 32'hC000_0000 | 32'(n) << 8, 32'hAD00_0000 + 32'(n), 1, 0,
+              32'h0000_000F);
+    mk_settle();
+    need(mk_model().posted_chain(match_model::IDX_BOTH, match_model::bin_both(16'd83)) == 16,
+         "the model does not hold 16 posts on the both-wildcards chain");
+    mk_fill_age(83, 17, -1, msgs);
+    need(count_status(msgs, ST_UNEXPECTED) == 17, $sformatf(
+         "%0d of 17 headers stored", count_status(msgs, ST_UNEXPECTED)));
+    mk_post(83, 24'h0, 32'h7000, 32'hAD00_0010, 1, 0, 32'h0000_000F);
+    mk_settle();
+    need(reason_of(1, 83) == 4 && event_count(1, EV_POST_REJECTED, 83) == 1, $sformatf(
+         "age walk cut with a full chain: reason %0d, %0d rejections",
+         reason_of(1, 83),
+         event_count(1, EV_POST_REJECTED, 83)
+         ));
+    wait_event(1, EV_HANDOFF_DONE, 83, 1, 20000);
+    mk_finish();
+  endtask
+
   // cancels that name masked posts by their effective mask
   task mask_cancel();
     brg_pkt msgs[$];
