@@ -555,6 +555,19 @@ path were cut for 575 MHz.
 None of the changes alters the frame or the rate, and none adds a cycle from
 the offer of a request to its result.
 
+The tag ignore masks add one gate level to the walk compares, which run from
+the key macros to registers and to the stretch decision, widen the posted key
+word to 168 bits, and put a compare of the age list length against
+``AGE_WALK_LIMIT`` between the age bin macro and the walker's count register.
+The read enables keep their paths: the first read of a walk is enabled by a
+list that is not empty, not by the limited count. After these changes ``make
+synth UNIT=brg_match NUM_CORES=2`` gave a worst setup slack of +327 ps after
+fanout repair (109,597 cells in the top level of the unit), on a path from the
+stage 2 record in brg_mctl to the write data of a posted bin macro, the
+append's head and length. The worst path inside brg_munexp, where the age walk
+count sits, had +568 ps, and no path through a masked compare was among the
+worst of any instance.
+
 =====================================  ===========  ===============  ================
 ``make synth UNIT=brg_match``          Before       After the first  Free pointers
                                                     three            registered
