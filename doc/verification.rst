@@ -579,8 +579,8 @@ mask_order          A masked post older than an exact post that the same
 mask_any_tag        A mask field of all ones with any_tag clear, any_tag with
                     a zero and a nonzero mask field, a zero mask and exact
                     posts, in both age orders, with and without ANY_SOURCE.
-                    Then four posts with all-ones masks take stored headers:
-                    the ANY_TAG walk takes the first header of its rank, and
+                    Then four posts with all-ones masks take stored headers.
+                    The ANY_TAG walk takes the first header of its rank, and
                     the ANY_SOURCE ones take the head of the age list.
 mask_chain          Sixteen masked posts of one rank (masks 0x1, 0xF0, all
                     ones and any_tag) behind three exact posts of that rank
@@ -593,8 +593,8 @@ mask_overlap        Four posts whose masks overlap, all eligible for one
                     order, two messages find two of them each. A stored
                     header is taken by the only one of three masked posts
                     whose mask covers its difference.
-mask_unexp          Five stored headers of which only later ones are eligible:
-                    a masked post walks the ANY_TAG chain and takes the first
+mask_unexp          Five stored headers of which only later ones are eligible.
+                    A masked post walks the ANY_TAG chain and takes the first
                     eligible header of its rank, two masked ANY_SOURCE posts
                     take the first eligible headers of the age list, and a
                     masked post with none eligible is stored and matched by a
@@ -612,27 +612,27 @@ mask_age_first      Sixteen masked ANY_SOURCE posts fill the both-wildcards
                     stored, and one more masked ANY_SOURCE post finds none
                     eligible in the first 16. The hand-off reason must be 4
                     although the chain is full as well.
-mask_cancel         Cancels of masked posts: other bits under the mask (done),
-                    another mask, a zero mask, any_tag, a tag bit the mask
-                    leaves clear, another rank, and any_src clear for an
-                    ANY_SOURCE post (all missed), and ANY_SOURCE with another
-                    rank (done). An
-                    ANY_TAG post posted with a zero mask field is cancelled by
-                    any_tag with a nonzero mask field, a mask field of all
-                    ones by any_tag and ANY_TAG by a mask field of all ones,
-                    while a zero mask or 0x7FFFFFFF misses ANY_TAG. Eight
+mask_cancel         A cancel of a masked post with other bits under the mask
+                    is done, and cancels with another mask, a zero mask,
+                    any_tag, a tag bit the mask leaves clear, another rank, or
+                    any_src clear for an ANY_SOURCE post miss. An ANY_SOURCE
+                    cancel with another rank is done. An ANY_TAG post posted
+                    with a zero mask field is cancelled by any_tag with a
+                    nonzero mask field, a mask field of all ones by any_tag
+                    and ANY_TAG by a mask field of all ones, while a zero mask
+                    or 0x7FFFFFFF misses ANY_TAG. Eight
                     cancels of each any_src and mask kind for a cookie never
                     posted miss. Messages then find exactly the posts left.
 mask_lat            Matched latency with masked ANY_SOURCE posts, below.
 mask_rate           Match rate with masked ANY_SOURCE posts, below.
 mask_overflow       Rate and latency with 2,200 masked posts on the ANY_TAG
                     index, below.
-mask_random         Twelve contexts, 24 rounds of commands and messages: posts
-                    with masks drawn from zero, 0x3, 0xF, 0xF0, 0xFF, 0x100,
-                    0xFFFFFF00, all ones, any_tag and random values, 30% with
-                    ANY_SOURCE, cancels that name a live post or differ from
-                    it in one field, and messages of which half are aimed at
-                    a live post. Chains are kept below 14 entries. Every sixth
+mask_random         Twelve contexts and 24 rounds of commands and messages.
+                    Posts take masks drawn from zero, 0x3, 0xF, 0xF0, 0xFF,
+                    0x100, 0xFFFFFF00, all ones, any_tag and random values, 30%
+                    have ANY_SOURCE, cancels name a live post or differ from
+                    it in one field, and half of the messages are aimed at a
+                    live post. Chains are kept below 14 entries. Every sixth
                     round one context gets 18 more headers and then a masked
                     ANY_SOURCE post, and handed-off contexts are resumed. It
                     must see at least 100 masked posts, 300 messages, 50
