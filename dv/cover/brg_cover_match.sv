@@ -100,8 +100,8 @@ module brg_cover_mask
     return MASK_OTHER;
   endfunction
 
-  // list walked by a post, placement of a stored post, and cancels, by index and mask kind
-  covergroup cg_mask_kind with function sample (logic [1:0] index, mask_kind_e kind);
+  // list walked by a post, by index and mask kind
+  covergroup cg_post_walk with function sample (logic [1:0] index, mask_kind_e kind);
     cp_form: coverpoint {
       index, kind
     } {
@@ -114,9 +114,37 @@ module brg_cover_mask
     }
   endgroup
 
-  cg_mask_kind cover_post_walk = new;
-  cg_mask_kind cover_post_place = new;
-  cg_mask_kind cover_cancel = new;
+  // placement of a stored post
+  covergroup cg_post_place with function sample (logic [1:0] index, mask_kind_e kind);
+    cp_form: coverpoint {
+      index, kind
+    } {
+      bins exact = {{2'd0, MASK_ZERO}};
+      bins any_source = {{2'd1, MASK_ZERO}};
+      bins any_tag = {{2'd2, MASK_ONES}};
+      bins masked = {{2'd2, MASK_OTHER}};
+      bins both_wildcards = {{2'd3, MASK_ONES}};
+      bins masked_any_source = {{2'd3, MASK_OTHER}};
+    }
+  endgroup
+
+  // chain walked by a cancel
+  covergroup cg_cancel with function sample (logic [1:0] index, mask_kind_e kind);
+    cp_form: coverpoint {
+      index, kind
+    } {
+      bins exact = {{2'd0, MASK_ZERO}};
+      bins any_source = {{2'd1, MASK_ZERO}};
+      bins any_tag = {{2'd2, MASK_ONES}};
+      bins masked = {{2'd2, MASK_OTHER}};
+      bins both_wildcards = {{2'd3, MASK_ONES}};
+      bins masked_any_source = {{2'd3, MASK_OTHER}};
+    }
+  endgroup
+
+  cg_post_walk cover_post_walk = new;
+  cg_post_place cover_post_place = new;
+  cg_cancel cover_cancel = new;
 
   // outcome of a masked age list walk
   covergroup cg_age_walk with function sample (logic [1:0] outcome);

@@ -322,6 +322,23 @@
     need(n_status[match_model::ST_MATCHED] == 1, "matching after the errors");
   endtask
 
+  // CTX_DISABLE refused while the context is purging, disabled or out of range
+  task automatic test_disable_refused();
+    enable(95, 32'h0);
+    wait_commands();
+    post(95, 24'h1, 32'h1, new_cookie());
+    send(0, 95, 24'h2, 32'h2);
+    wait_idle();
+    command(match_model::encode(match_model::OP_CTX_DISABLE, 95));
+    command(match_model::encode(match_model::OP_CTX_DISABLE, 95));
+    command(match_model::encode(match_model::OP_CTX_DISABLE, 96));
+    command(match_model::encode(match_model::OP_CTX_DISABLE, 300));
+    wait_idle();
+    command(match_model::encode(match_model::OP_CTX_DISABLE, 95));
+    wait_idle();
+    need(n_kind[match_model::EV_ERROR] == 4, "refused disables");
+  endtask
+
   // the next post sequence and state read back through the context read
   task automatic check_ctx_read(int ctx);
     bit [1:0] state;
@@ -578,6 +595,7 @@
       "ctx_read": test_ctx_read();
       "purge_bound": test_purge_bound();
       "purge_lock": test_purge_lock();
+      "disable_refused": test_disable_refused();
       default: run_test_masks(name);
     endcase
   endtask
