@@ -324,6 +324,7 @@
 
   // CTX_DISABLE refused while the context is purging, disabled or out of range
   task automatic test_disable_refused();
+    check_done = 1'b1;
     enable(95, 32'h0);
     wait_commands();
     post(95, 24'h1, 32'h1, new_cookie());
