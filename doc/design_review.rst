@@ -7,7 +7,9 @@ its failing case, its severity, the fix taken (or the reason for none) and the
 test or run that covers it. Rows 18 to 21 come from a second review of the
 plan, rows 22 to 25 from the Murphi models of the link and the flow
 table, row 26 from a top-level run, and row 27 from the progress rule of the
-matching engine's purge. The last column names the tests by their folder below ``dv`` and their name
+matching engine's purge. Rows 28 to 31 come from the review of the tag ignore
+masks, made the same way on the plan of that feature and the matching
+specification. The last column names the tests by their folder below ``dv`` and their name
 (``top`` is the two-instance top-level testbench); ``make test`` runs them.
 
 .. list-table::
@@ -275,3 +277,46 @@ matching engine's purge. The last column names the tests by their folder below `
        every operation on the header's bins. The specification bounds a purge
        in frames (Receive commands).
      - unit/match purge_bound, purge_lock
+   * - 28
+     - 64 contexts, every hashed chain at most 2 long, and context 5 holds 16
+       unexpected headers. A masked ANY_SOURCE post that is eligible for none
+       of them reads all 16 age-list entries and stretches its frame to 18
+       cycles. A message of context 9 waits behind it with a matched latency
+       of about 28 cycles, and any post that reads 3 or more entries drops the
+       rate below one decision per 4 cycles.
+     - major
+     - An age list walked by a post counts as a chain for the match-rate and
+       matched-latency targets and for the purge bound, and the frame stretch
+       counts its reads like chain reads. No target figure changes
+       (specification, Matching and Performance targets).
+     - unit/match mask_rate, mask_latency; top mask_rate, mask_lat
+   * - 29
+     - Placement tested the mask field for zero, the walk tested it for
+       neither zero nor all ones, and the any_tag bit was kept apart. A post
+       with any_tag clear and a mask of all ones walked the exact unexpected
+       chain and missed an older eligible header, which a later message then
+       took. A CANCEL with any_tag set and a zero mask field missed a post
+       stored with an all-ones mask, so the cancelled post matched later.
+     - major
+     - The mask is normalized when the command is decoded: all ones when
+       any_tag is set, the field otherwise. The index, the list walked, the
+       stored mask and the cancel compare use only this effective mask.
+     - unit/match mask_place, mask_cancel; top mask_any_tag, mask_cancel
+   * - 30
+     - 2,560 masked posts over 64 contexts, every chain at most 2. The ANY_TAG
+       bank holds 2,048, so 512 overflow into another bank, where a message's
+       exact and ANY_TAG walks collide and take 2 more cycles, with no margin
+       left in the rate.
+     - minor
+     - The targets stand. The rate and the matched latency are measured with
+       the ANY_TAG bank overflowed, and a miss is listed as a known issue.
+     - unit/match mask_overflow; top mask_overflow
+   * - 31
+     - At the formal size no age list is longer than 4 entries, so a walk
+       limit of 16 and its hand-off are never checked against the ghost age
+       list.
+     - minor
+     - The walk limit is a parameter (AGE_WALK_LIMIT), set low in the formal
+       configuration, and the oldest-eligible proof covers the walk-limit
+       hand-off.
+     - formal match (make formal); unit/match age_limit; top mask_age_walk
