@@ -642,6 +642,9 @@ Type     Name            Body fields (bits of the record)
 12       ERROR           detail 59:28, cookie 27:12, source 11:8, code 7:0
 =======  ==============  ======================================================
 
+In the events of the matching engine (types 2 to 9), every body bit that the
+table does not name is zero.
+
 The detail field of an ERROR event holds, for the fabric port errors, the VC
 in bits 1:0 and, for HDR_CRC and DST_NID, the source NID of the header in
 bits 21:2; for host
