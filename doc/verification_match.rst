@@ -249,6 +249,9 @@ purge_lock          cancels on a purged header's bins as posted bins, which
                     of being offered; then messages on a purged header's
                     unexpected bins, which must not be taken while the purge
                     holds the header lock
+disable_refused     CTX_DISABLE of a purging, a never enabled, an out-of-range
+                    and a disabled context, each refused with ERROR CTX_STATE
+                    and counted on the counter lane for in-range contexts
 mask_place          every post form (zero mask exact and ANY_SOURCE, ANY_TAG
                     from the any_tag bit and from an all-ones mask field, a
                     partial mask with and without ANY_SOURCE, an all-ones field

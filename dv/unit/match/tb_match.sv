@@ -335,6 +335,24 @@ module tb_match;
       );
     n_events++;
     n_kind[kind]++;
+
+    // body bits that the event table does not name are zero
+    begin
+      bit [123:0] unnamed;
+      unnamed = '0;
+      case (kind)
+        match_model::EV_MATCH: unnamed = ~124'h0 << 80;
+        match_model::EV_HANDOFF: unnamed = ~124'h0 << 20;
+        match_model::EV_HANDOFF_DONE, match_model::EV_DISABLE_DONE, match_model::EV_RESUME_DONE:
+        unnamed = ~124'h0 << 16;
+        match_model::EV_POST_REJECTED, match_model::EV_CANCEL_DONE, match_model::EV_CANCEL_MISS:
+        unnamed = ~124'h0 << 48;
+        default: ;
+      endcase
+      if ((evt[123:0] & unnamed) != '0)
+        fail($sformatf("event type %0d for context %0d with unnamed body bits set: 0x%032x", kind,
+                       ctx, evt));
+    end
     if (kind == match_model::EV_MATCH) begin
       count_want(int'(ctx), CNT_POST_MATCH);
       match_cycles.push_back(cycle);
