@@ -8,7 +8,7 @@ FORMAL_PROOFS := match ingress credit ingress_induction eject order
 FORMAL_TIMEOUT ?= 300
 FORMAL_RESULTS := $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(FORMAL_PROOFS)))
 # proofs too long for CI, run by make formal_long
-FORMAL_LONG_PROOFS := ingress_induction_large
+FORMAL_LONG_PROOFS := match_walk ingress_induction_large
 FORMAL_LONG_TIMEOUT ?= 1800
 FORMAL_LONG_RESULTS := $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(FORMAL_LONG_PROOFS)))
 

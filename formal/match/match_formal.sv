@@ -10,7 +10,8 @@ module match_formal
     localparam int RESULT_DEPTH = 4,
     localparam int EVENT_DEPTH = 16,
     localparam int STAMP_W = 8,
-    localparam int RESULT_LIMIT = 29
+    localparam int RESULT_LIMIT = 29,
+    parameter bit  WALK_PROOF = 1'b0
 ) (
     input logic                        i_clk,
     input logic [PORTS-1:0]            i_mreq_valid,
@@ -83,6 +84,7 @@ module match_formal
   logic                 mres_valid;
   mres_t                mres;
   logic                 evt_valid;
+  logic                 evt_ready;
   evt_t                 evt;
   evt_ctx_t             evt_body;
   evt_handoff_t         evt_handoff;
@@ -110,8 +112,25 @@ module match_formal
       .i_mdlv      ('0),
       .o_evt_valid (evt_valid),
       .o_evt       (evt),
-      .i_evt_ready (i_evt_ready)
+      .i_evt_ready (evt_ready)
   );
+
+  // The walk proof narrows the stimulus so that it reaches an age walk
+  // hand-off within its depth: messages on port 0 only, posts with ANY_SOURCE,
+  // enables at sequence zero and events taken at once.
+  logic             mreq_offer[PORTS];
+  logic             cmd_any_src_in;
+  logic [SEQ_W-1:0] seq_in;
+
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      mreq_offer[p] = i_mreq_valid[p] && (!WALK_PROOF || p == 0);
+    end
+  end
+
+  assign cmd_any_src_in = WALK_PROOF || i_cmd_any_src;
+  assign seq_in = WALK_PROOF ? '0 : i_seq;
+  assign evt_ready = WALK_PROOF || i_evt_ready;
 
   function automatic logic tag_fits(input logic [KEY_W-1:0] message_tag,
                                     input logic [KEY_W-1:0] post_tag, input mask_t mask);
@@ -174,9 +193,9 @@ module match_formal
     post_tag = cmd_held_r ? cmd_tag_r : i_cmd_tag;
     post_mask_field = cmd_held_r ? cmd_mask_r : i_cmd_mask;
     post_mask_high = cmd_held_r ? cmd_mask_high_r : i_cmd_mask_high;
-    post_any_src = cmd_held_r ? cmd_any_src_r : i_cmd_any_src;
+    post_any_src = cmd_held_r ? cmd_any_src_r : cmd_any_src_in;
     post_any_tag = cmd_held_r ? cmd_any_tag_r : i_cmd_any_tag;
-    enable_seq = cmd_held_r ? cmd_seq_r : i_seq;
+    enable_seq = cmd_held_r ? cmd_seq_r : seq_in;
   end
 
   // effective mask and the age walk
@@ -243,7 +262,7 @@ module match_formal
     end
     for (int p = 0; p < PORTS; p++) begin
       mreq_valid[p] = held_r[p];
-      if (!held_r[p] && i_mreq_valid[p] && rst_n && room != '0) begin
+      if (!held_r[p] && mreq_offer[p] && rst_n && room != '0) begin
         mreq_valid[p] = 1'b1;
         room = room - 1'b1;
       end
@@ -280,7 +299,7 @@ module match_formal
 
   assign cmd_take   = cmd_valid && cmd_ready;
   assign result_pop = mres_valid && result_count_r != '0;
-  assign event_pop  = evt_valid && i_evt_ready && event_count_r != '0;
+  assign event_pop  = evt_valid && evt_ready && event_count_r != '0;
 
   // the engine takes effect in handshake order, so the ghost moves at the
   // handshake and the outcome it predicts is queued until the engine reports it
