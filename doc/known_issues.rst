@@ -53,7 +53,8 @@ Formal proofs
 ``make formal`` runs six proofs (the depths are in the Formal proofs section
 of the verification document). Only the induction proof of brg_ingress_buf, at
 4 slots and 2 synthetic tails, is unbounded. The same proof at 8 slots takes
-674 seconds and runs in ``make formal_long``, outside CI. ``abc pdr`` ran 5 to
+674 seconds and runs in ``make formal_long``, outside CI, as does the age walk
+proof of the matching engine. ``abc pdr`` ran 5 to
 10 minutes on the order, ingress, credit and ejection harnesses without
 converging, and the credit, order, matching and ejection proofs have no
 strengthening invariants.
@@ -73,9 +74,26 @@ strengthening invariants.
   induction step did not finish in 15 minutes, so that size is proved for 11
   steps only.
 - The matching proof is bounded to 40 cycles (about three operations per
-  context) and assumes no hand-off, cancel, disable or resume. Those are
-  checked in the matching unit tests by the bind module, up to a context's
-  first such operation.
+  context). It reaches no hand-off, because its stores never fill, its chains
+  never pass the chain limit, and the earliest age walk hand-off shows its
+  event at step 44. It checks that no HANDOFF event appears within its 40
+  cycles and that a walking post takes one of the first two headers of its
+  age list or none. Cancels, disables, resumes and deliveries are not driven, so
+  HANDOFF_DONE and hand-offs at a full chain or store are not covered. Those
+  are checked in the matching unit tests by the bind module, up to a
+  context's first such operation.
+- The age walk hand-off is proved by ``match_walk`` for 47 cycles, only in
+  ``make formal_long``, with a narrowed stimulus (messages on one port,
+  posts with ANY_SOURCE only, enables at post sequence zero, events taken at
+  once). It covers the earliest hand-off and the operations before it, not
+  the context's later messages and posts.
+- Both matching proofs run at an age walk limit of 2, not the 16 of the
+  product, with tags of two bits and masks whose bits above bit 1 are all
+  equal. Walks longer than two headers, tags with high bits set and masks
+  with mixed high bits are not proved.
+- The matching unit tests drive no mask field, so the bind module checks
+  masks only as zero and as the all-ones mask of ANY_TAG, and never sees an
+  age walk or its hand-off.
 - The ejection proof runs 16 steps with packets of at most two flits, too
   short to reach its 24-cycle delivery bound. It checks that at most four
   responses start while a complete request of the stream waits, but the

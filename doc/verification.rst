@@ -682,14 +682,24 @@ ingress_induction        ``brg_ingress_buf``,   As for ingress, and the invarian
 ingress_induction_large  ``brg_ingress_buf``,   As for ingress_induction, run by            smtbmc          pass, 674 s
                          8 slots, 2 synthetic   ``make formal_long``                        bitwuzla,
                          tails                                                              unbounded
-match                    ``brg_match``,         A message takes the oldest eligible post    smtbmc          pass, 183 s
-                         2 ports, 2 contexts,   of its context and a post the oldest        bitwuzla, 40
-                         4 posted and 4         eligible header, with wildcards and with
-                         unexpected entries,    two contexts sharing every bin; each entry
-                         2 bins, chain limit 4  is taken once; results come in handshake
-                                                order within 29 cycles, an unexpected one
-                                                with the next arrival stamp, and the only
-                                                events are the MATCH events predicted
+match                    ``brg_match``,         A message takes the oldest eligible post    smtbmc          MATCH_RESULT
+                         2 ports, 2 contexts,   of its context under the post's tag         bitwuzla, 40
+                         4 posted and 4         ignore mask, and a post the oldest
+                         unexpected entries,    eligible header, with wildcards, masks and
+                         2 bins, chain limit 4  two contexts sharing every bin; a post that
+                         and age walk limit 2   walks the age list takes one of its
+                                                context's first two headers or none; each
+                                                entry is taken once; results come in
+                                                handshake order within 29 cycles, an
+                                                unexpected one with the next arrival
+                                                stamp, and the only events are the ones
+                                                predicted
+match_walk               ``brg_match``, as      As for match, with the stimulus narrowed    smtbmc          WALK_RESULT
+                         for match              so that it reaches a post whose age walk    bitwuzla, 47
+                                                finds no eligible header among the first
+                                                two of a longer list: the post hands the
+                                                context off with reason 4 and is
+                                                rejected
 eject                    ``brg_eject``,         A complete packet at a queue head is        smtbmc          pass, 76 s
                          2 ports, packets of    delivered within 24 cycles while its        bitwuzla, 16
                          at most 2 flits        stream is ready; each packet is delivered
@@ -797,20 +807,55 @@ match
     Both contexts start disabled. The command channel enables context 0 and
     then context 1, each with a free initial post sequence, and after that
     carries posts to either context with free ranks and tags of four values
-    each and free wildcard flags. Messages come on both ports from the first
-    cycle, so some meet a disabled context.
+    each, free wildcard flags and a free mask field. The mask field is driven
+    in its two low bits and in one more bit that fills bits 31:2, so that a
+    mask can leave every tag of the harness free without being all ones, and
+    it is driven with ANY_TAG set as well, where only the effective mask of
+    all ones may count. The ghost keeps the effective mask of every stored
+    post and takes a message as eligible for a post by the rule of the
+    Matching section of the interface specification. Messages come on both
+    ports from the first cycle, so some meet a disabled context.
     An offer is held until it is taken, and a new one is made only while the
     store it could append to has room for it and for every offer already
-    held, so no context is handed off. There are no cancels, disables,
-    resumes or deliveries, and events are taken or held at any time. With two
-    bins in each table the two contexts share every bin. The engine applies
-    operations in handshake order, so the ghost lists of posts and headers
-    change at the handshake and predict each outcome, which the harness then
-    waits for. Operations are decided one per frame of four cycles and a
-    context takes at most one per two frames, so the 40 cycles cover the two
-    enables and about six operations after them, three per context when they
-    alternate, with the results and events of all but the last. The 29-cycle
-    bound on a result is checked only up to the end of the run.
+    held, so no store fills and no chain grows past the chain limit of 4. The
+    age walk limit is 2 (parameter ``AGE_WALK_LIMIT``). A post with
+    ANY_SOURCE and a mask that is neither zero nor all ones takes the oldest
+    eligible header among the first two of its context's age list. When none
+    of them is eligible and the list is longer, the ghost predicts a HANDOFF
+    event with reason 4 followed by POST_REJECTED, and from then on treats
+    the context as handed off: its messages are HANDED_OFF and its posts
+    rejected. No delivery is reported, so no HANDOFF_DONE may appear. There
+    are no cancels, disables or resumes, and events are taken or held at any
+    time. With two bins in each table the two contexts share every bin. The
+    engine applies operations in handshake order, so the ghost lists of
+    posts and headers change at the handshake and predict each outcome,
+    which the harness then waits for. Operations are decided one per frame
+    of four cycles and a context takes at most one per two frames, so the 40
+    cycles cover the two enables and about six operations after them, three
+    per context when they alternate, with the results and events of all but
+    the last. The 29-cycle bound on a result is checked only up to the end of
+    the run.
+
+    ``formal/match/match_cover.sby`` (run with ``sby`` by hand) reaches a
+    message that takes a post with a mask neither zero nor all ones (step
+    22), a walking post that finds no eligible header among exactly two and
+    is stored (step 30), and a walking post that takes a header while its
+    context holds more than two (step 38). The earliest age walk hand-off
+    shows its HANDOFF event only at step 44, because it needs the enable,
+    three messages and the post of one context, two frames apart. No HANDOFF
+    event is due within the 40 cycles, so this proof checks that none
+    appears, and the hand-off itself is left to ``match_walk``.
+
+match_walk
+    The same harness with the parameter ``WALK_PROOF`` set, run by ``make
+    formal_long`` because it takes longer than the CI time limit. Messages
+    come on port 0 only, every post has ANY_SOURCE, both contexts are enabled
+    at post sequence zero, and events are taken at once. Contexts, ranks, tags,
+    masks and ANY_TAG stay free. ``formal/match_walk/match_walk_cover.sby``
+    (run with ``sby`` by hand) reaches the HANDOFF event with reason 4 at
+    step 44 and the POST_REJECTED after it at step 46, so the 47 cycles
+    check both events of the earliest hand-off and the outcomes of the
+    operations before it, but no operation of the context after it.
 
 eject
     Each ingress queue holds at most two flits. Packets arrive on each port at
@@ -851,9 +896,16 @@ Bind module                         Bound to         Testbench         Propertie
                                                                        earlier ones as its stamp; MATCHED and
                                                                        UNEXPECTED results and MATCH and
                                                                        POST_REJECTED events against ghost age
-                                                                       lists of every context, which a context
-                                                                       leaves at its first cancel, disable, resume
-                                                                       or hand-off
+                                                                       lists of every context that keep the
+                                                                       effective mask of each post; a HANDOFF
+                                                                       with reason 4 only for a post whose walk
+                                                                       of AGE_WALK_LIMIT headers found none
+                                                                       eligible in a longer age list, and
+                                                                       POST_REJECTED after it; a context leaves
+                                                                       the ghost at its first cancel, disable,
+                                                                       resume or hand-off, and the outcomes
+                                                                       before an age walk hand-off are still
+                                                                       checked
 ``formal/sva/brg_eject_sva``        brg_eject        ``unit/ingress``  a complete packet at a queue head (with its
                                                                        match result, if a message) is read within
                                                                        1,072 cycles in which its stream is ready,

@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 46
+depth 47
 
 [engines]
 smtbmc bitwuzla

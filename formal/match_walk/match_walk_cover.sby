@@ -1,6 +1,6 @@
 [options]
 mode cover
-depth 46
+depth 50
 vcd off
 
 [engines]
