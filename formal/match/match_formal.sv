@@ -11,7 +11,7 @@ module match_formal
     localparam int EVENT_DEPTH = 16,
     localparam int STAMP_W = 8,
     localparam int RESULT_LIMIT = 29,
-    parameter bit  WALK_PROOF = 1'b0
+    parameter bit WALK_PROOF = 1'b0
 ) (
     input logic                        i_clk,
     input logic [PORTS-1:0]            i_mreq_valid,
@@ -72,22 +72,22 @@ module match_formal
     logic [STAMP_W-1:0] stamp;
   } event_t;
 
-  logic                 first_r = 1'b1;
-  logic                 rst_n;
-  logic                 init_done;
-  logic     [PORTS-1:0] mreq_valid;
-  mreq_t    [PORTS-1:0] mreq;
-  logic     [PORTS-1:0] mreq_ready;
-  logic                 cmd_valid;
-  logic                 cmd_ready;
-  rcmd_t                cmd;
-  logic                 mres_valid;
-  mres_t                mres;
-  logic                 evt_valid;
-  logic                 evt_ready;
-  evt_t                 evt;
-  evt_ctx_t             evt_body;
-  evt_handoff_t         evt_handoff;
+  logic                     first_r = 1'b1;
+  logic                     rst_n;
+  logic                     init_done;
+  logic         [PORTS-1:0] mreq_valid;
+  mreq_t        [PORTS-1:0] mreq;
+  logic         [PORTS-1:0] mreq_ready;
+  logic                     cmd_valid;
+  logic                     cmd_ready;
+  rcmd_t                    cmd;
+  logic                     mres_valid;
+  mres_t                    mres;
+  logic                     evt_valid;
+  logic                     evt_ready;
+  evt_t                     evt;
+  evt_ctx_t                 evt_body;
+  evt_handoff_t             evt_handoff;
 
   always_ff @(posedge i_clk) begin
     first_r <= 1'b0;
@@ -118,7 +118,7 @@ module match_formal
   // The walk proof narrows the stimulus so that it reaches an age walk
   // hand-off within its depth: messages on port 0 only, posts with ANY_SOURCE,
   // enables at sequence zero and events taken at once.
-  logic             mreq_offer[PORTS];
+  logic             mreq_offer     [PORTS];
   logic             cmd_any_src_in;
   logic [SEQ_W-1:0] seq_in;
 
@@ -223,7 +223,9 @@ module match_formal
       for (int i = 0; i < POSTS; i++) begin
         if (!msg_hit[p] && 3'(i) < post_count_r && post_r[i].ctx == msg_ctx[p]
             && (post_r[i].any_src || post_r[i].rank == msg_rank[p])
-            && tag_fits(msg_tag[p], post_r[i].tag, post_r[i].mask)) begin
+            && tag_fits(
+                msg_tag[p], post_r[i].tag, post_r[i].mask
+            )) begin
           msg_hit[p] = 1'b1;
           msg_pos[p] = 2'(i);
         end
@@ -234,9 +236,9 @@ module match_formal
     post_ctx_headers = '0;
     for (int i = 0; i < HEADERS; i++) begin
       if (3'(i) < header_count_r && header_r[i].ctx == post_ctx) begin
-        if (!post_hit && (post_any_src || header_r[i].rank == post_rank)
-            && tag_fits(header_r[i].tag, post_tag, post_mask)
-            && (!post_walk || post_ctx_headers < 3'(WALK_LIMIT))) begin
+        if (!post_hit && (post_any_src || header_r[i].rank == post_rank) && tag_fits(
+                header_r[i].tag, post_tag, post_mask
+            ) && (!post_walk || post_ctx_headers < 3'(WALK_LIMIT))) begin
           post_hit = 1'b1;
           post_pos = 2'(i);
         end
@@ -535,8 +537,8 @@ module match_formal
       cover (evt_valid && event_r[0].kind == OUTCOME_REJECTED && event_count_r == 5'd1);
       cover (cmd_take && !enabling && post_walk && post_hit && post_ctx_headers > 3'(WALK_LIMIT));
       cover (cmd_take && !enabling && post_walk && !post_hit && post_ctx_headers == 3'(WALK_LIMIT));
-      cover (msg_take != '0 && msg_hit != '0 && post_count_r == 3'd2 && post_r[0].mask != '0
-          && post_r[0].mask != '1);
+      cover (msg_take[0] && msg_hit[0] && post_r[msg_pos[0]].mask != '0
+          && post_r[msg_pos[0]].mask != '1 && post_r[msg_pos[0]].tag != msg_tag[0]);
     end
   end
 

@@ -251,7 +251,9 @@ module brg_match_sva
             pick = -1;
             foreach (post_q[ctx][i]) begin
               if (pick < 0 && (post_q[ctx][i].any_src || post_q[ctx][i].rank == i_mreq[p].rank)
-                  && tag_fits(i_mreq[p].tag, post_q[ctx][i].tag, post_q[ctx][i].mask)) begin
+                  && tag_fits(
+                      i_mreq[p].tag, post_q[ctx][i].tag, post_q[ctx][i].mask
+                  )) begin
                 pick = i;
               end
             end
@@ -293,9 +295,9 @@ module brg_match_sva
             int pick;
             pick = -1;
             foreach (header_q[ctx][i]) begin
-              if (pick < 0 && (cmd.any_src || header_q[ctx][i].rank == cmd.rank)
-                  && tag_fits(header_q[ctx][i].tag, cmd.tag, mask)
-                  && (!walk || i < AGE_WALK_LIMIT)) begin
+              if (pick < 0 && (cmd.any_src || header_q[ctx][i].rank == cmd.rank) && tag_fits(
+                      header_q[ctx][i].tag, cmd.tag, mask
+                  ) && (!walk || i < AGE_WALK_LIMIT)) begin
                 pick = i;
               end
             end
