@@ -74,14 +74,14 @@ strengthening invariants.
   induction step did not finish in 15 minutes, so that size is proved for 11
   steps only.
 - The matching proof is bounded to 40 cycles (about three operations per
-  context). It reaches no hand-off, because its stores never fill, its chains
-  never pass the chain limit, and the earliest age walk hand-off shows its
-  event at step 44. It checks that no HANDOFF event appears within its 40
-  cycles and that a walking post takes one of the first two headers of its
-  age list or none. Cancels, disables, resumes and deliveries are not driven, so
-  HANDOFF_DONE and hand-offs at a full chain or store are not covered. Those
-  are checked in the matching unit tests by the bind module, up to a
-  context's first such operation.
+  context). No hand-off event is due within them, because its stores never
+  fill, its chains never pass the chain limit, and the earliest age walk
+  hand-off shows its event at step 44. The proof checks that no HANDOFF
+  event appears and that a walking post takes one of the first two headers
+  of its age list or none. Cancels, disables, resumes and deliveries are not
+  driven, so HANDOFF_DONE and hand-offs at a full chain or store are not
+  covered. Those are checked in the matching unit tests by the bind module,
+  up to a context's first such operation.
 - The age walk hand-off is proved by ``match_walk`` for 47 cycles, only in
   ``make formal_long``, with a narrowed stimulus (messages on one port,
   posts with ANY_SOURCE only, enables at post sequence zero, events taken at
@@ -91,6 +91,10 @@ strengthening invariants.
   product, with tags of two bits and masks whose bits above bit 1 are all
   equal. Walks longer than two headers, tags with high bits set and masks
   with mixed high bits are not proved.
+- The match proof passed at depth 40 in 733 seconds on a machine running
+  other jobs, where ``make formal`` stopped it at its limit of 300 seconds,
+  so whether it fits that limit in CI is not known. The age walk proof took
+  1,288 seconds there, within the 1,800 seconds of ``make formal_long``.
 - The matching unit tests drive no mask field, so the bind module checks
   masks only as zero and as the all-ones mask of ANY_TAG, and never sees an
   age walk or its hand-off.

@@ -682,7 +682,7 @@ ingress_induction        ``brg_ingress_buf``,   As for ingress, and the invarian
 ingress_induction_large  ``brg_ingress_buf``,   As for ingress_induction, run by            smtbmc          pass, 674 s
                          8 slots, 2 synthetic   ``make formal_long``                        bitwuzla,
                          tails                                                              unbounded
-match                    ``brg_match``,         A message takes the oldest eligible post    smtbmc          MATCH_RESULT
+match                    ``brg_match``,         A message takes the oldest eligible post    smtbmc          pass, 733 s
                          2 ports, 2 contexts,   of its context under the post's tag         bitwuzla, 40
                          4 posted and 4         ignore mask, and a post the oldest
                          unexpected entries,    eligible header, with wildcards, masks and
@@ -694,7 +694,7 @@ match                    ``brg_match``,         A message takes the oldest eligi
                                                 unexpected one with the next arrival
                                                 stamp, and the only events are the ones
                                                 predicted
-match_walk               ``brg_match``, as      As for match, with the stimulus narrowed    smtbmc          WALK_RESULT
+match_walk               ``brg_match``, as      As for match, with the stimulus narrowed    smtbmc          pass, 1,288 s
                          for match              so that it reaches a post whose age walk    bitwuzla, 47
                                                 finds no eligible header among the first
                                                 two of a longer list: the post hands the
@@ -707,6 +707,12 @@ eject                    ``brg_eject``,         A complete packet at a queue hea
                                                 at most four responses start on a stream
                                                 while a complete request waits
 =======================  =====================  ==========================================  ==============  =========
+
+The times of match and match_walk were measured one proof at a time with
+``FORMAL_TIMEOUT=1800`` on a machine that was running other jobs, at a load of
+about 20 on 8 cores. On that machine ``make formal`` stopped match at its time
+limit of 300 seconds at step 34, and credit and ingress at theirs as well, so
+the time of match at depth 40 on an idle machine has not been measured.
 
 The harnesses model the surroundings as follows.
 
