@@ -843,8 +843,8 @@ match
     the run.
 
     ``formal/match/match_cover.sby`` (run with ``sby`` by hand) reaches a
-    message that takes a post with a mask neither zero nor all ones (step
-    22), a walking post that finds no eligible header among exactly two and
+    message that takes a post with a mask neither zero nor all ones and a tag
+    other than its own (step 22), a walking post that finds no eligible header among exactly two and
     is stored (step 30), and a walking post that takes a header while its
     context holds more than two (step 38). The earliest age walk hand-off
     shows its HANDOFF event only at step 44, because it needs the enable,
