@@ -686,8 +686,8 @@ match                    ``brg_match``,         A message takes the oldest eligi
                          2 ports, 2 contexts,   of its context under the post's tag         bitwuzla, 40
                          4 posted and 4         ignore mask, and a post the oldest
                          unexpected entries,    eligible header, with wildcards, masks and
-                         2 bins, chain limit 4  two contexts sharing every bin; a post that
-                         and age walk limit 2   walks the age list takes one of its
+                         2 bins, chain limit 4  two contexts sharing every bin; a post
+                         and age walk limit 2   that walks the age list takes one of its
                                                 context's first two headers or none; each
                                                 entry is taken once; results come in
                                                 handshake order within 29 cycles, an
