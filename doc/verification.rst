@@ -867,19 +867,19 @@ ingress_induction        ``brg_ingress_buf``,   As for ingress, and the invarian
 ingress_induction_large  ``brg_ingress_buf``,   As for ingress_induction, run by            smtbmc          pass, 674 s
                          8 slots, 2 synthetic   ``make formal_long``                        bitwuzla,
                          tails                                                              unbounded
-match                    ``brg_match``,         A message takes the oldest eligible post    smtbmc          MATCH_RESULT
+match                    ``brg_match``,         A message takes the oldest eligible post    smtbmc          pass, 733 s
                          2 ports, 2 contexts,   of its context under the post's tag         bitwuzla, 40
                          4 posted and 4         ignore mask, and a post the oldest
                          unexpected entries,    eligible header, with wildcards, masks and
-                         2 bins, chain limit 4  two contexts sharing every bin; a post that
-                         and age walk limit 2   walks the age list takes one of its
+                         2 bins, chain limit 4  two contexts sharing every bin; a post
+                         and age walk limit 2   that walks the age list takes one of its
                                                 context's first two headers or none; each
                                                 entry is taken once; results come in
                                                 handshake order within 29 cycles, an
                                                 unexpected one with the next arrival
                                                 stamp, and the only events are the ones
                                                 predicted
-match_walk               ``brg_match``, as      As for match, with the stimulus narrowed    smtbmc          WALK_RESULT
+match_walk               ``brg_match``, as      As for match, with the stimulus narrowed    smtbmc          pass, 1,288 s
                          for match              so that it reaches a post whose age walk    bitwuzla, 47
                                                 finds no eligible header among the first
                                                 two of a longer list: the post hands the
@@ -892,6 +892,12 @@ eject                    ``brg_eject``,         A complete packet at a queue hea
                                                 at most four responses start on a stream
                                                 while a complete request waits
 =======================  =====================  ==========================================  ==============  =========
+
+The times of match and match_walk were measured one proof at a time with
+``FORMAL_TIMEOUT=1800`` on a machine that was running other jobs, at a load of
+about 20 on 8 cores. On that machine ``make formal`` stopped match at its time
+limit of 300 seconds at step 34, and credit and ingress at theirs as well, so
+the time of match at depth 40 on an idle machine has not been measured.
 
 The harnesses model the surroundings as follows.
 
@@ -1022,8 +1028,8 @@ match
     the run.
 
     ``formal/match/match_cover.sby`` (run with ``sby`` by hand) reaches a
-    message that takes a post with a mask neither zero nor all ones (step
-    22), a walking post that finds no eligible header among exactly two and
+    message that takes a post with a mask neither zero nor all ones and a tag
+    other than its own (step 22), a walking post that finds no eligible header among exactly two and
     is stored (step 30), and a walking post that takes a header while its
     context holds more than two (step 38). The earliest age walk hand-off
     shows its HANDOFF event only at step 44, because it needs the enable,
