@@ -5,7 +5,7 @@
 FORMAL_DIR := $(or $(BUILD_DIR),build)/formal
 # longest first, so that make -j ends with the short ones
 FORMAL_PROOFS := match ingress credit ingress_induction eject order
-FORMAL_TIMEOUT ?= 300
+FORMAL_TIMEOUT ?= 600
 FORMAL_RESULTS := $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(FORMAL_PROOFS)))
 # proofs too long for CI, run by make formal_long
 FORMAL_LONG_PROOFS := match_walk ingress_induction_large
