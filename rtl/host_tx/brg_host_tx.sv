@@ -38,6 +38,9 @@ module brg_host_tx
     input  logic     [     PORT_W-1:0]                        i_flow_lk_port,
     input  logic                                              i_flow_lk_busy,
     input  logic                                              i_flow_lk_frozen,
+    // acks and timeouts as brg_e2e presents them to brg_ord_tbl
+    input  logic                                              i_flow_dec_valid,
+    input  logic     [     FLOW_W-1:0]                        i_flow_dec_flow,
     output logic                                              o_flow_upd_valid,
     output logic     [     FLOW_W-1:0]                        o_flow_upd_flow,
     output logic     [     PORT_W-1:0]                        o_flow_upd_port,
@@ -71,6 +74,7 @@ module brg_host_tx
   logic [NUM_STREAMS-1:0][ORD_SEQ_W-1:0] ord_seq;
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] head_valid;
   desc_t [NUM_STREAMS-1:0][NUM_CLASSES-1:0] head_desc;
+  desc_t [NUM_STREAMS-1:0][NUM_CLASSES-1:0] next_desc;
   logic [NUM_STREAMS-1:0] front_evt_valid;
   evt_t [NUM_STREAMS-1:0] front_evt;
   logic [NUM_STREAMS-1:0] front_evt_ready;
@@ -200,6 +204,7 @@ module brg_host_tx
         .i_enq_desc    (enq_desc),
         .o_head_valid  (head_valid[s]),
         .o_head_desc   (head_desc[s]),
+        .o_next_desc   (next_desc[s]),
         .i_pop_valid   (pop_valid[s]),
         .i_pop_cls     (pop_cls),
         .i_commit_valid(commit_valid[s]),
@@ -247,6 +252,7 @@ module brg_host_tx
       .o_ord_seq        (ord_seq),
       .i_head_valid     (head_valid),
       .i_head_desc      (head_desc),
+      .i_next_desc      (next_desc),
       .o_pop_valid      (pop_valid),
       .o_pop_cls        (pop_cls),
       .o_commit_valid   (commit_valid),
@@ -271,6 +277,8 @@ module brg_host_tx
       .i_flow_lk_port   (i_flow_lk_port),
       .i_flow_lk_busy   (i_flow_lk_busy),
       .i_flow_lk_frozen (i_flow_lk_frozen),
+      .i_flow_dec_valid (i_flow_dec_valid),
+      .i_flow_dec_flow  (i_flow_dec_flow),
       .o_flow_upd_valid (o_flow_upd_valid),
       .o_flow_upd_flow  (o_flow_upd_flow),
       .o_flow_upd_port  (o_flow_upd_port),

@@ -15,6 +15,7 @@ module brg_host_tx_dispatch
     // class queues
     input  logic     [NUM_STREAMS-1:0][ NUM_CLASSES-1:0]      i_head_valid,
     input  desc_t    [NUM_STREAMS-1:0][ NUM_CLASSES-1:0]      i_head_desc,
+    input  desc_t    [NUM_STREAMS-1:0][ NUM_CLASSES-1:0]      i_next_desc,
     output logic     [NUM_STREAMS-1:0]                        o_pop_valid,
     output logic     [    CLASS_W-1:0]                        o_pop_cls,
     output logic     [NUM_STREAMS-1:0]                        o_commit_valid,
@@ -42,6 +43,8 @@ module brg_host_tx_dispatch
     input  logic     [     PORT_W-1:0]                        i_flow_lk_port,
     input  logic                                              i_flow_lk_busy,
     input  logic                                              i_flow_lk_frozen,
+    input  logic                                              i_flow_dec_valid,
+    input  logic     [     FLOW_W-1:0]                        i_flow_dec_flow,
     output logic                                              o_flow_upd_valid,
     output logic     [     FLOW_W-1:0]                        o_flow_upd_flow,
     output logic     [     PORT_W-1:0]                        o_flow_upd_port,
@@ -66,10 +69,11 @@ module brg_host_tx_dispatch
     input  logic                                              i_evt_ready
 );
 
-  localparam int NUM_HEADS = NUM_STREAMS * NUM_CLASSES;
-  localparam int HEAD_W = $clog2(NUM_HEADS);
   localparam logic [ORD_SEQ_W-1:0] SEQ_ONE = ORD_SEQ_W'(1);
   localparam int PORT_IDX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
+  localparam int NUM_RECENT = 16;
+  localparam int OUT_W = 4;
+  localparam logic [OUT_W-1:0] OUT_ONE = OUT_W'(1);
 
   // order tags
   logic [NUM_CLASSES-1:0][ORD_SEQ_W-1:0] seq_alloc_r;
@@ -78,22 +82,56 @@ module brg_host_tx_dispatch
   logic [NUM_CLASSES-1:0][ORD_SEQ_W-1:0] seq_alloc_nxt;
   logic [NUM_CLASSES-1:0][ORD_SEQ_W-1:0] seq_spec_nxt;
   logic [NUM_CLASSES-1:0][ORD_SEQ_W-1:0] seq_commit_nxt;
+  logic [NUM_CLASSES-1:0][ORD_SEQ_W-1:0] seq_spec_inc;
+
+  // head flags formed a cycle ahead
+  logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] head_ord_r;
+  logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] tag_same_r;
+  logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] tag_next_r;
+  logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] tag_commit_r;
+  logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] room_ok_r;
+  logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0][NUM_CLASSES-1:0] pair_flow_r;
+  logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] head_ord_nxt;
+  logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] tag_same_nxt;
+  logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] tag_next_nxt;
+  logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] tag_commit_nxt;
+  logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] room_ok_nxt;
+  logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0][NUM_CLASSES-1:0] pair_flow_nxt;
+  logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] pin_valid_r;
+  logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0][PORT_W-1:0] pin_port_r;
+  logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] pin_valid_nxt;
+  logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0][PORT_W-1:0] pin_port_nxt;
+  logic s1_pin_valid_r;
+  logic [PORT_W-1:0] s1_pin_port_r;
+  logic [NUM_CLASSES-1:0] tag_adv_r;
+  logic [NUM_CLASSES-1:0] tag_reset_r;
+  logic [NUM_DATA_VCS-1:0][7:0] room_best;
 
   // selection
   logic [NUM_STREAMS-1:0] engine_ok_pred;
-  logic [NUM_HEADS-1:0] sel_req;
-  // the arbiter index is used, its one-hot grant is not
+  logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] tag_ok;
+  logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] head_wait;
+  logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] head_req;
+  logic s1_long;
+  logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] head_behind;
+  logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] head_clear;
+  logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] head_urgent;
+  logic [NUM_STREAMS-1:0] urgent_used;
+  logic [NUM_STREAMS-1:0] urgent_skip_r;
+  logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] sel_req;
+  // the arbiter indices are used, their one-hot grants are not
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [NUM_HEADS-1:0] sel_grant;
+  logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] sel_grant;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [HEAD_W-1:0] sel_idx;
+  logic [NUM_STREAMS-1:0][CLASS_W-1:0] sel_cls;
+  logic [NUM_STREAMS-1:0] sel_any;
+  logic [STREAM_W-1:0] sel_stream;
   logic sel_valid;
+  logic [STREAM_W-1:0] last_stream_r;
   cand_t s0;
   cand_t s1_r;
   cand_t s2_r;
   cand_t s3_r;
-  logic [NUM_DATA_VCS-1:0][7:0] room_hint_r;
-  logic [NUM_DATA_VCS-1:0][7:0] room_hint_nxt;
   logic id_hint_r;
 
   // stage 2: port check against the state that stage 3 leaves behind
@@ -103,6 +141,22 @@ module brg_host_tx_dispatch
   logic y_blocks;
   logic [NUM_PORTS-1:0] other_busy;
   logic [NUM_PORTS-1:0] usable;
+  logic [NUM_RECENT-1:0] recent_valid_r;
+  logic [NUM_RECENT-1:0][FLOW_W-1:0] recent_flow_r;
+  logic [NUM_RECENT-1:0][PORT_W-1:0] recent_port_r;
+  logic [NUM_RECENT-1:0][OUT_W-1:0] recent_out_r;
+  logic [NUM_RECENT-1:0] recent_valid_nxt;
+  logic [NUM_RECENT-1:0][FLOW_W-1:0] recent_flow_nxt;
+  logic [NUM_RECENT-1:0][PORT_W-1:0] recent_port_nxt;
+  logic [NUM_RECENT-1:0][OUT_W-1:0] recent_out_nxt;
+  logic [$clog2(NUM_RECENT)-1:0] recent_victim_r;
+  logic [$clog2(NUM_RECENT)-1:0] recent_victim_nxt;
+  logic dec_valid_r;
+  logic [FLOW_W-1:0] dec_flow_r;
+  logic hint_valid;
+  logic [PORT_W-1:0] hint_port;
+  logic [NUM_PORTS-1:0] usable_pref;
+  logic [NUM_PORTS-1:0] pick_mask;
   logic pick_valid;
   logic [PORT_W-1:0] pick_port;
   logic [NUM_PORTS-1:0] usable_r;
@@ -189,41 +243,165 @@ module brg_host_tx_dispatch
     end
   end
 
-  // heads whose path can proceed; the class of a failed choice waits for its rewind
+  // Head flags for the next cycle, from the head that each class shows then
+  // when it is not taken in this cycle. A head taken in this cycle is not
+  // selectable in the next, because its stream is then in S1.
   always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      seq_spec_inc[c] = seq_spec_r[c] + SEQ_ONE;
+    end
     for (int s = 0; s < NUM_STREAMS; s++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        logic path_ok;
-        if (i_head_desc[s][c].ordered) begin
-          path_ok = (i_head_desc[s][c].seq == seq_spec_r[c]);
-        end else begin
-          path_ok = id_hint_r &&
-              (room_hint_r[i_head_desc[s][c].rsp] >= 8'(i_head_desc[s][c].flits));
+        head_ord_nxt[s][c]   = i_next_desc[s][c].ordered;
+        tag_same_nxt[s][c]   = i_next_desc[s][c].seq == seq_spec_r[c];
+        tag_next_nxt[s][c]   = i_next_desc[s][c].seq == seq_spec_inc[c];
+        tag_commit_nxt[s][c] = i_next_desc[s][c].seq == seq_commit_r[c];
+        room_ok_nxt[s][c]    = room_best[i_next_desc[s][c].rsp] >= 8'(i_next_desc[s][c].flits);
+        for (int k = 0; k < NUM_CLASSES; k++) begin
+          pair_flow_nxt[s][c][k] = i_next_desc[s][c].flow[FLOW_W-1:0] ==
+              i_head_desc[NUM_STREAMS-1-s][k].flow[FLOW_W-1:0];
         end
-        sel_req[s*NUM_CLASSES+c] = i_run && i_head_valid[s][c] && path_ok &&
-            engine_ok_pred[s] && !(s1_r.valid && s1_r.stream == STREAM_W'(s)) &&
-            !(fail_r && fail_cls_r == CLASS_W'(c));
+        pin_valid_nxt[s][c] = 1'b0;
+        pin_port_nxt[s][c]  = '0;
+        for (int i = NUM_RECENT - 1; i >= 0; i--) begin
+          if (recent_valid_r[i] && recent_flow_r[i] == i_next_desc[s][c].flow[FLOW_W-1:0]) begin
+            pin_valid_nxt[s][c] = 1'b1;
+            pin_port_nxt[s][c]  = recent_port_r[i];
+          end
+        end
       end
     end
   end
 
-  brg_rr_arb #(
-      .N(NUM_HEADS)
-  ) u_sel_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (sel_req),
-      .i_take     (sel_valid),
-      .o_grant    (sel_grant),
-      .o_grant_idx(sel_idx),
-      .o_valid    (sel_valid)
-  );
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_ord_r   <= '0;
+      tag_same_r   <= '0;
+      tag_next_r   <= '0;
+      tag_commit_r <= '0;
+      room_ok_r    <= '0;
+      pair_flow_r  <= '0;
+      pin_valid_r  <= '0;
+      pin_port_r   <= '0;
+      s1_pin_valid_r <= 1'b0;
+      s1_pin_port_r <= '0;
+      tag_adv_r    <= '0;
+      tag_reset_r  <= '0;
+    end else begin
+      head_ord_r   <= head_ord_nxt;
+      tag_same_r   <= tag_same_nxt;
+      tag_next_r   <= tag_next_nxt;
+      tag_commit_r <= tag_commit_nxt;
+      room_ok_r    <= room_ok_nxt;
+      pair_flow_r  <= pair_flow_nxt;
+      pin_valid_r  <= pin_valid_nxt;
+      pin_port_r   <= pin_port_nxt;
+      s1_pin_valid_r <= s0.valid && s0.desc.ordered && pin_valid_r[s0.stream][s0.cls];
+      s1_pin_port_r <= pin_port_r[s0.stream][s0.cls];
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        tag_adv_r[c]   <= s0.valid && s0.desc.ordered && s0.cls == CLASS_W'(c);
+        tag_reset_r[c] <= fail_r && fail_cls_r == CLASS_W'(c);
+      end
+    end
+  end
+
+  // The tag compare was made against the speculative tag before this cycle's
+  // update, which takes one of three registered results.
+  always_comb begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (tag_reset_r[c]) begin
+          tag_ok[s][c] = tag_commit_r[s][c];
+        end else if (tag_adv_r[c]) begin
+          tag_ok[s][c] = tag_next_r[s][c];
+        end else begin
+          tag_ok[s][c] = tag_same_r[s][c];
+        end
+      end
+    end
+  end
+
+  // heads whose path can proceed; the class of a failed choice waits for its rewind
+  assign s1_long = s1_r.valid && s1_r.desc.ordered && (s1_r.desc.flits != FLITS_W'(1));
+
+  always_comb begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        logic path_ok;
+        path_ok = head_ord_r[s][c] ? tag_ok[s][c] : (id_hint_r && room_ok_r[s][c]);
+        head_wait[s][c] = i_head_valid[s][c] && head_ord_r[s][c] && !tag_ok[s][c];
+        head_req[s][c] = i_head_valid[s][c] && path_ok &&
+            engine_ok_pred[s] && !(s1_r.valid && s1_r.stream == STREAM_W'(s)) &&
+            !(head_ord_r[s][c] && s1_long && (pair_flow_r[s][c][s1_r.cls] ||
+            (pin_valid_r[s][c] && s1_pin_valid_r && pin_port_r[s][c] == s1_pin_port_r))) &&
+            !(fail_r && fail_cls_r == CLASS_W'(c));
+        head_behind[s][c] = head_ord_r[s][c] && s1_long &&
+            pin_valid_r[s][c] && s1_pin_valid_r && pin_port_r[s][c] == s1_pin_port_r;
+      end
+    end
+  end
+
+  // Selection order within a stream. A head that the other stream's ordered
+  // head of its class waits behind goes first, but at most in every other
+  // grant of its stream while other heads wait. An ordered head of the flow the
+  // other stream chose in the previous cycle goes last, because it would be
+  // pinned to the port that the other engine is then reading and fail in S3.
+  always_comb begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      head_clear[s]  = head_req[s] & ~head_behind[s];
+      head_urgent[s] = head_clear[s] & head_wait[NUM_STREAMS-1-s];
+      if (urgent_skip_r[s]) begin
+        head_urgent[s] = '0;
+      end
+      urgent_used[s] = head_urgent[s] != '0;
+      if (urgent_used[s]) begin
+        sel_req[s] = head_urgent[s];
+      end else if (head_clear[s] != '0) begin
+        sel_req[s] = head_clear[s];
+      end else begin
+        sel_req[s] = head_req[s];
+      end
+    end
+  end
+
+  // a class arbiter per stream, so that the grants of one stream leave the
+  // pointer of the other alone
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_sel
+    brg_rr_arb #(
+        .N(NUM_CLASSES)
+    ) u_sel_arb (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_req      (sel_req[s]),
+        .i_take     (sel_valid && sel_stream == STREAM_W'(s)),
+        .o_grant    (sel_grant[s]),
+        .o_grant_idx(sel_cls[s]),
+        .o_valid    (sel_any[s])
+    );
+  end
+
+  // The stream granted last waits in a tie. Run gates only the grant, so that
+  // the input passes few gates on its way to the order tags and class queues.
+  assign sel_valid = i_run && (sel_any != '0);
+  assign sel_stream = (sel_any[1] && (!sel_any[0] || last_stream_r == STREAM_W'(0))) ?
+      STREAM_W'(1) : STREAM_W'(0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_stream_r <= '0;
+      urgent_skip_r <= '0;
+    end else if (sel_valid) begin
+      last_stream_r <= sel_stream;
+      urgent_skip_r[sel_stream] <= urgent_used[sel_stream] &&
+          ((head_clear[sel_stream] & ~head_urgent[sel_stream]) != '0);
+    end
+  end
 
   always_comb begin
     s0        = '0;
     s0.valid  = sel_valid;
-    s0.stream = sel_idx[HEAD_W-1-:STREAM_W];
-    s0.cls    = sel_idx[CLASS_W-1:0];
+    s0.stream = sel_stream;
+    s0.cls    = sel_cls[sel_stream];
     s0.desc   = i_head_desc[s0.stream][s0.cls];
   end
 
@@ -273,6 +451,30 @@ module brg_host_tx_dispatch
     end
   end
 
+  // An ordered choice in S1 whose flow has packets out is likely to be pinned
+  // to the port of its newest send. The choice in S2, of the other stream,
+  // takes another usable port when there is one, so that it does not hold that
+  // port when the choice in S1 comes to its decision.
+  always_comb begin
+    hint_valid = 1'b0;
+    hint_port  = '0;
+    for (int i = NUM_RECENT - 1; i >= 0; i--) begin
+      if (recent_valid_r[i] && recent_flow_r[i] == s1_r.desc.flow[FLOW_W-1:0]) begin
+        hint_valid = 1'b1;
+        hint_port  = recent_port_r[i];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      usable_pref[p] = usable[p] &&
+          !(s1_r.valid && s1_r.desc.ordered && hint_valid && hint_port == PORT_W'(p));
+    end
+  end
+
+  assign pick_mask = (usable_pref != '0) ? usable_pref : usable;
+
   // the chosen port, or the next usable one when the other engine holds it or its room went
   always_comb begin
     pick_valid = 1'b0;
@@ -283,7 +485,7 @@ module brg_host_tx_dispatch
       if (q >= NUM_PORTS) begin
         q = q - NUM_PORTS;
       end
-      if (i_adapt_valid && 32'(i_adapt_port) < NUM_PORTS && usable[q]) begin
+      if (i_adapt_valid && 32'(i_adapt_port) < NUM_PORTS && pick_mask[q]) begin
         pick_valid = 1'b1;
         pick_port  = PORT_W'(q);
       end
@@ -448,7 +650,7 @@ module brg_host_tx_dispatch
     seq_spec_nxt   = seq_spec_r;
     seq_commit_nxt = seq_commit_r;
     if (s0.valid && s0.desc.ordered) begin
-      seq_spec_nxt[s0.cls] = seq_spec_r[s0.cls] + SEQ_ONE;
+      seq_spec_nxt[s0.cls] = seq_spec_inc[s0.cls];
     end
     if (commit && y.desc.ordered) begin
       seq_commit_nxt[y.cls] = seq_commit_r[y.cls] + SEQ_ONE;
@@ -458,13 +660,13 @@ module brg_host_tx_dispatch
     end
   end
 
-  // room hint for the selection
+  // best room over the ports that are up, for the flags of the next cycle
   always_comb begin
-    room_hint_nxt = '0;
+    room_best = '0;
     for (int v = 0; v < NUM_DATA_VCS; v++) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (!i_port_down[p] && i_egr_room[p][v] > room_hint_nxt[v]) begin
-          room_hint_nxt[v] = i_egr_room[p][v];
+        if (!i_port_down[p] && i_egr_room[p][v] > room_best[v]) begin
+          room_best[v] = i_egr_room[p][v];
         end
       end
     end
@@ -478,7 +680,6 @@ module brg_host_tx_dispatch
       seq_alloc_r  <= '0;
       seq_spec_r   <= '0;
       seq_commit_r <= '0;
-      room_hint_r  <= '0;
       id_hint_r    <= 1'b0;
     end else begin
       s1_r         <= s0;
@@ -489,7 +690,6 @@ module brg_host_tx_dispatch
       seq_alloc_r  <= seq_alloc_nxt;
       seq_spec_r   <= seq_spec_nxt;
       seq_commit_r <= seq_commit_nxt;
-      room_hint_r  <= room_hint_nxt;
       id_hint_r    <= i_id_valid;
     end
   end
@@ -509,6 +709,88 @@ module brg_host_tx_dispatch
       upd_send_r   <= send;
       upd_freeze_r <= drop && pin_down;
     end
+  end
+
+  // Flows with packets out, for the pin prediction only. The table counts
+  // the sends and acks that it sees while it holds a flow, so a flow that had
+  // packets out before it was entered leaves early.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dec_valid_r <= 1'b0;
+    end else begin
+      dec_valid_r <= i_flow_dec_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    dec_flow_r <= i_flow_dec_flow;
+  end
+
+  always_comb begin
+    logic sent;
+    logic hit;
+    logic placed;
+    recent_valid_nxt  = recent_valid_r;
+    recent_flow_nxt   = recent_flow_r;
+    recent_port_nxt   = recent_port_r;
+    recent_out_nxt    = recent_out_r;
+    recent_victim_nxt = recent_victim_r;
+    sent = upd_valid_r && upd_send_r;
+    hit = 1'b0;
+    for (int i = 0; i < NUM_RECENT; i++) begin
+      logic [OUT_W-1:0] out;
+      out = recent_out_r[i];
+      if (recent_valid_r[i] && sent && recent_flow_r[i] == upd_flow_r) begin
+        hit = 1'b1;
+        recent_port_nxt[i] = upd_port_r;
+        if (out != '1) begin
+          out = out + OUT_ONE;
+        end
+      end
+      if (recent_valid_r[i] && dec_valid_r && recent_flow_r[i] == dec_flow_r && out != '0) begin
+        out = out - OUT_ONE;
+      end
+      recent_out_nxt[i]   = out;
+      recent_valid_nxt[i] = recent_valid_r[i] && (out != '0);
+    end
+
+    // a new flow takes the first free entry, else the one at the victim pointer
+    placed = 1'b0;
+    if (sent && !hit) begin
+      for (int i = 0; i < NUM_RECENT; i++) begin
+        if (!placed && !recent_valid_r[i]) begin
+          placed = 1'b1;
+          recent_valid_nxt[i] = 1'b1;
+          recent_flow_nxt[i]  = upd_flow_r;
+          recent_port_nxt[i]  = upd_port_r;
+          recent_out_nxt[i]   = OUT_ONE;
+        end
+      end
+      if (!placed) begin
+        recent_valid_nxt[recent_victim_r] = 1'b1;
+        recent_flow_nxt[recent_victim_r]  = upd_flow_r;
+        recent_port_nxt[recent_victim_r]  = upd_port_r;
+        recent_out_nxt[recent_victim_r]   = OUT_ONE;
+        recent_victim_nxt = recent_victim_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      recent_valid_r  <= '0;
+      recent_out_r    <= '0;
+      recent_victim_r <= '0;
+    end else begin
+      recent_valid_r  <= recent_valid_nxt;
+      recent_out_r    <= recent_out_nxt;
+      recent_victim_r <= recent_victim_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    recent_flow_r <= recent_flow_nxt;
+    recent_port_r <= recent_port_nxt;
   end
 
   assign o_flow_upd_valid  = upd_valid_r;
@@ -592,7 +874,21 @@ module brg_host_tx_dispatch
       fail_r |-> !(s0.valid && s0.cls == fail_cls_r))
   else $error("brg_host_tx_dispatch: class selected in the cycle of its rewind");
 
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sel_valid |-> head_req[sel_stream][sel_cls[sel_stream]])
+  else $error("brg_host_tx_dispatch: head selected without a request");
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n) drop |-> !evt_valid_r)
   else $error("brg_host_tx_dispatch: drop event over a pending one");
+
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_flag_check
+    for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          i_head_valid[s][c] && !(s1_r.valid && s1_r.stream == STREAM_W'(s)) |->
+          head_ord_r[s][c] == i_head_desc[s][c].ordered &&
+          tag_ok[s][c] == (i_head_desc[s][c].seq == seq_spec_r[c]))
+      else $error("brg_host_tx_dispatch: head flags of stream %0d class %0d out of date", s, c);
+    end
+  end
 
 endmodule

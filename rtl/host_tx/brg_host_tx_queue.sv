@@ -13,6 +13,8 @@ module brg_host_tx_queue
     // oldest packet of each class not yet taken by dispatch
     output logic  [NUM_CLASSES-1:0] o_head_valid,
     output desc_t [NUM_CLASSES-1:0] o_head_desc,
+    // head of the next cycle when it is not taken in this one
+    output desc_t [NUM_CLASSES-1:0] o_next_desc,
     // dispatch
     input  logic                    i_pop_valid,
     input  logic  [    CLASS_W-1:0] i_pop_cls,
@@ -229,6 +231,13 @@ module brg_host_tx_queue
     for (int c = 0; c < NUM_CLASSES; c++) begin
       o_head_valid[c] = view_valid_r[c][0];
       o_head_desc[c]  = view_r[c][0];
+      if (view_valid_r[c][0]) begin
+        o_next_desc[c] = view_r[c][0];
+      end else if (fetch_pend_r && fetch_cls_r == CLASS_W'(c)) begin
+        o_next_desc[c] = fetch_data;
+      end else begin
+        o_next_desc[c] = i_enq_desc;
+      end
     end
   end
 

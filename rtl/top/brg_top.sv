@@ -202,6 +202,8 @@ module brg_top
       .i_flow_lk_port   (flow_res_port),
       .i_flow_lk_busy   (flow_res_busy),
       .i_flow_lk_frozen (flow_res_frozen),
+      .i_flow_dec_valid (flow_dec_valid),
+      .i_flow_dec_flow  (flow_dec_flow),
       .o_flow_upd_valid (flow_upd_valid),
       .o_flow_upd_flow  (flow_upd_flow),
       .o_flow_upd_port  (flow_upd_port),

@@ -64,6 +64,8 @@ module tb_host_tx;
   logic [PORT_W-1:0] flow_upd_port;
   logic flow_upd_send;
   logic flow_upd_freeze;
+  logic flow_dec_valid;
+  logic [FLOW_W-1:0] flow_dec_flow;
   logic adapt_req_valid;
   logic [VC_W-1:0] adapt_req_vc;
   logic [6:0] adapt_req_flits;
@@ -104,6 +106,8 @@ module tb_host_tx;
       .i_flow_lk_port   (flow_lk_port),
       .i_flow_lk_busy   (flow_lk_busy),
       .i_flow_lk_frozen (flow_lk_frozen),
+      .i_flow_dec_valid (flow_dec_valid),
+      .i_flow_dec_flow  (flow_dec_flow),
       .o_flow_upd_valid (flow_upd_valid),
       .o_flow_upd_flow  (flow_upd_flow),
       .o_flow_upd_port  (flow_upd_port),
@@ -383,6 +387,8 @@ module tb_host_tx;
       end
     end
     // acks, timeouts and resumes
+    flow_dec_valid = 1'b0;
+    flow_dec_flow = '0;
     n_ripe = 0;
     foreach (take_cycle[i]) begin
       if (cyc > take_cycle[i] + longint'(ack_delay)) n_ripe++;
@@ -395,6 +401,8 @@ module tb_host_tx;
       outstanding.delete(k);
       take_cycle.delete(k);
       flow_count[int'(flow_hash(p.cmd.dst_nid, p.cmd.cls))]--;
+      flow_dec_valid = 1'b1;
+      flow_dec_flow = FLOW_W'(flow_hash(p.cmd.dst_nid, p.cmd.cls));
       if (rnd(1000) < p_timeout) begin
         flow_frozen[int'(flow_hash(p.cmd.dst_nid, p.cmd.cls))] = 1;
         flow_kept[int'(flow_hash(p.cmd.dst_nid, p.cmd.cls))]   = 1;
