@@ -105,7 +105,6 @@ module brg_host_tx_dispatch
   logic [PORT_W-1:0] s1_pin_port_r;
   logic [NUM_CLASSES-1:0] tag_adv_r;
   logic [NUM_CLASSES-1:0] tag_reset_r;
-  logic [NUM_DATA_VCS-1:0][7:0] room_best;
 
   // selection
   logic [NUM_STREAMS-1:0] engine_ok_pred;
@@ -256,7 +255,13 @@ module brg_host_tx_dispatch
         tag_same_nxt[s][c]   = i_next_desc[s][c].seq == seq_spec_r[c];
         tag_next_nxt[s][c]   = i_next_desc[s][c].seq == seq_spec_inc[c];
         tag_commit_nxt[s][c] = i_next_desc[s][c].seq == seq_commit_r[c];
-        room_ok_nxt[s][c]    = room_best[i_next_desc[s][c].rsp] >= 8'(i_next_desc[s][c].flits);
+        room_ok_nxt[s][c]    = 1'b0;
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          if (!i_port_down[p] &&
+              i_egr_room[p][i_next_desc[s][c].rsp] >= 8'(i_next_desc[s][c].flits)) begin
+            room_ok_nxt[s][c] = 1'b1;
+          end
+        end
         for (int k = 0; k < NUM_CLASSES; k++) begin
           pair_flow_nxt[s][c][k] = i_next_desc[s][c].flow[FLOW_W-1:0] ==
               i_head_desc[NUM_STREAMS-1-s][k].flow[FLOW_W-1:0];
@@ -657,18 +662,6 @@ module brg_host_tx_dispatch
     end
     if (fail_r) begin
       seq_spec_nxt[fail_cls_r] = seq_commit_r[fail_cls_r];
-    end
-  end
-
-  // best room over the ports that are up, for the flags of the next cycle
-  always_comb begin
-    room_best = '0;
-    for (int v = 0; v < NUM_DATA_VCS; v++) begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        if (!i_port_down[p] && i_egr_room[p][v] > room_best[v]) begin
-          room_best[v] = i_egr_room[p][v];
-        end
-      end
     end
   end
 
