@@ -113,18 +113,19 @@ Weaknesses
   engine's wait count lets requests go first can be passed by a request of
   another port. With requests on several ports, its wait is bounded only
   while it has them at each request start.
-- Dispatch does not reach full host rate with ordered packets. When the next
-  packet of an ordered flow comes from the other host stream and finds its
-  pinned port held by the other engine at its decision, the choice fails and
-  its class is rewound. One round-robin pointer over the 16 stream and class
-  heads also lets each stream take its lowest eligible class first, so an
-  ordered head that the other stream waits for can stay behind. The flow
-  lookup answers as of its request cycle, so an ack reaches the dispatch up to
-  two cycles after it arrives. A per-stream pointer with a preference for such
-  heads and a port preference away from recently pinned ports gave 992 to
-  1,000 dispatches over twelve seeds, but the full-design synthesis then
-  failed by 94 ps on the path from the S1 register through head selection
-  into the class queues, so it was taken back (Failing tests below).
+- Dispatch loses a few cycles in a thousand with ordered packets at full host
+  rate. Two ordered packets of one flow, or of two flows predicted to be
+  pinned to one port, that come from the two streams one after the other
+  cannot be decided in consecutive cycles while the engines copy back to back,
+  so the second waits a cycle. The flow lookup gives a busy bit and not a
+  count, so an ack in the two cycles that the lookup leaves out does not reach
+  the decision. The pin prediction of dispatch counts only the sends and acks
+  that it sees while it holds a flow, and a choice still fails when a
+  prediction is wrong. Over seeds 1 to 12, ``unit/host_tx throughput_ordered``,
+  ``throughput_ordered_ack4`` and ``throughput_ordered_ack16`` dispatch 997
+  to 1,000, 995 to 1,000 and 996 to 1,000 of 1,000 packets, and
+  ``throughput_ordered_ack4`` at seed 7 dispatches 995, below the 996 that the
+  window needs. Only the seeds in the test list are run in CI.
 - No simulation test fills the ingress buffer's ack output queue while the
   packet tracker holds off its ready. A test bug in the queue's room count
   that ignores that ready survived top ``data_random`` and ``ack_burst``; the
@@ -171,14 +172,4 @@ Weaknesses
 Failing tests
 -------------
 
-- The ordered dispatch rate tests of host injection dispatch fewer than the
-  996 of 1,000 packets their window needs: ``unit/host_tx
-  throughput_ordered`` 981 at seed 1 and 959 at seed 10,
-  ``throughput_ordered_ack4`` 981 and ``throughput_ordered_ack16`` 946 at seed
-  1 and 958 at seed 5. The stand-in flow table acknowledges in the cycle of
-  the update, 4 cycles or 16 cycles after it. The rate is lost as described
-  under Weaknesses. ``throughput_ordered 1`` passed with an earlier design
-  of the flow lookup and with the per-stream selection that was taken back,
-  and fails with the design as it is. The top-level
-  dispatch rate with the real tracker (top ``dispatch_rate``) passes at one
-  dispatch per cycle.
+No test of the test list is a known failure.

@@ -144,7 +144,8 @@ first from the forwarding register. An ack and a timeout that
 meet on one ID therefore free it once, and the other is ignored.
 
 The flow decrement (``o_flow_dec_*``) is registered and comes the cycle after
-F1, with ``o_flow_dec_timeout`` set for a timeout.
+F1, with ``o_flow_dec_timeout`` set for a timeout. It goes to brg_ord_tbl and
+to the pin prediction of host injection dispatch.
 
 Scanner
 -------

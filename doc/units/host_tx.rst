@@ -197,8 +197,9 @@ Dispatch pipeline
 =======  =================================================================
 Stage    Action
 =======  =================================================================
-S0       Round-robin over the 16 stream and class heads whose path can
-         proceed. The head is taken from its queue.
+S0       Round-robin over the class heads of each stream whose path can
+         proceed, in three levels of preference, then a choice of stream.
+         The head is taken from its queue.
 S1       Flow lookup request for an ordered packet (result in S3) and port
          choice request with VC and flit count (result in S2).
 S2       Port check: which ports can take the packet in S3, and the port
@@ -210,12 +211,49 @@ S3       Decision on the flow lookup result, the ID and the engines: send,
 
 A head can proceed in S0 when its class queue shows it, no choice of its
 stream is in S1, its class did not fail in the previous cycle, its engine is
-predicted free at S3, and either it is ordered and holds the next speculative
-tag, or it is unordered, an ID was offered in the previous cycle and some port
-that is up showed room for it in the previous cycle. The engine prediction
-assumes that the choice of the same stream in S2 or S3, if any, is sent.
-Choices of one stream are at least two cycles apart, so the two streams
-alternate at full rate.
+predicted free at S3, it is not an ordered head behind the choice in S1 (see
+below), and either it is ordered and holds the next speculative tag, or it is
+unordered, an ID was offered in the previous cycle and some port that is up
+showed room for it in the previous cycle. The engine prediction assumes that
+the choice of the same stream in S2 or S3, if any, is sent. Choices of one
+stream are at least two cycles apart, so the two streams alternate at full
+rate. When both streams have a head that can proceed, the stream not granted
+last is chosen.
+
+The flags of each head are formed a cycle ahead from registers, so that S0
+only combines registered bits and picks. Each class queue shows, besides its
+head, the head it will show in the next cycle if the head is not taken now:
+the head itself, or the descriptor fetched or bypassed into an empty head
+register. From it dispatch registers the ordered bit, the room check against
+every port that is up, the predicted pin (below), the flow match with each head
+of the other stream, and three compares of the order tag, with the speculative
+tag, with the speculative tag plus one and with the committed tag. In S0 a
+select from registered bits applies the update of the speculative tag made in
+the previous cycle: the committed tag after a failure, plus one after an
+ordered selection of the class, otherwise unchanged. A head taken in a cycle
+is not selectable in the next, because its stream is then in S1, so its stale
+flags are never used.
+
+Each stream has its own round-robin pointer over its eight classes and takes
+its heads in three levels of preference. First come heads whose class has an
+ordered head on the other stream that waits for its tag, at most in every
+other grant of the stream while other heads can proceed, so that they cannot
+hold the others back. Next come heads that are not behind, and last all
+others. An ordered head is behind when the ordered choice of the other stream
+in S1, of more than one flit, has its flow, or when both are predicted to be
+pinned to the same port. Its decision would come one cycle after that choice's
+on the port that the other engine is then reading and fail, so such a head
+does not proceed in that cycle. The preference for the remaining behind heads
+applies to those whose flags changed after the prediction.
+
+Dispatch predicts pins from a table of 16 flows with packets out. An ordered
+send enters its flow with its port and a count of one, or adds one to the
+count and sets the port when the flow is present. An ack or timeout from
+brg_e2e for the flow, taken from the same signals that brg_ord_tbl receives,
+subtracts one, and the flow leaves at zero. A new flow takes a free entry, or
+the entry at a rotating pointer. The table sees only the sends and acks while
+it holds a flow, so a flow can leave while it still has packets out. The
+table steers only, and the decision takes the pin from the flow lookup.
 
 S2 checks every port against the state that the decision of S3 in the same
 cycle leaves behind. A port is usable when it is up, has room for the whole
@@ -224,7 +262,10 @@ are counted, and the other engine has at most one flit of it left to read in
 the next cycle, counting the packet that S3 starts on that engine. The port is
 the one from brg_adapt, or, when that port is not usable, the next usable port
 after it in port order. The usable flags of all ports and this port are
-registered for S3.
+registered for S3. When the ordered choice in S1 has a predicted pin, the
+choice in S2, which is of the other stream, takes a usable port other than
+that one when there is one, so that its engine does not hold that port when
+the choice in S1 is decided.
 
 In S3 a packet is sent when its engine is free (idle, or reading its last flit
 this cycle), an ID is offered, and its port was found usable in S2 and is still
@@ -245,7 +286,9 @@ in S2, and in S3 each registered match is combined with the update that the
 earlier choice presents. A matching send makes the flow busy on the port of
 that send, the newer of two winning, and a matching freeze makes it frozen.
 Decrements and resumes reach the lookups that follow, so a flow may stay
-pinned two cycles longer than its count requires.
+pinned two cycles longer than its count requires. An ack cannot be forwarded
+the same way, because the result gives whether the flow is busy and not its
+count, so dispatch cannot tell whether the ack empties the flow.
 
 A choice that is neither sent nor dropped fails, and the failure is acted on
 from a register in the next cycle. Every younger choice of the same class in
@@ -311,32 +354,38 @@ Test (``unit/host_tx``)        Traffic                    Dispatches
 =============================  =========================  ==========
 throughput 1                   unordered                  1,000
 throughput_one_class 1         unordered, one class       1,000
-throughput_ordered 1           half ordered, ack in the   981
+throughput_ordered 1           half ordered, ack in the   999
                                cycle of the update
-throughput_ordered 10          the same, seed 10          959
-throughput_ordered_ack4 1      the same, ack 4 cycles     981
+throughput_ordered 10          the same, seed 10          999
+throughput_ordered_ack4 1      the same, ack 4 cycles     999
                                after the update
-throughput_ordered_ack16 1     the same, ack 16 cycles    946
+throughput_ordered_ack16 1     the same, ack 16 cycles    999
                                after the update
-throughput_ordered_ack16 5     the same, seed 5           958
+throughput_ordered_ack16 5     the same, seed 5           996
 =============================  =========================  ==========
 
-With ordered packets, rate is lost when the next packet of an ordered flow
-comes from the other stream and its pinned port is held by the other engine at
-its decision, so that the choice fails and its class is rewound, and because
-one round-robin pointer over the 16 heads lets each stream take its lowest
-eligible class first, so that an ordered head the other stream waits for can
-stay behind. A per-stream pointer with a preference for such heads and a port
-preference away from recently pinned ports gave 992 to 1,000 over twelve
-seeds, but lengthened the path from the S1 register through head selection
-into the class queues, which then failed by 94 ps in the full-design
-synthesis, so it was not kept.
+With ordered packets, a cycle is lost when the next packet of an ordered flow,
+or of a flow predicted to be pinned to the same port, comes from the other
+stream right behind the previous one, because its decision would fail while
+the engines copy back to back. It then waits a cycle (see Dispatch pipeline).
+A choice still fails when a prediction is wrong, and its class is rewound.
+Over seeds 1 to 12 the three ordered tests give 997 to 1,000, 995 to 1,000
+and 996 to 1,000 dispatches, and ``throughput_ordered_ack4`` misses the
+window only at seed 7.
 
 Design decisions
 ----------------
 
 * The order FIFO of stream numbers is kept as per-class order tags, which give
   the same order with one compare per head.
+* Each stream has its own selection pointer. With one pointer over the 16
+  heads, every grant of one stream moved it past the classes of the other, so
+  each stream took its lowest eligible class first, and an ordered head that
+  the other stream waited for could stay behind the lower classes for many
+  grants.
+* Head flags are formed a cycle ahead, so that the preference levels and the
+  per-stream pointers add no compare to the path from the head registers and
+  S1 through selection into the class queues and the order tags.
 * Space is reserved per packet at admission rather than per flit, so a host
   that keeps to the room bits sees tready low inside a packet only in the
   header cycle, and a host that ignores them waits at a first beat. It is
@@ -376,6 +425,12 @@ Head taken, then the decision fails            In the next cycle, kill younger
                                                selection for that cycle.
 Descriptor fetch returning into a rewound      Fetch dropped by a cancel flag
 class
+Head taken in the cycle its next flags are     Its stream is in S1 in the next
+formed from it                                 cycle, so the stale flags are
+                                               not used.
+Speculative tag updated in the cycle the       Compares with that tag, that
+flags are formed                               tag plus one and the committed
+                                               tag, one picked in S0.
 Engine reads a flit the writer has not         Cut-through check against the
 written                                        writer's flit count
 Two engines on one port                        Port not usable while the other
@@ -457,7 +512,8 @@ commands, lengths, gaps, bad commands and early or late tlast, and uses
 stand-ins for brg_e2e (an ID counter that wraps its generation during a run),
 brg_ord_tbl (an associative model that answers two cycles after the request
 with the entry as it stood in the request cycle, with random acks, timeouts
-and resumes), brg_adapt (a rotating port) and the egress rooms. It checks every
+and resumes, each ack and timeout also presented to the unit as brg_e2e
+presents it to brg_ord_tbl), brg_adapt (a rotating port) and the egress rooms. It checks every
 packet against its own model: sent exactly once or dropped with the right
 event, header fields, ID and generation, VC and sideband, payload with padding
 and cuts, the allocation before each packet, no interleaving on a port,

@@ -113,7 +113,6 @@ module brg_host_tx_dispatch
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] head_req;
   logic s1_long;
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] head_behind;
-  logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] head_clear;
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] head_urgent;
   logic [NUM_STREAMS-1:0] urgent_used;
   logic [NUM_STREAMS-1:0] urgent_skip_r;
@@ -335,37 +334,28 @@ module brg_host_tx_dispatch
         logic path_ok;
         path_ok = head_ord_r[s][c] ? tag_ok[s][c] : (id_hint_r && room_ok_r[s][c]);
         head_wait[s][c] = i_head_valid[s][c] && head_ord_r[s][c] && !tag_ok[s][c];
-        head_req[s][c] = i_head_valid[s][c] && path_ok &&
+        head_behind[s][c] = head_ord_r[s][c] && s1_long && (pair_flow_r[s][c][s1_r.cls] ||
+            (pin_valid_r[s][c] && s1_pin_valid_r && pin_port_r[s][c] == s1_pin_port_r));
+        head_req[s][c] = i_head_valid[s][c] && path_ok && !head_behind[s][c] &&
             engine_ok_pred[s] && !(s1_r.valid && s1_r.stream == STREAM_W'(s)) &&
-            !(head_ord_r[s][c] && s1_long && (pair_flow_r[s][c][s1_r.cls] ||
-            (pin_valid_r[s][c] && s1_pin_valid_r && pin_port_r[s][c] == s1_pin_port_r))) &&
             !(fail_r && fail_cls_r == CLASS_W'(c));
-        head_behind[s][c] = head_ord_r[s][c] && s1_long &&
-            pin_valid_r[s][c] && s1_pin_valid_r && pin_port_r[s][c] == s1_pin_port_r;
       end
     end
   end
 
-  // Selection order within a stream. A head that the other stream's ordered
-  // head of its class waits behind goes first, but at most in every other
-  // grant of its stream while other heads wait. An ordered head of the flow the
-  // other stream chose in the previous cycle goes last, because it would be
-  // pinned to the port that the other engine is then reading and fail in S3.
+  // An ordered head behind the other stream's ordered choice in S1, on its flow
+  // or its predicted pin, would be decided on the port that the other engine
+  // is then reading and fail, so it waits. A head that the other stream's
+  // ordered head of its class waits behind goes first, but at most in every
+  // other grant of its stream while other heads can proceed.
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      head_clear[s]  = head_req[s] & ~head_behind[s];
-      head_urgent[s] = head_clear[s] & head_wait[NUM_STREAMS-1-s];
+      head_urgent[s] = head_req[s] & head_wait[NUM_STREAMS-1-s];
       if (urgent_skip_r[s]) begin
         head_urgent[s] = '0;
       end
       urgent_used[s] = head_urgent[s] != '0;
-      if (urgent_used[s]) begin
-        sel_req[s] = head_urgent[s];
-      end else if (head_clear[s] != '0) begin
-        sel_req[s] = head_clear[s];
-      end else begin
-        sel_req[s] = head_req[s];
-      end
+      sel_req[s] = urgent_used[s] ? head_urgent[s] : head_req[s];
     end
   end
 
@@ -398,7 +388,7 @@ module brg_host_tx_dispatch
     end else if (sel_valid) begin
       last_stream_r <= sel_stream;
       urgent_skip_r[sel_stream] <= urgent_used[sel_stream] &&
-          ((head_clear[sel_stream] & ~head_urgent[sel_stream]) != '0);
+          ((head_req[sel_stream] & ~head_urgent[sel_stream]) != '0);
     end
   end
 
