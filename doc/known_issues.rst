@@ -163,11 +163,20 @@ Weaknesses
   equivalent to the design by Yosys in every mutant run (reasons in
   ``dv/mutants/equivalent.tsv``). Row 42 survives and is waived without a
   proof (reason in ``dv/mutants/waivers.tsv``), because the flow table it
-  touches is a separate unit whose read data it changes. Every other row is
-  killed. Rows 34 to 41 and 44 to 60 were written by hand for logic added
+  touches is a separate unit whose read data it changes. Rows 61 to 68 were
+  drawn with the script from the host injection dispatch and queue files, and
+  rows 69 to 73 were written by hand for the head flags, the next-head view,
+  the pin table and the behind rule of dispatch. In
+  ``python3 dv/mutants/run.py rtl/host_tx/`` rows 65, 66, 67, 68 and 72
+  survive and have neither a test that kills them nor a proof. Rows 65 to 67
+  set reset values of the flow update register, whose valid bit is reset.
+  Row 68 inverts the port compare of the other engine's hold in the S2 port
+  check, which S3 checks again, so only the rate falls. Row 72 stops the pin
+  table from counting further sends of a flow, which only weakens the
+  prediction. Every other row of that run is killed, except row 42, which is
+  waived. Rows 34 to 41 and 44 to 60 were written by hand for logic added
   after the rows were drawn with the script, so they test what their writers
-  chose to test. Row 58 was removed with the dispatch logic it
-  pointed at.
+  chose to test. Row 58 was removed with the dispatch logic it pointed at.
 
 Failing tests
 -------------

@@ -279,29 +279,29 @@ module brg_host_tx_dispatch
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      head_ord_r   <= '0;
-      tag_same_r   <= '0;
-      tag_next_r   <= '0;
-      tag_commit_r <= '0;
-      room_ok_r    <= '0;
-      pair_flow_r  <= '0;
-      pin_valid_r  <= '0;
-      pin_port_r   <= '0;
+      head_ord_r     <= '0;
+      tag_same_r     <= '0;
+      tag_next_r     <= '0;
+      tag_commit_r   <= '0;
+      room_ok_r      <= '0;
+      pair_flow_r    <= '0;
+      pin_valid_r    <= '0;
+      pin_port_r     <= '0;
       s1_pin_valid_r <= 1'b0;
-      s1_pin_port_r <= '0;
-      tag_adv_r    <= '0;
-      tag_reset_r  <= '0;
+      s1_pin_port_r  <= '0;
+      tag_adv_r      <= '0;
+      tag_reset_r    <= '0;
     end else begin
-      head_ord_r   <= head_ord_nxt;
-      tag_same_r   <= tag_same_nxt;
-      tag_next_r   <= tag_next_nxt;
-      tag_commit_r <= tag_commit_nxt;
-      room_ok_r    <= room_ok_nxt;
-      pair_flow_r  <= pair_flow_nxt;
-      pin_valid_r  <= pin_valid_nxt;
-      pin_port_r   <= pin_port_nxt;
+      head_ord_r     <= head_ord_nxt;
+      tag_same_r     <= tag_same_nxt;
+      tag_next_r     <= tag_next_nxt;
+      tag_commit_r   <= tag_commit_nxt;
+      room_ok_r      <= room_ok_nxt;
+      pair_flow_r    <= pair_flow_nxt;
+      pin_valid_r    <= pin_valid_nxt;
+      pin_port_r     <= pin_port_nxt;
       s1_pin_valid_r <= s0.valid && s0.desc.ordered && pin_valid_r[s0.stream][s0.cls];
-      s1_pin_port_r <= pin_port_r[s0.stream][s0.cls];
+      s1_pin_port_r  <= pin_port_r[s0.stream][s0.cls];
       for (int c = 0; c < NUM_CLASSES; c++) begin
         tag_adv_r[c]   <= s0.valid && s0.desc.ordered && s0.cls == CLASS_W'(c);
         tag_reset_r[c] <= fail_r && fail_cls_r == CLASS_W'(c);
@@ -744,16 +744,16 @@ module brg_host_tx_dispatch
         if (!placed && !recent_valid_r[i]) begin
           placed = 1'b1;
           recent_valid_nxt[i] = 1'b1;
-          recent_flow_nxt[i]  = upd_flow_r;
-          recent_port_nxt[i]  = upd_port_r;
-          recent_out_nxt[i]   = OUT_ONE;
+          recent_flow_nxt[i] = upd_flow_r;
+          recent_port_nxt[i] = upd_port_r;
+          recent_out_nxt[i] = OUT_ONE;
         end
       end
       if (!placed) begin
         recent_valid_nxt[recent_victim_r] = 1'b1;
-        recent_flow_nxt[recent_victim_r]  = upd_flow_r;
-        recent_port_nxt[recent_victim_r]  = upd_port_r;
-        recent_out_nxt[recent_victim_r]   = OUT_ONE;
+        recent_flow_nxt[recent_victim_r] = upd_flow_r;
+        recent_port_nxt[recent_victim_r] = upd_port_r;
+        recent_out_nxt[recent_victim_r] = OUT_ONE;
         recent_victim_nxt = recent_victim_r + 1'b1;
       end
     end
