@@ -497,12 +497,38 @@ register, has 309 ps of slack, and the worst path in the free list, from its
 fresh-slot counter into its recycled-slot RAM, 813 ps. The full design has not
 been synthesized again since.
 
-The enqueue register adds one cycle to the latency of the unit. ``make synth
-UNIT=brg_host_tx`` now gives 105,656 cells, 26,514 um2 and 44
-fakeregfile_128x64 macros. The worst slack after fanout repair is 197 ps, on
-the path from ``i_port_down`` to the room hint of head selection. Before
-fanout repair the worst path, from ``i_port_down`` through the decision and
-the engine start to the freed-slot register, has -9 ps.
+The enqueue register adds one cycle to the latency of the unit.
+
+Head selection per stream with its preference levels had lengthened the path
+from the S1 register through selection into the class queues, which missed
+575 MHz by 94 ps in the full design. Head selection now takes its flags from
+registers formed a cycle ahead (see Dispatch pipeline). The order tag, room,
+flow and pin compares sit before those registers, and the path through
+selection passes the select of the tag update, the request, the preference
+levels, the arbiter of each stream and the choice of stream. The table gives
+``make synth UNIT=brg_host_tx NUM_CORES=2`` before and after the change, with
+slack after fanout repair unless marked raw.
+
+===============================================  ============  ============
+Figure                                           Before        After
+===============================================  ============  ============
+cells                                            106,122       122,182
+area (um2)                                       26,527        28,624
+worst slack                                      289 ps        305 ps
+worst slack raw                                  18 ps         76 ps
+worst dispatch path, register to register        367 ps        402 ps
+===============================================  ============  ============
+
+Before the change the worst path ran from a front end pool counter to
+``o_inj_room``, and the worst dispatch path from the room hint register
+through selection to the speculative order tags. After it the worst path runs
+from an engine's remaining count to the read row register of the flit buffer,
+and the worst dispatch path from the S1 register through selection into the
+fetch address of a class queue. Before fanout repair the worst path runs from
+``i_flow_lk_busy`` through the decision and the engine start to the
+freed-slot register. The flags, the pin table and the per-stream selection
+add about 16,000 cells, most of them in the flow and pin compares of the
+heads. The full design has not been synthesized with this selection.
 
 Verification
 ------------
