@@ -527,8 +527,8 @@ and the worst dispatch path from the S1 register through selection into the
 fetch address of a class queue. Before fanout repair the worst path runs from
 ``i_flow_lk_busy`` through the decision and the engine start to the
 freed-slot register. The flags, the pin table and the per-stream selection
-add about 16,000 cells, most of them in the flow and pin compares of the
-heads. The full design has not been synthesized with this selection.
+add 16,060 cells. The full design has not been synthesized with this
+selection.
 
 Verification
 ------------
