@@ -198,7 +198,7 @@ Dispatch pipeline
 Stage    Action
 =======  =================================================================
 S0       Round-robin over the class heads of each stream whose path can
-         proceed, in three levels of preference, then a choice of stream.
+         proceed, in two levels of preference, then a choice of stream.
          The head is taken from its queue.
 S1       Flow lookup request for an ordered packet (result in S3) and port
          choice request with VC and flit count (result in S2).
@@ -235,16 +235,14 @@ is not selectable in the next, because its stream is then in S1, so its stale
 flags are never used.
 
 Each stream has its own round-robin pointer over its eight classes and takes
-its heads in three levels of preference. First come heads whose class has an
+its heads in two levels of preference. First come heads whose class has an
 ordered head on the other stream that waits for its tag, at most in every
 other grant of the stream while other heads can proceed, so that they cannot
-hold the others back. Next come heads that are not behind, and last all
-others. An ordered head is behind when the ordered choice of the other stream
-in S1, of more than one flit, has its flow, or when both are predicted to be
-pinned to the same port. Its decision would come one cycle after that choice's
-on the port that the other engine is then reading and fail, so such a head
-does not proceed in that cycle. The preference for the remaining behind heads
-applies to those whose flags changed after the prediction.
+hold the others back, and then all others. An ordered head is behind when the
+ordered choice of the other stream in S1, of more than one flit, has its flow,
+or when both are predicted to be pinned to the same port. Its decision would
+come one cycle after that choice's on the port that the other engine is then
+reading and fail, so such a head does not proceed in that cycle.
 
 Dispatch predicts pins from a table of 16 flows with packets out. An ordered
 send enters its flow with its port and a count of one, or adds one to the
