@@ -154,18 +154,19 @@ Weaknesses
   engine's wait count lets requests go first can be passed by a request of
   another port. With requests on several ports, its wait is bounded only
   while it has them at each request start.
-- Dispatch does not reach full host rate with ordered packets. When the next
-  packet of an ordered flow comes from the other host stream and finds its
-  pinned port held by the other engine at its decision, the choice fails and
-  its class is rewound. One round-robin pointer over the 16 stream and class
-  heads also lets each stream take its lowest eligible class first, so an
-  ordered head that the other stream waits for can stay behind. The flow
-  lookup answers as of its request cycle, so an ack reaches the dispatch up to
-  two cycles after it arrives. A per-stream pointer with a preference for such
-  heads and a port preference away from recently pinned ports gave 992 to
-  1,000 dispatches over twelve seeds, but the full-design synthesis then
-  failed by 94 ps on the path from the S1 register through head selection
-  into the class queues, so it was taken back (Failing tests below).
+- Dispatch loses a few cycles in a thousand with ordered packets at full host
+  rate. Two ordered packets of one flow, or of two flows predicted to be
+  pinned to one port, that come from the two streams one after the other
+  cannot be decided in consecutive cycles while the engines copy back to back,
+  so the second waits a cycle. The flow lookup gives a busy bit and not a
+  count, so an ack in the two cycles that the lookup leaves out does not reach
+  the decision. The pin prediction of dispatch counts only the sends and acks
+  that it sees while it holds a flow, and a choice still fails when a
+  prediction is wrong. Over seeds 1 to 12, ``unit/host_tx throughput_ordered``,
+  ``throughput_ordered_ack4`` and ``throughput_ordered_ack16`` dispatch 997
+  to 1,000, 995 to 1,000 and 996 to 1,000 of 1,000 packets, and
+  ``throughput_ordered_ack4`` at seed 7 dispatches 995, below the 996 that the
+  window needs. Only the seeds in the test list are run in CI.
 - No simulation test fills the ingress buffer's ack output queue while the
   packet tracker holds off its ready. A test bug in the queue's room count
   that ignores that ready survived top ``data_random`` and ``ack_burst``; the
@@ -203,23 +204,23 @@ Weaknesses
   equivalent to the design by Yosys in every mutant run (reasons in
   ``dv/mutants/equivalent.tsv``). Row 42 survives and is waived without a
   proof (reason in ``dv/mutants/waivers.tsv``), because the flow table it
-  touches is a separate unit whose read data it changes. Every other row is
-  killed. Rows 34 to 41 and 44 to 60 were written by hand for logic added
+  touches is a separate unit whose read data it changes. Rows 73 to 80 were
+  drawn with the script from the host injection dispatch and queue files, and
+  rows 81 to 85 were written by hand for the head flags, the next-head view,
+  the pin table and the behind rule of dispatch. In
+  ``python3 dv/mutants/run.py rtl/host_tx/`` rows 77, 78, 79, 80 and 84
+  survive and have neither a test that kills them nor a proof. They are
+  listed in ``dv/mutants/known_survivors.tsv``. Rows 77 to 79
+  set reset values of the flow update register, whose valid bit is reset.
+  Row 80 inverts the port compare of the other engine's hold in the S2 port
+  check, which S3 checks again, so only the rate falls. Row 84 stops the pin
+  table from counting further sends of a flow, which only weakens the
+  prediction. Every other row of that run is killed, except row 42, which is
+  waived. Rows 34 to 41 and 44 to 60 were written by hand for logic added
   after the rows were drawn with the script, so they test what their writers
-  chose to test. Row 58 was removed with the dispatch logic it
-  pointed at.
+  chose to test. Row 58 was removed with the dispatch logic it pointed at.
 
 Failing tests
 -------------
 
-- The ordered dispatch rate tests of host injection dispatch fewer than the
-  996 of 1,000 packets their window needs: ``unit/host_tx
-  throughput_ordered`` 981 at seed 1 and 959 at seed 10,
-  ``throughput_ordered_ack4`` 981 and ``throughput_ordered_ack16`` 946 at seed
-  1 and 958 at seed 5. The stand-in flow table acknowledges in the cycle of
-  the update, 4 cycles or 16 cycles after it. The rate is lost as described
-  under Weaknesses. ``throughput_ordered 1`` passed with an earlier design
-  of the flow lookup and with the per-stream selection that was taken back,
-  and fails with the design as it is. The top-level
-  dispatch rate with the real tracker (top ``dispatch_rate``) passes at one
-  dispatch per cycle.
+No test of the test list is a known failure.
