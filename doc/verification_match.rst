@@ -163,7 +163,9 @@ Each result is checked for its ticket, its status and its handle, and for
 coming after every earlier result of its context. A delivery report follows
 each result after a random delay on a random stream. Events are compared per
 context in order (MATCH with cookie and stamp, HANDOFF with reason,
-POST_REJECTED and CANCEL events with cookie, RESUME_DONE in its place).
+POST_REJECTED and CANCEL events with cookie, RESUME_DONE in its place), and
+every body bit of a matching event that the Events table does not name must be
+zero.
 HANDOFF_DONE and DISABLE_DONE depend on the timing of deliveries, so they are
 matched by context only, and are required only by the tests that check those
 rules. Command errors are compared in order, with their code, source, context
