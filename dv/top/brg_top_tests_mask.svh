@@ -84,7 +84,7 @@
     return '1;
   endfunction
 
-  // MATCH events the model expects and B never raised; the scoreboard pairs only those raised
+  // MATCH events the model expects and B never raised, which the scoreboard does not pair
   function void mk_no_match_left();
     match_model m;
     int n;
@@ -330,7 +330,7 @@
     end
     env.drain(40000);
 
-    // posted in the other order; 0x01FF is eligible for the first and last, 0x0F05 for the middle
+    // posted in the other order, 0x01FF eligible for the first and last, 0x0F05 for the middle
     mk_post(74, 24'h40, 32'h0, 32'hD100_0014, 0, 0, 32'hFFFF_0FFF);
     mk_post(74, 24'h0, 32'h0105, 32'hD100_0013, 1, 0, 32'h0000_0F0F);
     mk_post(74, 24'h40, 32'h0005, 32'hD100_0012, 0, 0, 32'h0000_0F00);
@@ -474,6 +474,32 @@
     mk_finish();
   endtask
 
+  // an age walk cut while the post's chain is also full gives reason 4
+  task mask_age_first();
+    brg_pkt msgs[$];
+    env.bringup();
+    enable_ctx(1, 83);
+    env.wait_cycles(100);
+    for (int n = 0; n < 16; n++)
+      mk_post(83, 24'h0, 32'hC000_0000 | 32'(n) << 8, 32'hAD00_0000 + 32'(n), 1, 0,
+              32'h0000_000F);
+    mk_settle();
+    need(mk_model().posted_chain(match_model::IDX_BOTH, match_model::bin_both(16'd83)) == 16,
+         "the model does not hold 16 posts on the both-wildcards chain");
+    mk_fill_age(83, 17, -1, msgs);
+    need(count_status(msgs, ST_UNEXPECTED) == 17, $sformatf(
+         "%0d of 17 headers stored", count_status(msgs, ST_UNEXPECTED)));
+    mk_post(83, 24'h0, 32'h7000, 32'hAD00_0010, 1, 0, 32'h0000_000F);
+    mk_settle();
+    need(reason_of(1, 83) == 4 && event_count(1, EV_POST_REJECTED, 83) == 1, $sformatf(
+         "age walk cut with a full chain: reason %0d, %0d rejections",
+         reason_of(1, 83),
+         event_count(1, EV_POST_REJECTED, 83)
+         ));
+    wait_event(1, EV_HANDOFF_DONE, 83, 1, 20000);
+    mk_finish();
+  endtask
+
   // cancels that name masked posts by their effective mask
   task mask_cancel();
     brg_pkt msgs[$];
@@ -523,8 +549,6 @@
     need(done == 5 && miss == 8, $sformatf(
          "all-ones cancels: %0d done and %0d missed in all, expected 5 and 8", done, miss));
 
-    // what is left: the post missed by every cancel, the ANY_SOURCE post with the wrong rank,
-    // and the ANY_TAG post named with other masks
     // a cancel of each any_src and mask kind for a cookie never posted
     for (int k = 0; k < 8; k++)
       mk_cancel(81, 24'h60, 32'h4400, 32'hAB00_00FF, k / 4 == 1, k % 4 == 3,
@@ -532,6 +556,8 @@
     mk_settle();
     need(event_count(1, EV_CANCEL_MISS, 81) == 16, "cancels of a cookie never posted did not miss");
 
+    // what is left: the post missed by every cancel, the ANY_SOURCE post with the wrong rank,
+    // and the ANY_TAG post named with other masks
     msgs.push_back(mk_msg(81, 24'h60, 32'h44CD));
     want.push_back(32'hAB00_0002);
     msgs.push_back(mk_msg(81, 24'h60, 32'h44CD));
@@ -549,12 +575,14 @@
     mk_finish();
   endtask
 
-  // one message per post, eligible for that post only, sent in one burst; the rate is
-  // the decisions between the first and the last header beat at B
+  // one message per post, eligible for that post only, sent in one burst. the rate is the
+  // decisions between the first and the last header beat at B over the cycles of that
+  // span in which some message had reached B and was not yet ejected
   task mk_burst(brg_pkt msgs[$], output real rate, output int worst);
     longint first_head;
     longint last_eject;
     longint first_eject;
+    int starved;
     env.drain(100000);
     first_head = -1;
     first_eject = -1;
@@ -570,10 +598,18 @@
     end
     need(count_status(msgs, ST_MATCHED) == msgs.size(), $sformatf(
          "%0d of %0d burst messages matched", count_status(msgs, ST_MATCHED), msgs.size()));
-    rate = (last_eject > first_eject) ?
-        real'(msgs.size() - 1) / real'(last_eject - first_eject) : 0.0;
-    $display("%s: %0d messages, first header flit at B cycle %0d, header beats from %0d to %0d",
-             name, msgs.size(), first_head, first_eject, last_eject);
+    starved = 0;
+    for (longint t = first_eject; t < last_eject; t++) begin
+      bit waiting;
+      waiting = 0;
+      foreach (msgs[i]) if (msgs[i].t_rx_head <= t && msgs[i].t_eject > t) waiting = 1;
+      if (!waiting) starved++;
+    end
+    rate = (last_eject > first_eject + longint'(starved)) ?
+        real'(msgs.size() - 1) / real'(last_eject - first_eject - longint'(starved)) : 0.0;
+    $display(
+        "%s: %0d messages, first header flit at B cycle %0d, header beats from %0d to %0d, %0d cycles with none waiting",
+        name, msgs.size(), first_head, first_eject, last_eject, starved);
   endtask
 
   // latency of single matched messages, from the header flit at B to the header beat
@@ -992,7 +1028,7 @@
     env.read_ok(1, R_STORE_STATUS, status);
     need(status == 32'h2000_2000, $sformatf("STORE_STATUS %h after the reset", status));
 
-    // fresh masked posts; keys of the posts before the reset find nothing
+    // fresh masked posts, and keys of the posts before the reset find nothing
     for (int c = 90; c < 94; c++) enable_ctx(1, c);
     env.wait_cycles(200);
     for (int c = 90; c < 94; c++) mk_post(c, 24'h0, 32'(c) << 16, 32'h9200_0000 + 32'(c), 1, 0,
