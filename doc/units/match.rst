@@ -561,10 +561,12 @@ word to 168 bits, and put a compare of the age list length against
 ``AGE_WALK_LIMIT`` between the age bin macro and the walker's count register.
 The read enables keep their paths: the first read of a walk is enabled by a
 list that is not empty, not by the limited count. After these changes ``make
-synth UNIT=brg_match NUM_CORES=2`` gave a worst setup slack of +327 ps after
-fanout repair (109,597 cells in the top level of the unit), on a path from the
-stage 2 record in brg_mctl to the write data of a posted bin macro, the
-append's head and length. The worst path inside brg_munexp, where the age walk
+synth UNIT=brg_match NUM_CORES=2`` passed with a worst setup slack of +327 ps
+after fanout repair and no failing endpoint, on a path from the stage 2 record
+in brg_mctl to the write data of a posted bin macro, the append's head and
+length. The unit has 131,643 cells, against 132,506 before, and 68 macros of
+2,048 by 39 bits for the keys and next words, four more than before, because
+each posted key word is one macro wider. The worst path inside brg_munexp, where the age walk
 count sits, had +568 ps, and no path through a masked compare was among the
 worst of any instance.
 
