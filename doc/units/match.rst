@@ -565,8 +565,8 @@ synth UNIT=brg_match NUM_CORES=2`` passed with a worst setup slack of +327 ps
 after fanout repair and no failing endpoint, on a path from the stage 2 record
 in brg_mctl to the write data of a posted bin macro, the append's head and
 length. The unit has 131,643 cells, against 132,506 before, and 68 macros of
-2,048 by 39 bits for the keys and next words, four more than before, because
-each posted key word is one macro wider. The worst path inside brg_munexp, where the age walk
+2,048 by 39 bits, four more than before, because the 168-bit posted key word
+takes one macro more in each bank. The worst path inside brg_munexp, where the age walk
 count sits, had +568 ps, and no path through a masked compare was among the
 worst of any instance.
 
