@@ -177,9 +177,18 @@ Weaknesses
   in its table part and three in its tracker part, one cookie per ACK event,
   and one-entry candidate and event queues.
 - Mutants (``make mutants``, deliberate one-line test bugs in
-  ``dv/mutants/mutants.tsv``): rows 16, 18 and 43 survive and are proved
-  equivalent to the design by Yosys in every mutant run (reasons in
-  ``dv/mutants/equivalent.tsv``). Row 42 survives and is waived without a
+  ``dv/mutants/mutants.tsv``): rows 16, 18, 43, 68 and 71 survive and are
+  listed with the reasons for their equivalence in
+  ``dv/mutants/equivalent.tsv``. Rows 16, 43 and 68 were proved by Yosys in
+  the last run of the matching rows (``dv/mutants/run.py rtl/match/``). Row 43
+  ran out of its 900 seconds in one earlier run on a loaded machine, because
+  the wider operation record of the tag ignore masks lengthens the proof of
+  brg_mctl. Row 69 survives as a known survivor (reason in
+  ``dv/mutants/known_survivors.tsv``): it changes a register of the
+  unexpected walker only in cycles in which nothing reads it, which the
+  name-matched proof cannot show. Rows 61 to 72 were drawn with the script
+  from the four matching files that carry most of the mask logic; none of
+  them fell on a line added for masks. Row 42 survives and is waived without a
   proof (reason in ``dv/mutants/waivers.tsv``), because the flow table it
   touches is a separate unit whose read data it changes. Every other row is
   killed. Rows 34 to 41 and 44 to 60 were written by hand for logic added
