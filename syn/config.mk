@@ -73,7 +73,7 @@ export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
-# The 140 macros of brg_ord_tbl block M1 to M4, so they are spaced and M8 and M9 are open.
+# The 44 macros of brg_ord_tbl block M1 to M4, so they are spaced and M8 and M9 are open.
 # Each macro gets its own clock leaf, as the default clusters of four span up to 67 um.
 ifeq ($(UNIT),brg_ord_tbl)
   export CORE_UTILIZATION = 22

@@ -68,6 +68,11 @@ module brg_ord_tbl_flags #(
   logic   [NUM_WRITERS-1:0][     WORD_W-1:0] bank_wr_addr;
   word_t  [NUM_WRITERS-1:0]                  bank_wr_data;
 
+  // writer stage 2, which writes the banks from registers
+  logic   [NUM_WRITERS-1:0]                  w2_valid_r;
+  logic   [NUM_WRITERS-1:0][     WORD_W-1:0] w2_addr_r;
+  word_t  [NUM_WRITERS-1:0]                  w2_data_r;
+
   // last write of every bank, which the reads of that cycle missed
   logic   [NUM_WRITERS-1:0]                  pw_valid_r;
   logic   [NUM_WRITERS-1:0][     WORD_W-1:0] pw_addr_r;
@@ -148,8 +153,8 @@ module brg_ord_tbl_flags #(
     end
   end
 
-  // writer stage 1: the banks as they stand after the earlier writers of this
-  // cycle, then the writer's own lane
+  // writer stage 1: the banks with the writes of this and the previous cycle
+  // and the lanes of the earlier writers of this cycle, then the own lane
   always_comb begin
     w1_bank     = '0;
     w1_lane_new = '0;
@@ -166,6 +171,9 @@ module brg_ord_tbl_flags #(
         word = rd_data[b][w];
         if (pw_valid_r[b] && pw_addr_r[b] == w1_flow_r[w][FLOW_W-1:LANE_W]) begin
           word = pw_data_r[b];
+        end
+        if (w2_valid_r[b] && w2_addr_r[b] == w1_flow_r[w][FLOW_W-1:LANE_W]) begin
+          word = w2_data_r[b];
         end
         if (b == w) begin
           own_word = word;
@@ -185,31 +193,36 @@ module brg_ord_tbl_flags #(
     end
   end
 
-  always_comb begin
-    for (int b = 0; b < NUM_WRITERS; b++) begin
-      bank_wr_en[b]   = i_init || w1_valid_r[b];
-      bank_wr_addr[b] = i_init ? init_word_r : w1_flow_r[b][FLOW_W-1:LANE_W];
-      bank_wr_data[b] = i_init ? '0 : w1_word_new[b];
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      w2_valid_r <= '0;
       pw_valid_r <= '0;
     end else begin
-      pw_valid_r <= w1_valid_r;
+      w2_valid_r <= w1_valid_r;
+      pw_valid_r <= w2_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int b = 0; b < NUM_WRITERS; b++) begin
-      pw_addr_r[b] <= w1_flow_r[b][FLOW_W-1:LANE_W];
-      pw_data_r[b] <= w1_word_new[b];
+      w2_addr_r[b] <= w1_flow_r[b][FLOW_W-1:LANE_W];
+      w2_data_r[b] <= w1_word_new[b];
+    end
+    pw_addr_r <= w2_addr_r;
+    pw_data_r <= w2_data_r;
+  end
+
+  // writer stage 2: the write ports take registers only
+  always_comb begin
+    for (int b = 0; b < NUM_WRITERS; b++) begin
+      bank_wr_en[b]   = i_init || w2_valid_r[b];
+      bank_wr_addr[b] = i_init ? init_word_r : w2_addr_r[b];
+      bank_wr_data[b] = i_init ? '0 : w2_data_r[b];
     end
   end
 
-  // lookup stage 1: the banks with the last writes, then the events now in
-  // writer stage 1 in their order
+  // lookup stage 1: the banks with the writes of this and the previous cycle,
+  // then the events now in writer stage 1 in their order
   always_ff @(posedge i_clk) begin
     l1_flow_r <= i_lk_flow;
   end
@@ -221,6 +234,9 @@ module brg_ord_tbl_flags #(
       word = rd_data[b][RD_LOOKUP];
       if (pw_valid_r[b] && pw_addr_r[b] == l1_flow_r[FLOW_W-1:LANE_W]) begin
         word = pw_data_r[b];
+      end
+      if (w2_valid_r[b] && w2_addr_r[b] == l1_flow_r[FLOW_W-1:LANE_W]) begin
+        word = w2_data_r[b];
       end
       l1_flags = l1_flags ^ word[l1_flow_r[LANE_W-1:0]];
     end

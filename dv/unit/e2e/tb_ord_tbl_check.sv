@@ -69,7 +69,7 @@ module tb_ord_tbl_check;
     bit kept;
     int pin;
   } snap_t;
-  snap_t lk_hist [$];  // each cycle's lookup with the model entry of that cycle
+  snap_t lk_hist[$];  // each cycle's lookup with the model entry of that cycle
   int cycle;
 
   function automatic int out_of(int f);
@@ -150,7 +150,8 @@ module tb_ord_tbl_check;
     end
     if (e.flow < 0) return;
     checks++;
-    if (lk_busy !== e.busy) fail($sformatf("flow %0d busy %0b, expected %0b", e.flow, lk_busy, e.busy));
+    if (lk_busy !== e.busy)
+      fail($sformatf("flow %0d busy %0b, expected %0b", e.flow, lk_busy, e.busy));
     if (lk_frozen !== e.frozen)
       fail($sformatf("flow %0d frozen %0b, expected %0b", e.flow, lk_frozen, e.frozen));
     if (e.busy && lk_port !== PORT_W'(e.pin))
@@ -199,8 +200,10 @@ module tb_ord_tbl_check;
   // random traffic over a few flows; every kind of access may meet every
   // other on one entry in any cycle
   // With one_word set, the four flows share one word of the flag banks
-  // (32 flows a word), so writes to different lanes of one word meet.
-  task automatic random_traffic(int unsigned seed, int flows_used, int cycles, bit one_word = 0);
+  // (32 flows a word), so writes to different lanes of one word meet. With
+  // count_word set, they are the four lanes of one word of the count tables.
+  task automatic random_traffic(int unsigned seed, int flows_used, int cycles, bit one_word = 0,
+                                bit count_word = 0);
     int flow_set[4];
     int f;
     void'($urandom(seed));
@@ -213,6 +216,9 @@ module tb_ord_tbl_check;
       flow_set[1] = 5 * 32 + 1;
       flow_set[2] = 5 * 32 + 17;
       flow_set[3] = 5 * 32 + 31;
+    end
+    if (count_word) begin
+      for (int i = 0; i < 4; i++) flow_set[i] = 4 * 213 + i;
     end
     for (int c = 0; c < cycles; c++) begin
       if ($urandom_range(99) < 70) begin
@@ -364,6 +370,164 @@ module tb_ord_tbl_check;
       fail("aliased flow may move after a timeout and a plain resume");
   endtask
 
+  // one lookup of flow f in this cycle, with whatever else is set
+  task automatic look(int f);
+    lk_valid = 1'b1;
+    lk_flow  = FW'(f);
+  endtask
+
+  // Updates and decrements of one flow and of its word neighbours, gap cycles
+  // apart, so that each one meets the one before in U1, U2, the last write or
+  // the RAM. Every cycle carries a lookup of one of the flows.
+  task automatic bypass_depth();
+    int f;
+    int n;
+    f = 4 * 97 + 1;
+    for (int gap = 0; gap <= 4; gap++) begin
+      for (int lane_step = 0; lane_step <= 1; lane_step++) begin
+        // sends, alternating between the flow and its neighbour lane
+        for (int i = 0; i < 6; i++) begin
+          n = (lane_step != 0 && i % 2 == 1) ? f + 1 : f;
+          upd_valid = 1'b1;
+          upd_flow = FW'(n);
+          upd_send = 1'b1;
+          upd_port = PORT_W'(i % NUM_PORTS);
+          look(f);
+          step();
+          for (int g = 0; g < gap; g++) begin
+            look(g % 2 == 0 ? f : f + 1);
+            step();
+          end
+        end
+        // decrements back, one of them with a send in the same cycle
+        for (int i = 0; i < 6; i++) begin
+          n = (lane_step != 0 && i % 2 == 1) ? f + 1 : f;
+          dec_valid = 1'b1;
+          dec_flow = FW'(n);
+          if (i == 2) begin
+            upd_valid = 1'b1;
+            upd_flow  = FW'(n);
+            upd_send  = 1'b1;
+            upd_port  = PORT_W'(gap % NUM_PORTS);
+          end
+          if (i == 4) begin
+            dec_valid = 1'b0;
+          end
+          look(n);
+          step();
+          for (int g = 0; g < gap; g++) begin
+            look(g % 2 == 0 ? f + 1 : f);
+            step();
+          end
+        end
+        // what is left drains on the flow and its neighbour
+        while (out_of(
+            f
+        ) > 0 || out_of(
+            f + 1
+        ) > 0) begin
+          dec_valid = 1'b1;
+          dec_flow  = FW'(out_of(f) > 0 ? f : f + 1);
+          look(f);
+          step();
+        end
+        look(f + 1);
+        step();
+      end
+    end
+    for (int i = 0; i < 3; i++) begin
+      look(f);
+      step();
+    end
+  endtask
+
+  // A freeze, a timeout or a resume of a flow, then one of the others
+  // gap cycles later on the same flow or on another lane of its word, while
+  // the first is still in the flag write pipeline.
+  task automatic flag_in_flight();
+    int f;
+    int other;
+    f = 32 * 9 + 2;
+    // a packet outstanding, so that a timeout has a decrement to take
+    for (int first = 0; first < 3; first++) begin
+      for (int second = 0; second < 3; second++) begin
+        for (int gap = 0; gap <= 4; gap++) begin
+          for (int same = 0; same <= 1; same++) begin
+            other = same != 0 ? f : f + 1;
+            for (int i = 0; i < 2; i++) begin
+              upd_valid = 1'b1;
+              upd_flow  = FW'(i == 0 ? f : other);
+              upd_send  = 1'b1;
+              upd_port  = PORT_W'(gap % NUM_PORTS);
+              look(f);
+              step();
+            end
+            flag_event(first, f);
+            look(f);
+            step();
+            for (int g = 0; g < gap; g++) begin
+              look(g % 2 == 0 ? f : other);
+              step();
+            end
+            flag_event(second, other);
+            look(other);
+            step();
+            for (int g = 0; g < 4; g++) begin
+              look(g % 2 == 0 ? f : other);
+              step();
+            end
+            // back to idle: drain, then resume with re-pin
+            while (out_of(
+                f
+            ) > 0 || out_of(
+                other
+            ) > 0) begin
+              dec_valid = 1'b1;
+              dec_flow  = FW'(out_of(f) > 0 ? f : other);
+              look(f);
+              step();
+            end
+            resume_valid = 1'b1;
+            resume_flow  = FW'(f);
+            resume_repin = 1'b1;
+            step();
+            resume_valid = 1'b1;
+            resume_flow  = FW'(other);
+            resume_repin = 1'b1;
+            look(f);
+            step();
+            look(other);
+            step();
+          end
+        end
+      end
+    end
+    step();
+    step();
+  endtask
+
+  // 0 update freeze, 1 timeout with a decrement, 2 resume without re-pin
+  task automatic flag_event(int kind, int f);
+    case (kind)
+      0: begin
+        upd_valid  = 1'b1;
+        upd_flow   = FW'(f);
+        upd_freeze = 1'b1;
+      end
+      1: begin
+        if (out_of(f) > 0) begin
+          dec_valid   = 1'b1;
+          dec_flow    = FW'(f);
+          dec_timeout = 1'b1;
+        end
+      end
+      default: begin
+        resume_valid = 1'b1;
+        resume_flow  = FW'(f);
+      end
+    endcase
+  endtask
+
   // every entry is idle after the sweep
   task automatic sweep_check();
     for (int i = 0; i < 64; i++) begin
@@ -398,6 +562,9 @@ module tb_ord_tbl_check;
       "ord_hazard": random_traffic(seed, 1, 30000);
       "ord_alias": random_traffic(seed, 4, 30000);
       "ord_flag_word": random_traffic(seed, 4, 30000, 1);
+      "ord_count_word": random_traffic(seed, 4, 30000, 0, 1);
+      "ord_bypass_depth": bypass_depth();
+      "ord_flag_flight": flag_in_flight();
       "ord_timeout_keep": begin
         timeout_keep();
         alias_reorder();
