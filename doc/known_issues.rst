@@ -146,17 +146,21 @@ Weaknesses
 - The per-context counters are not tested across their wrap at 2^32. A read
   of CTX_STATE or CTX_NEXT_SEQ relies on the matching engine answering within
   8 cycles (asserted); the register block has no time-out for it.
-- The flow table's four count tables take 128 macros, one per 128 entries.
-  The ingress buffer keeps a copy of its flit RAM per host stream (36 macros
+- The flow table's four count tables take 32 macros, with four entries in a
+  word of 60 or 52 of the 64 bits. The ingress buffer keeps a copy of its flit RAM per host stream (36 macros
   per port).
 - The INIT rules of the link were model-checked without a control flit that
   carries both an INIT and an INIT_ACK, and without the ingress putting its
   INIT on the egress's INIT_ACK flit; the ingress and the top-level tests
   cover both. The free pipeline model covers one flow-table entry, so one
-  lane of a flag word, and choices of a second entry only pass through the
-  dispatch and are made only while the entry is idle. It has two packet IDs
-  in its table part and three in its tracker part, one cookie per ACK event,
-  and one-entry candidate and event queues.
+  lane of a flag word and of a count word, and choices of a second entry
+  only pass through the dispatch and are made only while the entry is idle.
+  It has two packet IDs in its table part and three in its tracker part,
+  counts that wrap at 3, one cookie per ACK event, and one-entry candidate
+  and event queues. Its table part runs twice to stay within five minutes,
+  once without timeouts and once with timeouts but without dispatch freezes
+  and choices of a second entry, so a timeout is not checked in the same run
+  as a dispatch freeze.
 - Mutants (``make mutants``, deliberate one-line test bugs in
   ``dv/mutants/mutants.tsv``): rows 16, 18 and 43 survive and are proved
   equivalent to the design by Yosys in every mutant run (reasons in

@@ -7,7 +7,12 @@
 -- is exercised. RAMs return the data of the cycle before a write to the same
 -- address (read-old). Only the stalls and forwarding paths of the RTL are
 -- modelled. The frozen and kept flags are the XOR of three banks, one per
--- writer, each with a read copy per reader; liveness of an ID is its record
+-- writer, each with a read copy per reader. Every read-modify-write of the
+-- table registers its result and writes it a cycle later, so a read misses
+-- two writes. The RTL packs four entries into a word of the count tables
+-- and 32 into a word of the flag banks and forwards whole words; the other
+-- entries of a word are not modelled, so the word of the entry holds only
+-- the entry. Liveness of an ID is its record
 -- generation against the freed-generation table, whose one word holds every
 -- ID.
 --
@@ -20,16 +25,23 @@
 -- late.
 --
 -- Checked in both parts together the state space takes hours, so model.mk
--- runs the file twice. With TABLE defined the flow table and the dispatch run
--- against decrements chosen freely while packets are outstanding; otherwise
--- the tracker runs against takes chosen freely, and the flow table only
--- counts. The tracker part checks that decrements never exceed the packets
--- outstanding, which is what the table part assumes.
+-- runs the file three times. With TABLE defined the flow table and the
+-- dispatch run against decrements chosen freely while packets are
+-- outstanding; otherwise the tracker runs against takes chosen freely, and
+-- the flow table only counts. The tracker part checks that decrements never
+-- exceed the packets outstanding, which is what the table part assumes. The
+-- table part is run without timeouts, and with TIMEOUT also defined with
+-- timeouts but without dispatch freezes and choices of another entry.
 
 -- each part holds the inputs of the other at one value
 #ifdef TABLE
 const
   MODE_TABLE : true;
+#ifdef TIMEOUT
+  TABLE_TIMEOUT : true;
+#else
+  TABLE_TIMEOUT : false;
+#endif
   ackin_sel : 0;
   expired : false;
   evrdy : false;
@@ -37,6 +49,7 @@ const
 #else
 const
   MODE_TABLE : false;
+  TABLE_TIMEOUT : false;
   lk : 0;
   choice : 0;
   pindown : false;
@@ -53,7 +66,7 @@ const
   IDS : 3;
 #endif
   GENS : 2;
-  CNT : 4;          -- sent and returned counts wrap at CNT (2^13 in the RTL)
+  CNT : 3;          -- sent and returned counts wrap at CNT (2^13 in the RTL)
   ACKB : 1;         -- cookies per ACK event (seven in the RTL)
   CQ : 1;           -- timeout candidate queue (four in the RTL)
   OFFER : 2;        -- offer queue, as in the RTL
@@ -116,13 +129,17 @@ var
   bank : array [wr_t] of flags_t;
   bank_rd : array [wr_t] of array [rd_t] of flags_t;  -- read data of every copy
   w1 : array [wr_t] of flagev_t;         -- writer stage 1
+  w2 : array [wr_t] of record v : boolean; val : flags_t; end;  -- writer stage 2, the write
   pw : array [wr_t] of record v : boolean; val : flags_t; end;  -- last write
-  -- update and decrement read-modify-write stages
+  -- update and decrement read-modify-write stages: stage 1 adds, stage 2
+  -- writes, and the last write
   u1 : upd_t;
   du_rd_sent : cnt_t; du_rd_port : port_t;
+  u2 : ramw_t;
   uw : ramw_t;
   d1 : boolean;
   ad_rd : cnt_t;
+  d2 : ramw_t;
   dw : ramw_t;
   -- lookup stages; the result is the stage 2 registers
   l1 : boolean;
@@ -224,12 +241,14 @@ begin
     for r : rd_t do
       if !isundefined(bank_rd[b][r].k) then bank_rd[b][r].k := !bank_rd[b][r].k; endif;
     end;
+    if w2[b].v then w2[b].val.k := !w2[b].val.k; endif;
     if pw[b].v then pw[b].val.k := !pw[b].val.k; endif;
   else
     bank[b].f := !bank[b].f;
     for r : rd_t do
       if !isundefined(bank_rd[b][r].f) then bank_rd[b][r].f := !bank_rd[b][r].f; endif;
     end;
+    if w2[b].v then w2[b].val.f := !w2[b].val.f; endif;
     if pw[b].v then pw[b].val.f := !pw[b].val.f; endif;
   endif;
 end;
@@ -300,12 +319,15 @@ begin
     bank[b].f := false; bank[b].k := false;
     for r : rd_t do undefine bank_rd[b][r]; end;
     w1[b].v := false; undefine w1[b].sf; undefine w1[b].sk; undefine w1[b].cf; undefine w1[b].ck;
+    w2[b].v := false; undefine w2[b].val;
     pw[b].v := false; undefine pw[b].val;
   end;
   u1.v := false; undefine u1.send; undefine u1.port;
   undefine du_rd_sent; undefine du_rd_port;
+  u2.v := false; undefine u2.val; undefine u2.port;
   uw.v := false; undefine uw.val; undefine uw.port;
   d1 := false; undefine ad_rd;
+  d2.v := false; undefine d2.val; undefine d2.port;
   dw.v := false; undefine dw.val; undefine dw.port;
   l1 := false; undefine dl_rd_sent; undefine dl_rd_port; undefine al_rd;
   l2.v := false; undefine l2.diff; undefine l2.port; undefine l2.frozen; undefine l2.busy;
@@ -372,6 +394,9 @@ rule "cycle"
   -- choices of another entry only while the entry is idle, which keeps the
   -- table run within a few minutes
   & (lk != 2 | (g_out = 0 & !g_frozen & !g_kept))
+  -- the table part in two runs, each within five minutes: timeouts without
+  -- dispatch freezes and choices of another entry, or no timeouts
+  & (TABLE_TIMEOUT ? (lk != 2 & !pindown) : dsel != 2)
   & (!evrdy | evt_full)
   & (!expired | s1_live()) & (ackin_sel = 0 | !ackin.v)
   -- decrements only while packets are outstanding
@@ -501,15 +526,17 @@ begin
   if upd_v & !upd_send then ev[WR_FRZ].v := true; ev[WR_FRZ].sf := true; endif;
   if dec_v & dec_to then ev[WR_TMO].v := true; ev[WR_TMO].sf := true; ev[WR_TMO].sk := true; endif;
 
-  -- flag writers, stage 1: each bank with its last write, and the lanes
-  -- written by earlier writers of this cycle
+  -- flag writers, stage 1: each bank with its write of this cycle and its
+  -- last write, and the lanes written by earlier writers of this cycle
   for w : wr_t do
     undefine wnew[w];
     if w1[w].v then
       wcur.f := false; wcur.k := false;
       wothers.f := false; wothers.k := false;
       for b : wr_t do
-        if pw[b].v then wbit := pw[b].val; else wbit := bank_rd[b][w]; endif;
+        if w2[b].v then wbit := w2[b].val;
+        elsif pw[b].v then wbit := pw[b].val;
+        else wbit := bank_rd[b][w]; endif;
         if b < w then
           if w1[b].v then wbit := wnew[b]; endif;
         endif;
@@ -664,35 +691,44 @@ begin
 
   ---------------- state updates at the clock edge
   if MODE_TABLE then
-    -- flow table RMW stages: write and forward
+    -- flow table RMW stages: add with the writes the read missed
     if u1.v & u1.send then
-      if uw.v then base_sent := uw.val; base_port := uw.port;
+      if u2.v then base_sent := u2.val; base_port := u2.port;
+      elsif uw.v then base_sent := uw.val; base_port := uw.port;
       else base_sent := du_rd_sent; base_port := du_rd_port; endif;
       n_sent := cnt_add(base_sent, 1);
       n_port := u1.port;
     endif;
     if d1 then
-      if dw.v then base_ret := dw.val; else base_ret := ad_rd; endif;
+      if d2.v then base_ret := d2.val;
+      elsif dw.v then base_ret := dw.val;
+      else base_ret := ad_rd; endif;
       n_ret := cnt_add(base_ret, 1);
     endif;
 
     -- lookup stage 1 to stage 2: RAM data with the writes it missed and
     -- every registered event since the read
     if l1 then
-      if uw.v then base_sent := uw.val; base_port := uw.port;
+      if u2.v then base_sent := u2.val; base_port := u2.port;
+      elsif uw.v then base_sent := uw.val; base_port := uw.port;
       else base_sent := dl_rd_sent; base_port := dl_rd_port; endif;
-      if dw.v then base_ret := dw.val; else base_ret := al_rd; endif;
+      if d2.v then base_ret := d2.val;
+      elsif dw.v then base_ret := dw.val;
+      else base_ret := al_rd; endif;
       l2.diff := cnt_sub(base_sent, base_ret);
       l2.port := base_port;
       if u1.v & u1.send then l2.diff := cnt_add(l2.diff, 1); l2.port := u1.port; endif;
       if upd_v & upd_send then l2.diff := cnt_add(l2.diff, 1); l2.port := upd_port; endif;
       if d1 then l2.diff := cnt_sub(l2.diff, 1); endif;
       if dec_v then l2.diff := cnt_sub(l2.diff, 1); endif;
-      -- flags: the banks with their last writes, the writes of this cycle in
-      -- writer order, then the events of this cycle
+      -- flags: the banks with the writes of this and the last cycle, the
+      -- events in writer stage 1 in writer order, then the events of this
+      -- cycle
       lk_flags.f := false; lk_flags.k := false;
       for b : wr_t do
-        if pw[b].v then wbit := pw[b].val; else wbit := bank_rd[b][RD_LK]; endif;
+        if w2[b].v then wbit := w2[b].val;
+        elsif pw[b].v then wbit := pw[b].val;
+        else wbit := bank_rd[b][RD_LK]; endif;
         lk_flags := flags_xor(lk_flags, wbit);
       end;
       for w : wr_t do
@@ -744,27 +780,36 @@ begin
       undefine ad_rd;
     endif;
 
-    -- RAM writes and the forwarding registers
-    if u1.v & u1.send then
-      dl_sent := n_sent; dl_port := n_port; du_sent := n_sent; du_port := n_port;
-      uw.v := true; uw.val := n_sent; uw.port := n_port;
-    else
-      uw.v := false; undefine uw.val; undefine uw.port;
+    -- RAM writes from stage 2, the last writes, and stage 2 from stage 1
+    if u2.v then
+      dl_sent := u2.val; dl_port := u2.port; du_sent := u2.val; du_port := u2.port;
     endif;
-    if d1 then
-      ad_ret := n_ret; al_ret := n_ret;
-      dw.v := true; dw.val := n_ret;
+    uw := u2;
+    if u1.v & u1.send then
+      u2.v := true; u2.val := n_sent; u2.port := n_port;
     else
-      dw.v := false; undefine dw.val;
+      u2.v := false; undefine u2.val; undefine u2.port;
+    endif;
+    if d2.v then
+      ad_ret := d2.val; al_ret := d2.val;
+    endif;
+    dw := d2;
+    if d1 then
+      d2.v := true; d2.val := n_ret;
+    else
+      d2.v := false; undefine d2.val;
     endif;
     u1 := tupd;
     d1 := dec_v;
     for w : wr_t do
+      if w2[w].v then
+        bank[w] := w2[w].val;
+      endif;
+      pw[w] := w2[w];
       if w1[w].v then
-        bank[w] := wnew[w];
-        pw[w].v := true; pw[w].val := wnew[w];
+        w2[w].v := true; w2[w].val := wnew[w];
       else
-        pw[w].v := false; undefine pw[w].val;
+        w2[w].v := false; undefine w2[w].val;
       endif;
       w1[w] := ev[w];
       if !ev[w].v then undefine w1[w].sf; undefine w1[w].sk; undefine w1[w].cf; undefine w1[w].ck; endif;
@@ -781,7 +826,9 @@ begin
     if !isundefined(dl_rd_sent) then dl_rd_sent := cnt_sub(dl_rd_sent, shift); endif;
     if !isundefined(ad_rd) then ad_rd := cnt_sub(ad_rd, shift); endif;
     if !isundefined(al_rd) then al_rd := cnt_sub(al_rd, shift); endif;
+    if u2.v then u2.val := cnt_sub(u2.val, shift); endif;
     if uw.v then uw.val := cnt_sub(uw.val, shift); endif;
+    if d2.v then d2.val := cnt_sub(d2.val, shift); endif;
     if dw.v then dw.val := cnt_sub(dw.val, shift); endif;
 
     -- port registers; the updates of another entry go elsewhere
@@ -966,7 +1013,7 @@ begin
   if g_out = 0 & !g_kept then undefine g_pin; endif;
   -- read data of a bank written at this edge is never used, the last write
   -- is forwarded instead; with no flag reader in stage 1 next cycle the
-  -- last writes are not used either
+  -- last writes are not used either, while the writes of stage 2 still are
   for b : wr_t do
     if pw[b].v then
       for r : rd_t do undefine bank_rd[b][r]; end;
@@ -974,6 +1021,28 @@ begin
   end;
   if lk != 1 & !ev[WR_RES].v & !ev[WR_FRZ].v & !ev[WR_TMO].v then
     for b : wr_t do pw[b].v := false; undefine pw[b].val; end;
+  endif;
+  -- the write of stage 2 is forwarded ahead of the last write and the read
+  -- data, so those go when it is valid
+  for b : wr_t do
+    if w2[b].v then
+      pw[b].v := false; undefine pw[b].val;
+      for r : rd_t do undefine bank_rd[b][r]; end;
+    endif;
+  end;
+  if MODE_TABLE then
+    if u2.v | uw.v then
+      undefine du_rd_sent; undefine du_rd_port; undefine dl_rd_sent; undefine dl_rd_port;
+    endif;
+    if u2.v | (!l1 & !(u1.v & u1.send)) then
+      uw.v := false; undefine uw.val; undefine uw.port;
+    endif;
+    if d2.v | dw.v then
+      undefine ad_rd; undefine al_rd;
+    endif;
+    if d2.v | (!l1 & !d1) then
+      dw.v := false; undefine dw.val; undefine dw.port;
+    endif;
   endif;
   normalize_banks();
 end;

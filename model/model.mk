@@ -2,7 +2,7 @@
 # parts that are checked separately, selected with the C preprocessor.
 BUILD_DIR ?= build
 MODEL_DIR := $(BUILD_DIR)/model
-MODEL_RUNS := link order table tracker
+MODEL_RUNS := link order table timeout tracker
 RUMUR ?= rumur
 MODEL_CC ?= gcc
 MODEL_CFLAGS := -O2 -mcx16 -std=gnu11
@@ -14,6 +14,7 @@ MODEL_CPP := cpp -x c -P -undef -nostdinc
 RUMUR_FLAGS_link := --threads 2
 RUMUR_FLAGS_order := --threads 2 --deadlock-detection off
 RUMUR_FLAGS_table := --threads 2 --pack-state off
+RUMUR_FLAGS_timeout := --threads 2 --pack-state off
 RUMUR_FLAGS_tracker := --threads 2 --pack-state off
 
 .PHONY: model
@@ -29,6 +30,10 @@ $(MODEL_DIR)/order.m: model/link_ordering.m
 $(MODEL_DIR)/table.m: model/free_pipeline.m
 	@mkdir -p $(MODEL_DIR)
 	$(MODEL_CPP) -DTABLE $< > $@
+
+$(MODEL_DIR)/timeout.m: model/free_pipeline.m
+	@mkdir -p $(MODEL_DIR)
+	$(MODEL_CPP) -DTABLE -DTIMEOUT $< > $@
 
 $(MODEL_DIR)/tracker.m: model/free_pipeline.m
 	@mkdir -p $(MODEL_DIR)
