@@ -138,8 +138,9 @@ Weaknesses
   therefore not modelled, and no test sends one. The matching soak tests keep
   each context's commands and messages apart in time, so races within one
   context are covered by the matching unit tests only.
-- A freed packet ID is offered again two cycles after its free at the
-  earliest, because the offered IDs wait in a two-entry register queue.
+- A freed packet ID is offered again three cycles after its free at the
+  earliest, because it is pushed into the recycled queue from a register and
+  the offered IDs wait in a two-entry register queue.
 - A write to CLASS_VC or LOCAL_NID reaches host injection one cycle after the
   register block, which keeps its own copies. No test changes CLASS_VC while
   packets are in flight.

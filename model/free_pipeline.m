@@ -22,7 +22,8 @@
 -- updates of the two cycles in between where the flows of the choices match.
 -- The tracker offers IDs from a two-entry queue that is refilled from the
 -- fresh counter or the recycled queue, and counts the fresh IDs taken a cycle
--- late.
+-- late. A free writes the freed-generation table and pushes the ID into the
+-- recycled queue a cycle after F1, from registers.
 --
 -- Checked in both parts together the state space takes hours, so model.mk
 -- runs the file three times. With TABLE defined the flow table and the
@@ -178,7 +179,9 @@ var
   f1 : op_t;
   rd_fg : fgword_t;                      -- freed-generation read data (free pipeline copy)
   f1_hold_fg : fgword_t;                 -- freed-generation word latched during a stall
-  fw : record v : boolean; word : fgword_t; end;  -- last freed-generation write
+  fw : record v : boolean; word : fgword_t; end;  -- freed-generation write of the next edge
+  fpw : record v : boolean; word : fgword_t; end;  -- last freed-generation write
+  rpush : record v : boolean; id : id_t; gen : gen_t; end;  -- recycled push of the next edge
   f1_hold : boolean;                     -- f1 data latched during a stall
   f1_gen : gen_t;
   sp : id_t;
@@ -271,15 +274,22 @@ begin
   return false;
 end;
 
+-- the freed generation of an ID with the write of the next edge
+function newest_fg(i : id_t) : gen_t;
+begin
+  if fw.v then return fw.word[i]; endif;
+  return fg[i];
+end;
+
 -- an ID is live once handed out while its record holds the generation it
 -- was last freed with
 function rtl_live(i : id_t) : boolean;
 begin
   if !handed_out(i) then return false; endif;
   if aprev.v then
-    if aprev.id = i then return aprev.gen = fg[i]; endif;
+    if aprev.id = i then return aprev.gen = newest_fg(i); endif;
   endif;
-  return rgen[i] = fg[i];
+  return rgen[i] = newest_fg(i);
 end;
 
 -- scanner stage 1: the generation in the scan table against the freed
@@ -295,7 +305,7 @@ begin
     if aprev2.id = s1.id then return false; endif;
   endif;
   if s1.id >= handed then return false; endif;
-  if fw.v then word := fw.word; else word := sd_fg; endif;
+  if fw.v then word := fw.word; elsif fpw.v then word := fpw.word; else word := sd_fg; endif;
   return sd_gen = word[s1.id];
 end;
 
@@ -356,6 +366,8 @@ begin
   undefine rd_fg;
   undefine f1_hold_fg;
   fw.v := false; undefine fw.word;
+  fpw.v := false; undefine fpw.word;
+  rpush.v := false; undefine rpush.id; undefine rpush.gen;
   f1_hold := false; undefine f1_gen;
   sp := 0;
   s1.v := false; undefine s1.id;
@@ -621,7 +633,10 @@ begin
   if f1.v then
     -- live: handed out, and the record holds the freed generation; the
     -- record of an ID not yet handed out is garbage and never read
-    if f1_hold then fg_word := f1_hold_fg; elsif fw.v then fg_word := fw.word; else fg_word := rd_fg; endif;
+    if f1_hold then fg_word := f1_hold_fg;
+    elsif fw.v then fg_word := fw.word;
+    elsif fpw.v then fg_word := fpw.word;
+    else fg_word := rd_fg; endif;
     match := handed_out(f1.id);
     if match then
       if f1_hold then
@@ -931,18 +946,24 @@ begin
   endif;
   if flush_ack then ackbuf := 0; endif;
 
+  -- the free of the cycle before: freed-generation write and recycled push
+  if fw.v then fg := fw.word; endif;
+  if rpush.v then
+    fifo[fcnt].id := rpush.id;
+    fifo[fcnt].gen := rpush.gen;
+    fcnt := fcnt + 1;
+  endif;
+  rpush.v := false; undefine rpush.id; undefine rpush.gen;
+
   -- free: the ID goes back to the recycled queue with its generation advanced
   dec.v := false; undefine dec.timeout;
   if f1.v & complete then
     if free_now then
       fg_new := fg_word;
       fg_new[f1.id] := (f1.gen + 1) % GENS;
-      fg := fg_new;
       g_live[f1.id] := false;
       g_gen[f1.id] := (f1.gen + 1) % GENS;
-      fifo[fcnt].id := f1.id;
-      fifo[fcnt].gen := (f1.gen + 1) % GENS;
-      fcnt := fcnt + 1;
+      rpush.v := true; rpush.id := f1.id; rpush.gen := (f1.gen + 1) % GENS;
       dec.v := true;
       dec.timeout := f1.kind = K_TMO;
       if f1.kind = K_ACK then ackbuf := ackbuf + 1; endif;
@@ -969,6 +990,7 @@ begin
     endif;
   endif;
   if !f1.v then undefine rd_gen; undefine rd_fg; endif;
+  fpw := fw;
   if free_now then
     fw.v := true; fw.word := fg_new;
   else
@@ -1011,6 +1033,11 @@ begin
   endif;
 
   if g_out = 0 & !g_kept then undefine g_pin; endif;
+  -- freed-generation read data and last write that the write of the next
+  -- edge or the held word supersede
+  if fw.v then fpw.v := false; undefine fpw.word; endif;
+  if fw.v | fpw.v | f1_hold then undefine rd_fg; endif;
+  if fw.v | fpw.v then undefine sd_fg; endif;
   -- read data of a bank written at this edge is never used, the last write
   -- is forwarded instead; with no flag reader in stage 1 next cycle the
   -- last writes are not used either, while the writes of stage 2 still are
@@ -1069,11 +1096,11 @@ invariant "flow count follows the live IDs"
   !MODE_TABLE -> g_out + (hupd.v & hupd.send ? 1 : 0) = live_ids() + (dec.v ? 1 : 0);
 
 invariant "pool accounting"
-  live_ids() + fcnt + ocnt + (IDS - fresh) = IDS;
+  live_ids() + fcnt + ocnt + (IDS - fresh) + (rpush.v ? 1 : 0) = IDS;
 
 -- every ID is fresh, offered, queued for reuse or live, and only one of these
-function places(i : id_t) : 0..4;
-var c : 0..4;
+function places(i : id_t) : 0..5;
+var c : 0..5;
 begin
   c := 0;
   if i >= fresh then c := c + 1; endif;
@@ -1087,6 +1114,9 @@ begin
       if fifo[k].id = i then c := c + 1; endif;
     endif;
   end;
+  if rpush.v then
+    if rpush.id = i then c := c + 1; endif;
+  endif;
   if g_live[i] then c := c + 1; endif;
   return c;
 end;

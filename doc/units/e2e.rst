@@ -70,10 +70,10 @@ The offered ID comes from a two-entry offer queue in flops. The queue takes
 the next ID from the fresh counter or the recycled queue in every cycle in
 which it is not full, whether or not an ID is taken, so ``i_id_take`` only
 shifts the queue and never reaches the pool. With one take per cycle the
-queue holds one ID and is refilled in the same cycle. IDs in the queue count
-as free, and since the queue is empty when every ID is out, all 4,096 IDs can
-be outstanding at once. A freed ID is offered two cycles after its free at
-the earliest. Fresh IDs are handed out in counter order, so a second counter
+queue holds one ID and is refilled in the same cycle. IDs in the queue and
+in the push register of F2 count as free, and since the queue is empty when
+every ID is out, all 4,096 IDs can be outstanding at once. A freed ID is
+offered three cycles after its free at the earliest. Fresh IDs are handed out in counter order, so a second counter
 of fresh IDs taken tells which fresh IDs have been handed out, and only these
 can be live. This counter advances a cycle after the take, from a register,
 so F1 also treats a fresh ID taken in the cycle before, which equals the
@@ -123,11 +123,18 @@ Stage  Action
 =====  ====================================================================
 F0     pick a timeout candidate, else an ack pair; read the record table and
        the free pipeline copy of the freed-generation table
-F1     forward the free of the previous cycle into the freed-generation word;
-       the ID is freed if it is live and its generation equals the op's:
-       write its freed generation, push the ID with its generation advanced,
-       send the flow decrement of an ordered packet, report the cookie
+F1     forward the frees of the two cycles before into the freed-generation
+       word; the ID is freed if it is live and its generation equals the
+       op's: register the word with its freed generation and the ID with
+       its generation advanced, send the flow decrement of an ordered
+       packet, report the cookie
+F2     write the registered word into both copies of the freed-generation
+       table and push the registered ID into the recycled queue
 =====  ====================================================================
+
+The freed-generation write and the recycled push come from the F2 registers,
+so the live and generation compares of F1 end at a register and not at the
+write ports of the macros.
 
 A free needs event space (see Events). Only an op that frees can stall in F1,
 and its ID cannot be allocated while it is live, so the record and the
@@ -138,10 +145,13 @@ ack this is a stale ack: it is counted with ``o_stale_ack`` and ignored.
 An allocation in the cycle of the F0 read or in the cycle before is applied
 in F1 (its record), because that write comes after the read. The address
 compares for this forwarding and for the freed-generation forwarding are made
-in F0 and registered. Two ops for one ID in consecutive cycles see each other
-through the freed generation: the second one takes the word written by the
-first from the forwarding register. An ack and a timeout that
-meet on one ID therefore free it once, and the other is ignored.
+in F0 and registered. The freed-generation read of F0 misses the writes of
+F2 in the cycle of the read and in the cycle after it, so F1 takes the word
+held in F2 when the word matches, otherwise the last write kept in a
+register, otherwise the RAM data. Two ops for one ID in consecutive cycles,
+or one cycle apart, see each other through the freed generation. An ack and
+a timeout that meet on one ID therefore free it once, and the other is
+ignored.
 
 The flow decrement (``o_flow_dec_*``) is registered and comes the cycle after
 F1, with ``o_flow_dec_timeout`` set for a timeout.
@@ -151,7 +161,8 @@ Scanner
 
 The scanner reads one entry of the scan table and its copy of the
 freed-generation table per cycle and visits every ID once per 4,096 cycles.
-An ID that is live (with the free of the cycle of the read forwarded), was not
+An ID that is live (with the frees of F2 in the cycle of the read and the cycle
+after it forwarded), was not
 allocated in the cycle of the read or the cycle before, and whose age in ticks
 is above TIMEOUT becomes a timeout candidate in a four-entry queue. The
 compare is done against a limit (now minus TIMEOUT minus one) computed a cycle

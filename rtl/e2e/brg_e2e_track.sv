@@ -106,9 +106,19 @@ module brg_e2e_track
   free_word_t                                            free_wr_data;
   free_word_t                                            free_f1_rdata;
   free_word_t                                            free_scan_rdata;
+
+  // free of F1, written a cycle later from these registers, and the last
+  // write; a read misses both
   logic                                                  fw_valid_r;
   logic         [         FREE_WORD_W-1:0]               fw_addr_r;
   free_word_t                                            fw_data_r;
+  logic                                                  pw_valid_r;
+  logic         [         FREE_WORD_W-1:0]               pw_addr_r;
+  free_word_t                                            pw_data_r;
+
+  // recycled push, a cycle after the free
+  logic                                                  push_valid_r;
+  free_entry_t                                           push_entry_r;
 
   // allocations of the last two cycles: the first is written now, and
   // reads of the cycle before missed both
@@ -139,6 +149,7 @@ module brg_e2e_track
   logic                                                  f1_alloc1_r;
   logic                                                  f1_alloc2_r;
   logic                                                  f1_same_word_r;
+  logic                                                  f1_same_word2_r;
   rec_entry_t                                            f1_hold_entry_r;
   rec_entry_t                                            f1_entry;
   free_word_t                                            f1_hold_word_r;
@@ -280,7 +291,8 @@ module brg_e2e_track
         handed_r <= handed_r + 1'b1;
       end
       ids_free_r <= (PKT_ID_W + 1)'(NUM_IDS) - (PKT_ID_W + 1)'(fresh_r)
-          + (PKT_ID_W + 1)'(recycled_count) + (PKT_ID_W + 1)'(offer_count_r);
+          + (PKT_ID_W + 1)'(recycled_count) + (PKT_ID_W + 1)'(offer_count_r)
+          + (PKT_ID_W + 1)'(push_valid_r);
     end
   end
 
@@ -321,10 +333,10 @@ module brg_e2e_track
   );
 
   // freed-generation table, one copy for the free pipeline and one for the
-  // scanner; a free writes the generation it pushes
-  assign free_wr_en   = init_busy_r || f1_free;
-  assign free_wr_addr = init_busy_r ? init_word_r : f1_id_r[ID_W-1:FREE_LANE_W];
-  assign free_wr_data = init_busy_r ? '0 : f1_word_new;
+  // scanner; a free writes the generation it pushes, from registers
+  assign free_wr_en   = init_busy_r || fw_valid_r;
+  assign free_wr_addr = init_busy_r ? init_word_r : fw_addr_r;
+  assign free_wr_data = init_busy_r ? '0 : fw_data_r;
 
   brg_ram_2p #(
       .DEPTH(FREE_WORDS),
@@ -352,18 +364,21 @@ module brg_e2e_track
       .o_rd_data(free_scan_rdata)
   );
 
-  // the reads of a cycle miss the free written in that cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fw_valid_r <= 1'b0;
+      pw_valid_r <= 1'b0;
     end else begin
       fw_valid_r <= f1_free;
+      pw_valid_r <= fw_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     fw_addr_r <= f1_id_r[ID_W-1:FREE_LANE_W];
     fw_data_r <= f1_word_new;
+    pw_addr_r <= fw_addr_r;
+    pw_data_r <= fw_data_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -413,13 +428,16 @@ module brg_e2e_track
     end
   end
 
-  // The freed generation misses the free of the cycle of the read, and a
-  // stalled op keeps its word. An ID not yet handed out has no record.
+  // The freed generation misses the frees of the cycle of the read and of
+  // the cycle before, and a stalled op keeps its word. An ID not yet handed
+  // out has no record.
   always_comb begin
     if (f1_hold_r) begin
       f1_word = f1_hold_word_r;
     end else if (fw_valid_r && f1_same_word_r) begin
       f1_word = fw_data_r;
+    end else if (pw_valid_r && f1_same_word2_r) begin
+      f1_word = pw_data_r;
     end else begin
       f1_word = free_f1_rdata;
     end
@@ -482,22 +500,36 @@ module brg_e2e_track
   // the address compares for the forwarding in stage 1 are made here
   always_ff @(posedge i_clk) begin
     if (f1_accept) begin
-      f1_in_pool_r   <= sel_in_pool;
-      f1_timeout_r   <= sel_timeout;
-      f1_id_r        <= sel_id;
-      f1_gen_r       <= sel_gen;
-      f1_alloc1_r    <= take && take_id == sel_id;
-      f1_alloc2_r    <= aprev_valid_r && aprev_id_r == sel_id;
-      f1_same_word_r <= f1_id_r[ID_W-1:FREE_LANE_W] == sel_id[ID_W-1:FREE_LANE_W];
+      f1_in_pool_r    <= sel_in_pool;
+      f1_timeout_r    <= sel_timeout;
+      f1_id_r         <= sel_id;
+      f1_gen_r        <= sel_gen;
+      f1_alloc1_r     <= take && take_id == sel_id;
+      f1_alloc2_r     <= aprev_valid_r && aprev_id_r == sel_id;
+      f1_same_word_r  <= f1_id_r[ID_W-1:FREE_LANE_W] == sel_id[ID_W-1:FREE_LANE_W];
+      f1_same_word2_r <= fw_addr_r == sel_id[ID_W-1:FREE_LANE_W];
     end
     f1_hold_entry_r <= f1_entry;
     f1_hold_word_r  <= f1_word;
   end
 
-  // free: the ID goes back with its generation advanced
-  assign recycled_push = f1_free;
-  assign recycled_entry.id = f1_id_r;
-  assign recycled_entry.gen = f1_gen_r + 1'b1;
+  // free: the ID goes back with its generation advanced, pushed a cycle
+  // later from registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      push_valid_r <= 1'b0;
+    end else begin
+      push_valid_r <= f1_free;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    push_entry_r.id  <= f1_id_r;
+    push_entry_r.gen <= f1_gen_r + 1'b1;
+  end
+
+  assign recycled_push  = push_valid_r;
+  assign recycled_entry = push_entry_r;
 
   always_comb begin
     f1_word_new = f1_word;
@@ -549,6 +581,9 @@ module brg_e2e_track
 
   always_comb begin
     s1_word = free_scan_rdata;
+    if (pw_valid_r && pw_addr_r == s1_id_r[ID_W-1:FREE_LANE_W]) begin
+      s1_word = pw_data_r;
+    end
     if (fw_valid_r && fw_addr_r == s1_id_r[ID_W-1:FREE_LANE_W]) begin
       s1_word = fw_data_r;
     end
