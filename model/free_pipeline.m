@@ -293,7 +293,8 @@ begin
 end;
 
 -- scanner stage 1: the generation in the scan table against the freed
--- generation, with the free of the cycle of the read applied
+-- generation, with the frees written in the cycle of the read and the cycle
+-- after it applied
 function s1_live() : boolean;
 var word : fgword_t;
 begin
@@ -1038,6 +1039,18 @@ begin
   if fw.v then fpw.v := false; undefine fpw.word; endif;
   if fw.v | fpw.v | f1_hold then undefine rd_fg; endif;
   if fw.v | fpw.v then undefine sd_fg; endif;
+  -- record and scan read data that the allocation forwarding, the held
+  -- generation or an ID not yet handed out leave unused
+  if f1.v then
+    if f1_hold | !handed_out(f1.id) | (aprev.v & aprev.id = f1.id) | (aprev2.v & aprev2.id = f1.id) then
+      undefine rd_gen;
+    endif;
+  endif;
+  if s1.v then
+    if s1.id >= handed | (aprev.v & aprev.id = s1.id) | (aprev2.v & aprev2.id = s1.id) then
+      undefine sd_gen; undefine sd_fg;
+    endif;
+  endif;
   -- read data of a bank written at this edge is never used, the last write
   -- is forwarded instead; with no flag reader in stage 1 next cycle the
   -- last writes are not used either, while the writes of stage 2 still are

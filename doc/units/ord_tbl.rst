@@ -74,10 +74,11 @@ U0, D0 and W0 run in the cycle after they are presented.
 Stage  Action
 =====  ====================================================================
 L0     lookup request: read both lookup copies
-L1     forward the write of the previous cycle, add the sends and subtract
-       the decrements registered in L0 and L1, XOR the flag banks with the
-       last write of each bank, apply the flag events registered in L0 and
-       L1, register the port, the frozen flag and the busy flag
+L1     forward the words written in this and the previous cycle and
+       select the lane, add the sends and subtract the decrements registered
+       in L0 and L1, XOR the flag banks with the words written in this and
+       the previous cycle, apply the flag events registered in L0 and L1,
+       register the port, the frozen flag and the busy flag
 L2     result from the L1 registers
 U0     update with send: read the word of the update copy
 U1     forward the words of U2 and of the last write, add one in the lane,
