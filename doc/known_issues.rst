@@ -11,33 +11,30 @@ Features not yet built
   datapath and control, smaller tables were judged not to bring the top near
   the 40,000 cells that ``make pnr`` takes (a judgement, not a measurement).
   ``make pnr`` passes on brg_adapt only. brg_csr misses fast-corner hold
-  (Missed targets). The layout of brg_ord_tbl did not finish: with the common
-  settings its global routing overflowed on 182,904 tracks, because its 140
-  macros block M1 to M4, and with its own settings in ``syn/config.mk`` (22%
-  utilization, an 8 um halo, routing up to M9, a clock leaf per macro) a
-  one-pass route still overflowed on 1,407 tracks and the overflow iterations
-  were stopped after 62 minutes. brg_e2e (100 macros) has not been laid out.
+  (Missed targets). The layout of brg_ord_tbl has no result from a routed
+  design (Missed targets). brg_e2e (100 macros) has not been laid out.
   The units above 40,000 cells (brg_host_tx, brg_egress, brg_ingress,
   brg_eject, brg_match) cannot be laid out by the target.
 - The full design meets 575 MHz after synthesis (19 ps in ``make synth``),
   with ideal clocks and no wires. Without a layout of the top, wire delay is
-  not in that figure, and the layout of brg_ord_tbl shows that wires can
-  decide a path (Missed targets). Paths from ``i_rst_n`` are timed apart
+  not in that figure, and the earlier layout of brg_ord_tbl showed that wires
+  can decide a path (Missed targets). That run predates the registered
+  write ports of brg_ord_tbl and brg_e2e. Paths from ``i_rst_n`` are timed apart
   (-52 ps), because the reset net reaches every reset gate unbuffered before
   placement builds its tree.
 
 Missed targets
 --------------
 
-- brg_ord_tbl misses setup after placement. After clock tree synthesis in
-  ``make pnr UNIT=brg_ord_tbl`` the worst slack was -777 ps with the common
-  settings and -1,898 ps with its own, against 367 ps after synthesis with
-  ideal wires. The count update reads one of the 32 macros of a count table,
-  selects the row, adds one and writes all 64 macros of that table and its
-  lookup copy in the same cycle. The macros spread over most of the die, and
-  wires take more than half of the path. The RTL needs a register between the
-  increment and the write ports, with the bypass of the updated count one
-  cycle deeper. It has not been built.
+- The layout of brg_ord_tbl has no routed result. With the registered write ports and 44 macros, ``make pnr
+  UNIT=brg_ord_tbl NUM_CORES=2`` found no setup violation after clock tree
+  synthesis or after global routing, which had no overflow. The flow's report
+  after global routing gives 112 ps of setup slack and 30 ps of hold slack at
+  the slow corner with estimated parasitics, against -777 ps after clock tree
+  synthesis on the earlier RTL. Six clock leaf buffers have input slews of up
+  to 838 ps against the 320 ps limit. Detailed routing did not finish within
+  the time of the run, so the routed-net count, the router DRC count and the
+  slack at both corners are missing, and the fast corner has not been timed.
 - The layout of brg_csr (``make pnr UNIT=brg_csr``) misses hold at the fast
   corner by 20 ps on 127 outputs (``o_cfg``, ``o_axil_*``, ``o_irq``), each a
   flop through its output buffer. It is routed with no DRC violation and
@@ -162,6 +159,12 @@ Weaknesses
   once without timeouts and once with timeouts but without dispatch freezes
   and choices of a second entry, so a timeout is not checked in the same run
   as a dispatch freeze.
+- ``make model`` failed in its last run, which was made before the tracker
+  part took the registered freed-generation write: the tracker run did not
+  finish within the target's five minutes on a machine at a load average of
+  about 22, while the link, order, table and timeout runs passed. The current
+  tracker part, run on its own without the limit on the same machine,
+  explored 941,924 states without an error in 559 seconds.
 - Mutants (``make mutants``, deliberate one-line test bugs in
   ``dv/mutants/mutants.tsv``): rows 16, 18 and 43 survive and are proved
   equivalent to the design by Yosys in every mutant run (reasons in

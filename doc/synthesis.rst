@@ -359,11 +359,13 @@ against the 1,739 ps period.
 The row for brg_syn_hdr_crc was measured with a bit-serial header CRC
 function. The function is now written as one constant XOR mask per CRC bit
 (the same CRC, checked equal on random inputs), and that top has not been
-synthesized again. The rows of brg_e2e, brg_egress, brg_host_tx, brg_ingress,
-brg_match and brg_ord_tbl were measured after the cross-unit paths were cut,
-and the rows of brg_adapt and brg_csr on RTL that has not changed since, all
-with the stock flop mapping. The
-full design is in the second table.
+synthesized again. The rows of brg_e2e, brg_egress, brg_host_tx, brg_ingress
+and brg_match were measured after the cross-unit paths were cut, and the rows
+of brg_adapt and brg_csr on RTL that has not changed since, all with the stock
+flop mapping. The row of brg_e2e predates the freed-generation write from
+registers and has not been measured again. The row of brg_ord_tbl is from the
+RTL that writes its tables from registers and keeps four entries in a word of
+the count tables, with the flop map. The full design is in the second table.
 
 .. list-table:: ``make synth UNIT=<top>``
    :header-rows: 1
@@ -423,11 +425,11 @@ full design is in the second table.
      - 330
      - ``i_run`` to a posted bin macro of ``u_mpost``
    * - brg_ord_tbl
-     - 8,628
-     - 39,423
-     - 140 fakeregfile_128x64
-     - 338
-     - ``init_busy_r`` to the address of a ``u_disp_lk`` macro
+     - 11,126
+     - 13,375
+     - 44 fakeregfile_128x64
+     - 719
+     - ``u_flags.w1_flow_r[8]`` to ``u_flags.w2_data_r[129]``
    * - brg_syn_fifo_ram
      - 8,944
      - 5,481
@@ -445,9 +447,9 @@ full design is in the second table.
 ``hdr_crc`` of ``brg_pkg`` between two registers. Both tops are in
 ``syn/test``. The header CRC alone takes about 3.9 ns, because its bit-serial
 loop is mapped as a chain of about 35 XOR levels, and it is the whole of the
-ingress failure. Before repair, the worst paths of ``brg_ord_tbl``
-(-681 ps) and ``brg_e2e`` (-243 ps) were unbuffered nets with fanouts of 64
-and 36. The worst path of ``brg_match`` runs from an input to an output through
+ingress failure. Before repair, the worst path of ``brg_e2e`` (-243 ps) was an
+unbuffered net with a fanout of 36. The worst path of ``brg_ord_tbl`` has the
+same slack before and after repair. The worst path of ``brg_match`` runs from an input to an output through
 the unit, so it takes both port budgets.
 
 .. list-table:: ``make synth`` on the full design, worst setup slack (ps) per instance
@@ -602,6 +604,9 @@ the unit, so it takes both port budgets.
      - 318
 
 An instance with none in a column has no path of that class. The full design
+was synthesized before brg_ord_tbl and brg_e2e wrote their tables from
+registers, so the rows of ``u_ord_tbl`` and ``u_e2e`` and the figures below
+are from the earlier RTL of those units. The full design
 has 987,010 cells, 557,765 um2 and 839 macros (64 fakeram7_2048x39, 1
 fakeram7_256x32, 774 fakeregfile_128x64). It meets 575 MHz with ideal clocks
 and no wires: its worst setup slack after repair is 19 ps, with no failing
@@ -710,8 +715,10 @@ the best result. The flow has no setting for that limit. OpenROAD's
 do not pass that option, so no layout with a margin between 30 and 80 ps was
 run.
 
-``make pnr UNIT=brg_ord_tbl NUM_CORES=3`` was run twice and finished neither
-time. Synthesis gave 8,338 cells and 140 fakeregfile_128x64 macros. The first
+``make pnr UNIT=brg_ord_tbl NUM_CORES=3`` was run twice on the earlier RTL of
+the unit, which kept one entry per word of the count tables and wrote its
+tables from stage 1, and finished neither time. Synthesis gave 8,338 cells and
+140 fakeregfile_128x64 macros. The first
 run had the common settings and a die of 319 by 319 um. Its clock tree served
 the macro clock pins in clusters of four, up to 67 um across, and reached them
 with slews of 500 to 760 ps and up to 1,100 ps after the clock pin. The flops
@@ -743,8 +750,26 @@ data of one of the 32 macros of ``u_ret_dec`` or ``u_sent_upd`` passes the row
 select and the increment, and is written in the same cycle to all 64 macros of
 that table and its lookup copy (``u_ret_lk`` or ``u_disp_lk``). These macros
 are spread over most of the die, and wires take more than half of the path.
-Neither floorplan came close, and the path needs a register between the
-increment and the write ports.
+Neither floorplan came close. The RTL now writes every table from a register
+of stage 2 and keeps four entries in a word of the count tables
+(brg_ord_tbl: ordered-flow table, Timing).
+
+``make pnr UNIT=brg_ord_tbl NUM_CORES=2`` was then run on the current RTL,
+with the settings for brg_ord_tbl in ``syn/config.mk`` unchanged. With 44
+macros the 22% utilization gives a die of 251 by 251 um. Synthesis in that
+run gave 11,126 cells and 719 ps. Clock tree synthesis found no setup
+violation and repaired hold on 1,678 endpoints with 3,662 buffers. Global
+routing routed 22,213 nets without overflow on any layer, and the repair
+after it found no setup violation and 62 hold endpoints. The flow's report
+after global routing, with parasitics estimated from the global route, gives
+a worst setup slack of 112 ps and a worst hold slack of 30 ps at the slow
+corner and a clock skew of 244 ps, and lists six clock leaf buffers with
+input slews of 752 to 838 ps against the 320 ps limit. Detailed routing took
+7.5 GB and had finished 10% of its first pass after 19 minutes on a machine
+at a load average of about 20, and had not finished when these figures were
+taken. The unit therefore still has no
+routed-net count, router DRC count or slack at both corners from the routed
+design.
 
 The following were not run to the end:
 
@@ -755,7 +780,7 @@ The following were not run to the end:
 * layout of ``brg_ord_tbl`` to the end, as described above,
 * layout of ``brg_e2e`` (23,613 cells, 100 macros), which is small enough but
   was left out for time. It runs on the common settings, whose routing limit
-  of M7 was too low for the macros of ``brg_ord_tbl``,
+  of M7 was too low for the 140 macros of the earlier ``brg_ord_tbl``,
 * the per-unit runs of the unit table again with the flop map. They were
   made with the stock mapping, except that ``brg_ingress``, ``brg_eject`` and
   ``brg_host_tx`` were also run with the map while they were changed (their

@@ -283,8 +283,8 @@ Murphi models
 -------------
 
 Three protocols are model-checked with Rumur at the smallest sizes at which
-requests collide. ``make model`` runs them (``model/model.mk``); each file
-holds two parts that are checked as separate runs.
+requests collide. ``make model`` runs them (``model/model.mk``). The link file
+holds two parts and the pipeline file three, each checked as a separate run.
 
 =========  =====================================================  ===========
 Run        Content                                                States
@@ -299,32 +299,50 @@ order      ordered flows: one entry shared by two aliasing        31,826
            three packets, acks in any order, timeouts of packets
            still in the fabric, port down, resume with and
            without re-pin
-table      brg_ord_tbl and the dispatch cycle by cycle: one       466,318
+table      brg_ord_tbl and the dispatch cycle by cycle: one       153,432
            entry hit by every table access, choices of a second
            entry in the dispatch while the entry is idle, two
-           IDs, two ports, counts wrapping at 4, events
-           registered at the ports, flags in three XOR banks
-           with their copies and forwarding, the lookup answered
-           from registers, and the dispatch forwarding its own
-           updates of the two cycles after the request where the
-           flows match
-tracker    brg_e2e free pipeline cycle by cycle: three IDs in     903,553
+           IDs, two ports, counts wrapping at 3, events
+           registered at the ports, count and flag writes a
+           cycle after the add with the write in stage 2 and the
+           last write forwarded, flags in three XOR banks with
+           their copies, the lookup answered from registers, and
+           the dispatch forwarding its own updates of the two
+           cycles after the request where the flows match; no
+           timeouts
+timeout    the same with timeouts, without dispatch freezes and   393,282
+           without choices of a second entry
+tracker    brg_e2e free pipeline cycle by cycle: three IDs in     941,924
            one freed-generation word, two generations, the
            two-entry offer queue refilled from the fresh
            counter and the recycled queue, the fresh IDs taken
-           counted a cycle late, delayed record writes, ack
-           intake, scanner with its candidate queue, event
-           stall, flow count
+           counted a cycle late, delayed record writes, the
+           freed-generation write and the recycled push a cycle
+           after F1, ack intake, scanner with its candidate
+           queue, event stall, flow count
 =========  =====================================================  ===========
 
-Every run explores its whole state space without an error. On a loaded
-eight-core machine with two threads the runs took 39 seconds, under 1 second,
-78 seconds and 70 seconds. Copies of the pipeline model with one fault each,
-which are not kept in the tree, stop with an error. In the table run these
-faults are an older forwarded update left out, an update forwarded without
-the compare of flows or with the wrong stage compared, a registered update
-or resume missing from the lookup, and a freeze not forwarded. In the tracker
-run the fault is fresh IDs counted on refill instead of on take.
+Every run explores its whole state space without an error. In the last
+``make model``, on an eight-core machine at a load average of about 22 with
+two threads per run, link took 137 seconds, order under 1 second, table 82
+seconds and timeout 207 seconds. The tracker run, then without the registered
+freed-generation write, did not finish within the five minutes of the target
+there. The current tracker part, run on its own without the limit on the
+same machine and load, explored the states in the table without an error in
+559 seconds. Before the freed-generation write was registered, the
+tracker run had 903,553 states and took 70 seconds on a machine with less
+load.
+
+Copies of the pipeline model with one fault each, which are not kept in the
+tree, stop with an error. For the earlier pipeline, with writes in stage 1,
+these faults were an older forwarded update left out, an update forwarded
+without the compare of flows or with the wrong stage compared, a registered
+update or resume missing from the lookup, a freeze not forwarded, and in the
+tracker run fresh IDs counted on refill instead of on take. For the current
+table part they are a lookup copy left unwritten by stage 2 and a flag bank
+left unwritten by stage 2, which fail the lookup checks, and the write of
+stage 2 left out of the forwarding of U1, of W1 and of the lookup's returned
+count, which read data that the model drops as unused.
 
 Checks: credits never negative (every range is checked) and conserved once a
 direction is initialized, no data accepted under a stale credit view, framing
@@ -360,9 +378,17 @@ What the models leave out:
   next cycle, and the registered count of free IDs (``o_ids_free``) is not
   modelled.
 - The table part has one flow table entry, so the other 31 lanes of a flag
-  word are not exercised. That a flag write keeps them rests on the word
-  forwarding, which the unit tests ord_alias (flows 0 and 7) and
-  ord_flag_word (four flows of one word) reach. Choices of a second entry
+  word and the other three lanes of a count word are not exercised. That a
+  write keeps them rests on the word forwarding, which the unit tests
+  ord_alias (flows 0 and 7), ord_flag_word (four flows of one flag word) and
+  ord_count_word (the four flows of one count word) reach. The last write of
+  a table is dropped while stage 2 holds a write, so the order of the two
+  forwards is checked by the unit tests only (ord_bypass_depth).
+- The table part runs twice to keep each run within five minutes: without
+  timeouts, and with timeouts but without dispatch freezes and choices of a
+  second entry. A timeout and a dispatch freeze therefore never meet in one
+  run. Its counts wrap at 3, which still tells every outstanding count of
+  two IDs apart. Choices of a second entry
   pass through the dispatch, so that its compare of flows is exercised, but
   their table accesses are not modelled. They are sent on one port or
   dropped, and the flow table is taken to keep their updates off the entry.
@@ -381,7 +407,8 @@ What the models leave out:
   returned count, because adding one value to every stored count changes no
   difference the table forms. In both parts, read data and
   forwarding registers that no stage uses in the next cycle are dropped from
-  the state.
+  the state, also where a newer write or the allocation forwarding takes
+  their place.
 
 Findings and the rules decided from them:
 
