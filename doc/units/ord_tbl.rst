@@ -96,10 +96,11 @@ W1     forward the words of W2 and of the last write of each bank and the
 W2     write the word into the four copies of the own bank
 =====  ====================================================================
 
-Every write port, write address and write enable of a macro is driven by a
-register of stage 2, or by the init sweep registers through a two-way
-select. Read addresses and enables come from input ports or from the
-registers of stage 0.
+The write address, data and enable of every table come from the registers of
+stage 2, or from the init sweep registers through a two-way select, and the
+RAM wrapper decodes its row enables from them. Read addresses and enables
+come from input ports or from the registers of stage 0, the timeout read
+enable through one AND gate.
 
 The lookup result comes exactly two cycles after the request and reflects
 every update, decrement, freeze and resume presented up to and including the
