@@ -32,9 +32,11 @@ Missed targets
   after global routing gives 112 ps of setup slack and 30 ps of hold slack at
   the slow corner with estimated parasitics, against -777 ps after clock tree
   synthesis on the earlier RTL. Six clock leaf buffers have input slews of up
-  to 838 ps against the 320 ps limit. Detailed routing did not finish within
-  the time of the run, so the routed-net count, the router DRC count and the
-  slack at both corners are missing, and the fast corner has not been timed.
+  to 838 ps against the 320 ps limit. Detailed routing was killed by the
+  system at 16.2 GB after 64 minutes, at 20% of its first pass with no
+  violation, so the routed-net count, the router DRC count and the slack at
+  both corners are missing, and the fast corner has not been timed. One run
+  was made, with the settings for brg_ord_tbl in ``syn/config.mk``.
 - The layout of brg_csr (``make pnr UNIT=brg_csr``) misses hold at the fast
   corner by 20 ps on 127 outputs (``o_cfg``, ``o_axil_*``, ``o_irq``), each a
   flop through its output buffer. It is routed with no DRC violation and
