@@ -32,8 +32,8 @@ Missed targets
   after global routing gives 112 ps of setup slack and 30 ps of hold slack at
   the slow corner with estimated parasitics, against -777 ps after clock tree
   synthesis on the earlier RTL. Six clock leaf buffers have input slews of up
-  to 838 ps against the 320 ps limit. Detailed routing was killed by the
-  system at 16.2 GB after 64 minutes, at 20% of its first pass with no
+  to 838 ps against the 320 ps limit. Detailed routing was killed by the system
+  for lack of memory at 16.2 GB after 64 minutes, at 20% of its first pass with no
   violation, so the routed-net count, the router DRC count and the slack at
   both corners are missing, and the fast corner has not been timed. One run
   was made, with the settings for brg_ord_tbl in ``syn/config.mk``.

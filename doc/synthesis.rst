@@ -767,7 +767,8 @@ corner and a clock skew of 244 ps, and lists six clock leaf buffers with
 input slews of 752 to 838 ps against the 320 ps limit. Detailed routing, on
 a shared machine at a load average of about 20, had finished 10% of its first
 pass after 19 minutes at 7.6 GB and 20% after 46 minutes at 15.6 GB, both
-with no violation, and was killed by the system at 16.2 GB after 64 minutes.
+with no violation, and was killed by the system for lack of memory at 16.2 GB
+after 64 minutes.
 The target therefore failed without a routed-net count, a router DRC count or
 slack at either corner from the routed design, and no second run was made.
 The flow's settings for brg_ord_tbl were chosen for 140 macros, and with 44

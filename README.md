@@ -93,7 +93,7 @@ stated).
 | cover points of the test plan | all hit | 56 of 56 | `make coverage` |
 | mutants, deliberate one-line test bugs | every row killed, at most two waived | 53 rows: 49 killed, 3 proved equivalent, 1 waived | `make mutants` |
 | worst setup slack of the full design at 575 MHz, slow corner, after synthesis | 0 ps or more | 19 ps, no failing endpoint | `make synth` |
-| layout, routed, no DRC violation, setup and hold met at both corners | each unit | brg_adapt passes; brg_csr misses fast-corner hold by 20 ps; brg_ord_tbl does not finish routing and misses setup after placement; the others not laid out (missed) | `make pnr UNIT=<unit>` |
+| layout, routed, no DRC violation, setup and hold met at both corners | each unit | brg_adapt passes; brg_csr misses fast-corner hold by 20 ps; brg_ord_tbl meets setup after global routing but its detailed routing ran out of memory; the others not laid out (missed) | `make pnr UNIT=<unit>` |
 | gate-level check of the synthesized top | passes | `smoke` and `data_random` pass on the netlist against an RTL peer; from X every control output is known from reset through 6,000 idle cycles | `make gate` |
 | proofs at the formal configuration | each passes at its stated depth | 6 of 6 pass, the ingress buffer by induction (unbounded) and the others bounded (depths in the verification document) | `make formal` |
 
@@ -104,9 +104,9 @@ limits of each proof, the weaknesses found in review and the failing tests, is
 in [doc/known_issues.rst](doc/known_issues.rst).
 
 - Layout: brg_adapt passes; brg_csr misses fast-corner hold by 20 ps;
-  brg_ord_tbl does not finish routing, and after placement its count update,
-  which writes 64 macros in the cycle of its increment, misses setup by 777
-  ps or more; brg_e2e has not been laid out, and the other units and the top
+  brg_ord_tbl, which now writes its tables from registers, meets setup after
+  global routing (112 ps at the slow corner with estimated parasitics), but
+  its detailed routing ran out of memory; brg_e2e has not been laid out, and the other units and the top
   are above what the layout target takes. The synthesis figure of the full
   design has no wire delay in it.
 - With ordered packets, host injection dispatches 946 to 981 of 1,000 packets
