@@ -19,19 +19,24 @@ module brg_ingress_buf_sva
     input logic     [NUM_DATA_VCS-1:0][NUM_STREAMS-1:0] o_q_valid,
     input logic     [ NUM_STREAMS-1:0]                  i_rd_req,
     input logic     [ NUM_STREAMS-1:0][      DVC_W-1:0] i_rd_vc,
-    input logic     [ NUM_STREAMS-1:0]                  o_rd_grant,
     input logic     [ NUM_STREAMS-1:0]                  o_rd_valid,
     input rx_meta_t [ NUM_STREAMS-1:0]                  o_rd_meta,
     input logic     [ NUM_STREAMS-1:0][     FLIT_W-1:0] o_rd_data,
     input logic     [ NUM_STREAMS-1:0]                  o_ret_valid,
     input logic     [ NUM_STREAMS-1:0][       VC_W-1:0] o_ret_vc,
-    input logic     [ NUM_STREAMS-1:0]                  o_ret_pool
+    input logic     [ NUM_STREAMS-1:0]                  o_ret_pool,
+    input logic                                         o_ack_valid,
+    input ack_t                                         o_ack,
+    input logic                                         i_ack_ready,
+    input logic                                         o_ack_ret_valid,
+    input logic                                         o_ack_ret_pool
 );
 
   localparam int DEPTH = BUF_FLITS + NUM_PHANTOMS;
   localparam int IDX_W = $clog2(DEPTH);
   localparam int ACK_QUEUE = NUM_QUEUES - 1;
   localparam int SIG_W = 32;
+  localparam int ACK_FIELDS_W = 2 * NID_W + 4 + ACK_PAIRS * $bits(ack_pair_t);
 
   // ghost queues: a signature of every flit's data, its pool, and whether it is
   // a synthetic tail
@@ -51,6 +56,8 @@ module brg_ingress_buf_sva
   logic [NUM_STREAMS-1:0][  SIG_W-1:0] out_sig;
   logic [NUM_STREAMS-1:0]              check_r;
   logic [NUM_STREAMS-1:0][  SIG_W-1:0] check_sig_r;
+  logic [      SIG_W-1:0]              app_sig;
+  logic [      SIG_W-1:0]              ack_sig;
 
   // credits owed per read port, oldest first, with pool and VC
   localparam int OWED_DEPTH = 4;
@@ -58,6 +65,10 @@ module brg_ingress_buf_sva
   logic [NUM_STREAMS-1:0][2:0] owed_count_r;
   logic [NUM_STREAMS-1:0][OWED_DEPTH-1:0] owed_pool_r;
   logic [NUM_STREAMS-1:0][OWED_DEPTH-1:0][VC_W-1:0] owed_vc_r;
+
+  // credits owed by the ack record queue, returned in the cycle after the pop
+  logic [1:0] ack_owed_count_r;
+  logic [1:0] ack_owed_pool_r;
 
   function automatic logic [SIG_W-1:0] signature(logic [FLIT_W-1:0] data);
     logic [SIG_W-1:0] sig;
@@ -68,14 +79,21 @@ module brg_ingress_buf_sva
     return sig;
   endfunction
 
-  // the ack queue reads on the port whose grant it takes
-  assign ack_rd = o_rd_grant != '1;
+  // an ack record leaves the queue when brg_e2e takes it; its reserved bits
+  // are not kept
+  assign ack_rd  = o_ack_valid && i_ack_ready;
+  assign ack_sig = signature(FLIT_W'(o_ack));
+  assign app_sig = (32'(i_app_queue) == ACK_QUEUE) ? signature(
+      FLIT_W'(i_app_data[ACK_FIELDS_W-1:0])
+  ) : signature(
+      i_app_data
+  );
 
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      engine_rd[s] = i_rd_req[s] && o_rd_grant[s];
-      rd_queue[s] = o_rd_grant[s] ? QUEUE_W'(32'(i_rd_vc[s]) * NUM_STREAMS + s) : QUEUE_W'(ACK_QUEUE);
-      rd_real[s] = (engine_rd[s] || !o_rd_grant[s]) && !synth_r[rd_queue[s]][head_r[rd_queue[s]]];
+      engine_rd[s] = i_rd_req[s];
+      rd_queue[s] = QUEUE_W'(32'(i_rd_vc[s]) * NUM_STREAMS + s);
+      rd_real[s] = engine_rd[s] && !synth_r[rd_queue[s]][head_r[rd_queue[s]]];
       rd_pool[s] = pool_r[rd_queue[s]][head_r[rd_queue[s]]];
       rd_sig[s] = sig_r[rd_queue[s]][head_r[rd_queue[s]]];
       out_sig[s] = signature(o_rd_data[s]);
@@ -91,7 +109,24 @@ module brg_ingress_buf_sva
       end
       check_r <= '0;
       owed_count_r <= '0;
+      ack_owed_count_r <= '0;
     end else begin
+      begin
+        logic [1:0] count;
+        logic [1:0] pool;
+        count = ack_owed_count_r;
+        pool  = ack_owed_pool_r;
+        if (o_ack_ret_valid && count != '0) begin
+          pool  = pool >> 1;
+          count = count - 1'b1;
+        end
+        if (ack_rd && count != 2'd3) begin
+          pool[count[0]] = pool_r[ACK_QUEUE][head_r[ACK_QUEUE]];
+          count = count + 1'b1;
+        end
+        ack_owed_count_r <= count;
+        ack_owed_pool_r  <= pool;
+      end
       for (int s = 0; s < NUM_STREAMS; s++) begin
         logic [2:0] count;
         logic [OWED_DEPTH-1:0] pool;
@@ -106,7 +141,7 @@ module brg_ingress_buf_sva
         end
         if (rd_real[s] && 32'(count) < OWED_DEPTH) begin
           pool[count[1:0]] = rd_pool[s];
-          vc[count[1:0]] = o_rd_grant[s] ? VC_W'(i_rd_vc[s]) : VC_ACK;
+          vc[count[1:0]] = VC_W'(i_rd_vc[s]);
           count = count + 1'b1;
         end
         owed_count_r[s] <= count;
@@ -137,7 +172,7 @@ module brg_ingress_buf_sva
         end
         if (i_app_valid && 32'(i_app_queue) == q) begin
           synth_r[q][tail] <= 1'b0;
-          sig_r[q][tail]   <= signature(i_app_data);
+          sig_r[q][tail]   <= app_sig;
           pool_r[q][tail]  <= i_app_pool;
           tail  = (32'(tail) == DEPTH - 1) ? '0 : tail + 1'b1;
           count = count + 1'b1;
@@ -181,6 +216,23 @@ module brg_ingress_buf_sva
     assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(owed_count_r[s]) <= OWED_LAG)
     else $error("brg_ingress_buf_sva: stream %0d holds %0d credits back", s, owed_count_r[s]);
   end
+
+  // every ack record leaves once, in order, with the fields of its flit, and
+  // returns its credit to its pool in the next cycle
+  a_ack_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ack_rd |-> count_r[ACK_QUEUE] != '0 && ack_sig == sig_r[ACK_QUEUE][head_r[ACK_QUEUE]])
+  else $error("brg_ingress_buf_sva: ack record out of order or changed");
+
+  a_ack_credit_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ack_ret_valid |-> ack_owed_count_r != '0 && o_ack_ret_pool == ack_owed_pool_r[0])
+  else $error("brg_ingress_buf_sva: ack credit returned that is not owed or to the wrong pool");
+
+  a_ack_credit_lag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ack_owed_count_r <= 2'd1 && (ack_owed_count_r == '0 || o_ack_ret_valid))
+  else $error("brg_ingress_buf_sva: ack credit held back");
 
   for (genvar v = 0; v < NUM_DATA_VCS; v++) begin : g_vc
     for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_queue

@@ -94,6 +94,8 @@ module brg_ingress
   logic [NUM_STREAMS-1:0] ret_valid;
   logic [NUM_STREAMS-1:0][VC_W-1:0] ret_vc;
   logic [NUM_STREAMS-1:0] ret_pool;
+  logic ack_ret_valid;
+  logic ack_ret_pool;
 
   brg_ingress_parse u_parse (
       .i_clk          (i_clk),
@@ -183,7 +185,9 @@ module brg_ingress
       .i_drop_ret     (drop_ret),
       .i_ret_valid    (ret_valid),
       .i_ret_vc       (ret_vc),
-      .i_ret_pool     (ret_pool)
+      .i_ret_pool     (ret_pool),
+      .i_ack_ret_valid(ack_ret_valid),
+      .i_ack_ret_pool (ack_ret_pool)
   );
 
   brg_ingress_buf #(
@@ -206,7 +210,6 @@ module brg_ingress
       .o_q_below_reserve(o_ej_q_below_reserve),
       .i_rd_req         (i_ej_rd_req),
       .i_rd_vc          (i_ej_rd_vc),
-      .o_rd_grant       (o_ej_rd_grant),
       .o_rd_valid       (o_ej_rd_valid),
       .o_rd_meta        (o_ej_rd_meta),
       .o_rd_data        (o_ej_rd_data),
@@ -215,8 +218,13 @@ module brg_ingress
       .i_ack_ready      (i_ack_ready),
       .o_ret_valid      (ret_valid),
       .o_ret_vc         (ret_vc),
-      .o_ret_pool       (ret_pool)
+      .o_ret_pool       (ret_pool),
+      .o_ack_ret_valid  (ack_ret_valid),
+      .o_ack_ret_pool   (ack_ret_pool)
   );
+
+  // Ack flits take no read port, so both ports are free in every cycle.
+  assign o_ej_rd_grant = '1;
 
   brg_ingress_evt #(
       .PORT(PORT)

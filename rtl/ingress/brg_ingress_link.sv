@@ -33,7 +33,9 @@ module brg_ingress_link
     input  logic                              i_drop_ret,
     input  logic  [NUM_STREAMS-1:0]           i_ret_valid,
     input  logic  [NUM_STREAMS-1:0][VC_W-1:0] i_ret_vc,
-    input  logic  [NUM_STREAMS-1:0]           i_ret_pool
+    input  logic  [NUM_STREAMS-1:0]           i_ret_pool,
+    input  logic                              i_ack_ret_valid,
+    input  logic                              i_ack_ret_pool
 );
 
   localparam int SHARED_FLITS = BUF_FLITS - NUM_VCS * VC_RESERVE;
@@ -61,6 +63,7 @@ module brg_ingress_link
   logic [AGE_W-1:0] age_nxt;
   logic [POOL_IDX_W-1:0] pool_idx;
   logic [NUM_STREAMS-1:0][POOL_IDX_W-1:0] ret_pool_idx;
+  logic [POOL_IDX_W-1:0] ack_ret_pool_idx;
   logic cr_flush;
   logic ret_due;
 
@@ -164,6 +167,8 @@ module brg_ingress_link
     end
   end
 
+  assign ack_ret_pool_idx = i_ack_ret_pool ? POOL_IDX_W'(SHARED_POOL) : POOL_IDX_W'(VC_ACK);
+
   assign cr_flush = i_cr_sent && !init_wait_r;
 
   always_comb begin
@@ -175,6 +180,7 @@ module brg_ingress_link
       for (int s = 0; s < NUM_STREAMS; s++) begin
         read_ret = read_ret + CREDIT_W'(i_ret_valid[s] && (32'(ret_pool_idx[s]) == p));
       end
+      read_ret = read_ret + CREDIT_W'(i_ack_ret_valid && (32'(ack_ret_pool_idx) == p));
       new_ret = CREDIT_W'(i_drop_ret && (32'(pool_idx) == p)) + read_ret;
       occ_nxt[p] = occ_r[p] + CREDIT_W'(i_wr && (32'(pool_idx) == p)) - read_ret;
       ret_nxt[p] = cr_flush ? new_ret : ret_r[p] + new_ret;

@@ -18,6 +18,15 @@ package brg_rx_pkg;
     logic [brg_pkg::TICKET_W-1:0] ticket;
   } rx_meta_t;
 
+  // ack flit fields kept in the ack record queue, with the pool of its credit
+  typedef struct packed {
+    logic                                        pool;
+    logic [brg_pkg::NID_W-1:0]                   dst_nid;
+    logic [brg_pkg::NID_W-1:0]                   src_nid;
+    logic [3:0]                                  count;
+    brg_pkg::ack_pair_t [brg_pkg::ACK_PAIRS-1:0] pairs;
+  } rx_ack_t;
+
   // link events on their way down the ingress pipeline
   typedef struct packed {
     logic fall;

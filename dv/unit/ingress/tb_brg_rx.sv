@@ -267,6 +267,9 @@ module tb_brg_rx;
     int mres_delay_max = 8;
     int cr_gate_pct = 100;
     bit check_cr_bound = 1'b1;
+    // brg_e2e side of the ack flits; no random draw at 100
+    int ack_ready_pct = 100;
+    bit ack_hold[P];
 
     // header construction
     function automatic logic [FLIT_W-1:0] seal(logic [HDR_FIELDS_W-1:0] fields);
@@ -994,7 +997,7 @@ module tb_brg_rx;
           if (trace) $display("ack on port %0d sent at %0d taken at %0d", p, t, cycle);
         end
       end
-      ack_ready[p] <= 1'b1;
+      ack_ready[p] <= !m.ack_hold[p] && (m.ack_ready_pct >= 100 || ($urandom % 100) < m.ack_ready_pct);
     end
   end
 
@@ -1206,6 +1209,7 @@ module tb_brg_rx;
 
   `include "tb_brg_rx_tests.svh"
   `include "tests_cov.svh"
+  `include "tests_ack.svh"
 
   initial begin
     string test;

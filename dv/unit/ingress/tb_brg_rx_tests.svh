@@ -1111,6 +1111,9 @@ task automatic run_test(string name);
     "restart_wrap": test_restart_wrap();
     "ack_checks": test_ack_checks();
     "req_wait": test_req_wait();
+    "ack_rate": test_ack_rate();
+    "ack_fill": test_ack_fill();
+    "ack_link_down": test_ack_link_down();
     default: m.fail($sformatf("unknown test %s", name));
   endcase
 endtask
