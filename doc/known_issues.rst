@@ -98,8 +98,6 @@ Weaknesses
   each stream had idle beats while packets were present (top ctx_counters).
   The ejection idle assertion checks only whole idle cycles beside a complete
   packet at a granted read port, not a rate below one beat per cycle.
-- An ack flit read takes an ejection engine's read port when both engines are
-  reading, which can leave one idle beat on a stream at full rate.
 - A response starts before its tail only while the other stream holds fewer
   flits than the VC reserve (16) in its port's response queue. When a held
   stream's queued responses fill that reserve and its stalled requests hold
@@ -125,10 +123,6 @@ Weaknesses
   1,000 dispatches over twelve seeds, but the full-design synthesis then
   failed by 94 ps on the path from the S1 register through head selection
   into the class queues, so it was taken back (Failing tests below).
-- No simulation test fills the ingress buffer's ack output queue while the
-  packet tracker holds off its ready. A test bug in the queue's room count
-  that ignores that ready survived top ``data_random`` and ``ack_burst``; the
-  formal ingress proof finds it at step 6.
 - In ``top soak_mixed`` each host injection stream, offered beats at full
   rate with mixed lengths, accepted about 0.956 of them, about one cycle per
   packet. The stream rate figure counts header flits and is met

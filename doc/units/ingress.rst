@@ -3,11 +3,11 @@ brg_ingress: fabric receive port
 
 brg_ingress is instantiated once per fabric port (parameter ``PORT``). It
 registers every arriving flit, checks header CRC and destination of head and
-ack flits, stores good flits in a 256-flit buffer shared by the three VCs,
-keeps per-VC and per-stream queues in that buffer for brg_eject, feeds ack
-flits to brg_e2e and match requests to brg_mctl, and returns credits to the
-peer through the own egress. It also runs the receive side of the INIT
-handshake.
+ack flits, stores good data flits in a 256-flit buffer shared by the two data
+VCs, keeps per-VC and per-stream queues in that buffer for brg_eject, keeps
+ack flits in an ack record queue beside the buffer for brg_e2e, feeds match
+requests to brg_mctl, and returns credits to the peer through the own egress.
+It also runs the receive side of the INIT handshake.
 
 The file list is ``rtl/ingress/ingress.f``.
 
@@ -24,7 +24,8 @@ brg_ingress_pkt     stage 2 register, packet state per VC, store and drop
 brg_ingress_link    INIT handshake, credit accounting, control flit contents
 brg_ingress_evt     ERROR event queue, waiting close events, lost events
 brg_ingress_buf     flit RAM copies, phantom slots, queues and links, read
-                    ports, ack output queue
+                    ports
+brg_ingress_ack     ack record queue
 brg_ingress_slots   slot free list with one free per read port
 ==================  ==========================================================
 
@@ -50,11 +51,15 @@ Cycle  Action
 1      Input register. A control flit leaves here on ``o_rx_ctrl_valid``.
        The CRC tree, the destination compare and the stream hash
        (``stream_hash(src_nid, cls)``) are computed from the register.
-2      Decision: credit check, header checks, packet state. A stored flit is
-       written into the RAM at the slot the free list offers and linked onto
-       its queue. A request-VC MSG head pushes its match request.
+2      Decision: credit check, header checks, packet state. A stored data
+       flit is written into the RAM at the slot the free list offers and
+       linked onto its queue. A stored ack flit goes to the write register of
+       the ack record queue. A request-VC MSG head pushes its match request.
 3      The queue shows the flit to brg_eject (``o_ej_q_valid``), which can
-       read it in this cycle.
+       read it in this cycle. An ack record is written into the RAM of the
+       ack record queue and, when that queue holds nothing older, into its
+       output queue.
+4      An ack record from cycle 3 is on ``o_ack``.
 =====  =======================================================================
 
 A head flit on ``i_rx_valid`` in cycle 0 is therefore readable in cycle 3,
@@ -72,20 +77,21 @@ flit RAM           2 x 256 x 512  two brg_ram_2p copies, both written (stage
                                   2), each read by one read port
 slot free list     256            brg_ingress_slots, one take, two frees
 phantom slots      8              bit map, one take, two frees
-link slot          264 x 9        flops, two writes, five reads
-link descriptor    264 x 13       flops, two writes, five reads
-queue state        5 queues       registers: count, tail count, head slot,
+link slot          264 x 9        flops, two writes, four reads
+link descriptor    264 x 13       flops, two writes, four reads
+queue state        4 queues       registers: count, tail count, head slot,
                                   head descriptor, tail slot
+ack record RAM     224 x 173      brg_ram_2p, one write (stage 3), one read
 =================  =============  =============================================
 
-There are five queues: one per data VC and host stream (four), and one for
-ack flits. Each is a linked list. The link entry of a slot holds the slot
+There are four queues in the buffer, one per data VC and host stream. Each is
+a linked list. The link entry of a slot holds the slot
 number and the descriptor of the next flit in its queue, so that advancing a
 head is a single lookup: the new head and its descriptor come from the link
 entry of the old head, and no second table read is chained behind the first.
 A descriptor holds head, tail, synthetic-tail and MSG bits, the match ticket,
 and the pool bit of the credit the flit took. The link entry of every queue
-head is looked up from the registers in every cycle, five lookups in all, so
+head is looked up from the registers in every cycle, four lookups in all, so
 that a read only selects the lookup of its queue.
 
 The slot free list keeps the slots that were never used in a counter and the
@@ -105,19 +111,40 @@ Read ports
 The buffer has one read port per host stream, each with its own copy of the
 flit RAM, so that both brg_eject engines can read the same buffer at full
 rate. Engine ``s`` reads only the queues of stream ``s``, so the two ports
-never read the same queue. The ack queue is read whenever the ack output queue
-(3 entries, ``o_ack``) has room for the flit and the one in flight. It takes
-the read port of an engine that did not read in the previous cycle, or, when
-both did, the two ports in turn. ``o_ej_rd_grant`` is low for the port the ack
-takes. It comes from registers only and is known before the request. An
-engine requests a port only while its grant is high and its prefetch buffer
-for this port has room, so a stalled host stream never holds the port. Read
-data and its descriptor appear on the port's ``o_ej_rd_*`` one cycle after
-the request.
+never read the same queue. Ack flits are not kept in the buffer and take no
+read port, so ``o_ej_rd_grant`` is high in every cycle. An engine requests a
+port only while its prefetch buffer for this port has room, so a stalled host
+stream never holds the port. Read data and its descriptor appear on the
+port's ``o_ej_rd_*`` one cycle after the request.
 
 When a flit leaves the buffer, its slot is freed and its credit becomes a
 pending return to the pool its pool bit names in the following cycle, one per
 read port. A synthetic tail frees its phantom at once and returns nothing.
+
+Ack record queue
+----------------
+
+An ack flit that passes its checks is kept as a record of 173 bits: its
+dst_nid, src_nid, count and pairs (bits 171:0 of the flit) and the pool bit of
+its credit. The reserved bits 255:172 are zero by the flit format and are not
+kept, so they are zero on ``o_ack``. The queue holds 224 records, the ack
+reserve (16) and the shared pool (208). A record holds its credit until it
+leaves the queue, so the peer can never have more ack flits in it than that.
+
+The record is registered after stage 2 and written into a brg_ram_2p at the
+write pointer in the next cycle, so that the RAM's write enable, address and
+data all come from flops. When the RAM holds no older record and no RAM read is
+in flight, the record also goes straight into a three-entry output queue of
+registers, which drives ``o_ack_valid`` and ``o_ack``, and the read pointer
+passes it. Otherwise the RAM is read at the read pointer. The read enable is a
+register, formed a cycle ahead from the RAM count and the output queue count
+as they will be after the cycle, and the read data enter the output queue one
+cycle after the read. With ``i_ack_ready`` high the queue gives brg_e2e one
+record per cycle.
+
+When brg_e2e takes a record (``o_ack_valid`` and ``i_ack_ready``), its credit
+becomes a pending return to the ack reserve or the shared pool, as its pool
+bit names, in the following cycle.
 
 Brg_eject read interface
 ------------------------
@@ -135,7 +162,7 @@ o_ej_q_below_reserve  out  2 streams                 response queue holds fewer
 i_ej_rd_req           in   2 streams                 engine of this stream reads
 i_ej_rd_vc            in   2 streams x 1             0 request, 1 response
 o_ej_rd_grant         out  2 streams                 read port free this cycle
-                                                     (from registers)
+                                                     (high in every cycle)
 o_ej_rd_valid         out  2 streams                 read data valid
 o_ej_rd_meta          out  2 streams x 12            its descriptor
 o_ej_rd_data          out  2 streams x 512           flit as received
@@ -176,7 +203,8 @@ body with no packet open       dropped, returned, ERROR FRAMING, the rest of
 head while a packet is open    the open packet is closed, the head is then
                                taken as above
 ack flit                       single flit; same CRC and dst_nid checks on
-                               the ack layout, stored on the ack queue
+                               the ack layout, stored in the ack record
+                               queue
 ack flit without head or tail  dropped, returned, ERROR FRAMING
 VC 3                           dropped, ERROR FRAMING
 =============================  ==============================================
@@ -218,9 +246,9 @@ sent. ``o_cr`` shows the pending returns. ``o_cr_due`` is raised when 16 or
 more returns are pending, or in the eighth cycle after the oldest unsent
 return became pending. In a cycle with ``i_cr_sent`` high, exactly the values
 shown on ``o_cr`` are subtracted, and returns that arise in that cycle stay
-pending. Up to three returns arise in a cycle (one per read port and one
-drop), so under full load the 16-return rule can fire before the eight-cycle
-rule.
+pending. Up to four returns arise in a cycle (one per read port, one from the
+ack record queue and one drop), so under full load the 16-return rule can fire
+before the eight-cycle rule.
 
 INIT
 ----
@@ -307,21 +335,20 @@ Timing
 ------
 
 No pipeline stage was added, and the latencies above are unchanged. One
-register was added on the return path. Five paths were built for the 575 MHz
+register was added on the return path. These paths were built for the 575 MHz
 clock:
 
 - The header CRC of stage 1 is one XOR tree per CRC bit over the header bits
   that its constant mask selects (``hdr_crc`` of brg_pkg), followed by the
   compare with the received CRC. It is no longer among the worst paths.
-- ``o_ej_rd_grant`` is a register of its own per read port, which drives
-  nothing but the output. Its value is formed a cycle ahead from the ack queue
-  count, the ack output queue and the engine reads as they will be after the
-  cycle, and a second register with the same value drives the selects inside
-  the buffer. The grant thus no longer runs from the queue counts through the
-  ack queue test, and no path runs from a brg_eject request through the
-  ingress back into brg_eject in one cycle. An assertion checks every cycle
-  that the registered grant equals the grant formed from the present queue
-  state, as it was before the register was added.
+- ``o_ej_rd_grant`` is constant, because ack flits take no read port. It was
+  earlier a register of its own per read port, formed a cycle ahead from the
+  ack queue state and the engine reads, so that no path ran from a brg_eject
+  request through the ingress back into brg_eject in one cycle. With the ack
+  record queue no such path exists.
+- The ack record queue drives its RAM from flops only, and its RAM read
+  enable is formed a cycle ahead, so ``i_ack_ready`` reaches only the output
+  queue, the read enable register and the return register.
 - The link entry of every queue head is looked up from registers, so a read
   only selects the lookup of its queue, and does not wait for a 264:1 select
   behind the request.
@@ -470,4 +497,26 @@ restart_run     three peer restarts with both data VCs in mid-packet and
 drop_in_flight  link drop while the INIT is on the link, then while its
                 INIT_ACK is, with flits held in the buffer: handshake
                 completes, credits conserved
+==============  ==============================================================
+
+The tests of the ack record queue are listed below. Each also checks that
+every ack flit reaches the brg_e2e side once, in order and with its fields, and
+that every credit of every pool is back at the peer at the end.
+
+==============  ==============================================================
+Test            Case
+==============  ==============================================================
+ack_rate        all four buffers full of complete packets for both streams,
+                then 2,000 cycles with an ack flit on every port every four
+                cycles: no idle cycle on either host stream, at least 50
+                cycles in which both engines read a port whose ack record
+                brg_e2e takes, ``o_ej_rd_grant`` high throughout
+ack_fill        brg_e2e holds off the acks of one port while 264 ack flits
+                wait at the peer: the queue takes 224 (the ack reserve and the
+                shared pool), data of both streams and VCs on that port is
+                delivered meanwhile, then the held records leave in order
+ack_link_down   36 ack records held (16 reserved, 20 shared) across a link
+                drop and restart: the INIT advertises no ack reserve and the
+                shared pool less 20, then random traffic with brg_e2e ready
+                in 40% of cycles
 ==============  ==============================================================

@@ -5,17 +5,22 @@ module ingress_formal
     parameter int BUF_FLITS = 8,
     parameter int NUM_PHANTOMS = 4 * NUM_DATA_VCS,
     parameter bit INVARIANTS = 1'b0,
+    parameter int ACK_DEPTH = 4,
     localparam int NUM_QUEUES = NUM_DATA_VCS * NUM_STREAMS + 1,
     localparam int QUEUE_W = $clog2(NUM_QUEUES),
     localparam int ACK_QUEUE = NUM_QUEUES - 1,
+    localparam int NUM_LISTS = NUM_QUEUES - 1,
+    localparam int LIST_W = $clog2(NUM_LISTS),
     localparam int COUNT_W = $clog2(BUF_FLITS + NUM_PHANTOMS + 1),
     localparam int NUM_SLOTS = BUF_FLITS + NUM_PHANTOMS,
     localparam int SLOT_W = $clog2(NUM_SLOTS),
     localparam int BUF_IDX_W = $clog2(BUF_FLITS),
     localparam int FRESH_W = $clog2(BUF_FLITS + 1),
+    localparam int ACK_PTR_W = $clog2(ACK_DEPTH),
+    localparam int ACK_COUNT_W = $clog2(ACK_DEPTH + 1),
     localparam int ACK_OUT_DEPTH = 3,
-    localparam int ACK_PTR_W = $clog2(ACK_OUT_DEPTH),
-    localparam int ACK_COUNT_W = $clog2(ACK_OUT_DEPTH + 1)
+    localparam int ACK_OUT_PTR_W = $clog2(ACK_OUT_DEPTH),
+    localparam int ACK_OUT_COUNT_W = $clog2(ACK_OUT_DEPTH + 1)
 ) (
     input logic                                  i_clk,
     input logic                                  i_app_valid,
@@ -30,61 +35,71 @@ module ingress_formal
     input logic                                  i_ack_ready
 );
 
-  logic                                                         first_r = 1'b1;
-  logic                                                         rst_n;
-  logic                                                         app_valid;
-  logic                                                         app_tag;
-  logic                                                         close_valid;
-  logic                                                         close_ready;
-  logic     [ NUM_DATA_VCS-1:0][NUM_STREAMS-1:0]                q_valid;
-  logic     [ NUM_DATA_VCS-1:0][NUM_STREAMS-1:0]                q_done;
-  rx_meta_t [ NUM_DATA_VCS-1:0][NUM_STREAMS-1:0]                q_meta;
-  logic     [  NUM_STREAMS-1:0]                                 rd_req;
-  logic     [  NUM_STREAMS-1:0]                                 rd_grant;
-  logic     [  NUM_STREAMS-1:0]                                 rd_valid;
-  rx_meta_t [  NUM_STREAMS-1:0]                                 rd_meta;
-  logic     [  NUM_STREAMS-1:0]                                 rd_tag;
-  logic                                                         ack_valid;
-  logic                                                         ack_tag;
-  logic     [  NUM_STREAMS-1:0]                                 ret_valid;
-  logic     [  NUM_STREAMS-1:0][       VC_W-1:0]                ret_vc;
-  logic     [  NUM_STREAMS-1:0]                                 ret_pool;
+  logic                                                           first_r = 1'b1;
+  logic                                                           rst_n;
+  logic                                                           app_valid;
+  logic                                                           app_tag;
+  logic                                                           close_valid;
+  logic                                                           close_ready;
+  logic     [   NUM_DATA_VCS-1:0][NUM_STREAMS-1:0]                q_valid;
+  logic     [   NUM_DATA_VCS-1:0][NUM_STREAMS-1:0]                q_done;
+  rx_meta_t [   NUM_DATA_VCS-1:0][NUM_STREAMS-1:0]                q_meta;
+  logic     [    NUM_STREAMS-1:0]                                 rd_req;
+  logic     [    NUM_STREAMS-1:0]                                 rd_valid;
+  rx_meta_t [    NUM_STREAMS-1:0]                                 rd_meta;
+  logic     [    NUM_STREAMS-1:0]                                 rd_tag;
+  logic                                                           ack_valid;
+  logic                                                           ack_tag;
+  logic     [    NUM_STREAMS-1:0]                                 ret_valid;
+  logic     [    NUM_STREAMS-1:0][       VC_W-1:0]                ret_vc;
+  logic     [    NUM_STREAMS-1:0]                                 ret_pool;
+  logic                                                           ack_ret_valid;
+  logic                                                           ack_ret_pool;
 
   // internal state of the buffer
-  logic     [   NUM_QUEUES-1:0][    COUNT_W-1:0]                dut_count;
-  logic     [   NUM_QUEUES-1:0][     SLOT_W-1:0]                dut_head;
-  logic     [   NUM_QUEUES-1:0][     SLOT_W-1:0]                dut_tail;
-  rx_meta_t [   NUM_QUEUES-1:0]                                 dut_head_meta;
-  logic     [   NUM_QUEUES-1:0]                                 dut_head_pool;
-  logic     [    NUM_SLOTS-1:0][     SLOT_W-1:0]                dut_link_slot;
-  rx_meta_t [    NUM_SLOTS-1:0]                                 dut_link_meta;
-  logic     [    NUM_SLOTS-1:0]                                 dut_link_pool;
-  logic     [ NUM_PHANTOMS-1:0]                                 dut_phantom_free;
-  logic     [    BUF_IDX_W-1:0]                                 dut_app_slot;
-  logic     [       SLOT_W-1:0]                                 dut_close_slot;
-  logic     [  NUM_STREAMS-1:0]                                 dut_release;
-  logic     [  NUM_STREAMS-1:0][  BUF_IDX_W-1:0]                dut_release_slot;
-  logic     [  NUM_STREAMS-1:0][  BUF_FLITS-1:0]                dut_ram_tag;
-  logic     [  NUM_STREAMS-1:0]                                 dut_ack_on;
-  logic                                                         dut_ack_next_port;
-  logic                                                         dut_ack_inflight;
-  logic                                                         dut_ack_data_port;
-  logic     [  ACK_COUNT_W-1:0]                                 dut_ack_count;
-  logic     [    ACK_PTR_W-1:0]                                 dut_ack_rd_ptr;
-  logic     [    ACK_PTR_W-1:0]                                 dut_ack_wr_ptr;
-  logic     [ACK_OUT_DEPTH-1:0]                                 dut_ack_fifo_tag;
-  logic     [      FRESH_W-1:0]                                 dut_fresh;
-  logic     [  NUM_STREAMS-1:0]                                 dut_recycled_pop;
-  logic     [  NUM_STREAMS-1:0][    FRESH_W-1:0]                dut_recycled_count;
-  logic     [  NUM_STREAMS-1:0][    FRESH_W-1:0]                dut_recycled_ram_count;
-  logic     [  NUM_STREAMS-1:0]                                 dut_recycled_pending;
-  logic     [  NUM_STREAMS-1:0][            1:0]                dut_recycled_out_count;
-  logic     [  NUM_STREAMS-1:0][  BUF_IDX_W-1:0]                dut_recycled_out_head;
-  logic     [  NUM_STREAMS-1:0][  BUF_IDX_W-1:0]                dut_recycled_out_tail;
-  logic     [  NUM_STREAMS-1:0][  BUF_IDX_W-1:0]                dut_recycled_rd_ptr;
-  logic     [  NUM_STREAMS-1:0][  BUF_IDX_W-1:0]                dut_recycled_wr_ptr;
-  logic     [  NUM_STREAMS-1:0][  BUF_IDX_W-1:0]                dut_recycled_rd_data;
-  logic     [  NUM_STREAMS-1:0][  BUF_FLITS-1:0][BUF_IDX_W-1:0] dut_recycled_mem;
+  logic     [      NUM_LISTS-1:0][    COUNT_W-1:0]                dut_count;
+  logic     [      NUM_LISTS-1:0][     SLOT_W-1:0]                dut_head;
+  logic     [      NUM_LISTS-1:0][     SLOT_W-1:0]                dut_tail;
+  rx_meta_t [      NUM_LISTS-1:0]                                 dut_head_meta;
+  logic     [      NUM_LISTS-1:0]                                 dut_head_pool;
+  logic     [      NUM_SLOTS-1:0][     SLOT_W-1:0]                dut_link_slot;
+  rx_meta_t [      NUM_SLOTS-1:0]                                 dut_link_meta;
+  logic     [      NUM_SLOTS-1:0]                                 dut_link_pool;
+  logic     [   NUM_PHANTOMS-1:0]                                 dut_phantom_free;
+  logic     [      BUF_IDX_W-1:0]                                 dut_app_slot;
+  logic     [         SLOT_W-1:0]                                 dut_close_slot;
+  logic     [    NUM_STREAMS-1:0]                                 dut_release;
+  logic     [    NUM_STREAMS-1:0][  BUF_IDX_W-1:0]                dut_release_slot;
+  logic     [    NUM_STREAMS-1:0][  BUF_FLITS-1:0]                dut_ram_tag;
+  logic                                                           dut_ack_push;
+  logic                                                           dut_ack_push_tag;
+  logic                                                           dut_ack_push_pool;
+  logic     [      ACK_PTR_W-1:0]                                 dut_ack_wr_ptr;
+  logic     [      ACK_PTR_W-1:0]                                 dut_ack_rd_ptr;
+  logic     [    ACK_COUNT_W-1:0]                                 dut_ack_ram_count;
+  logic                                                           dut_ack_read;
+  logic                                                           dut_ack_pending;
+  logic                                                           dut_ack_rd_tag;
+  logic                                                           dut_ack_rd_pool;
+  logic     [      ACK_DEPTH-1:0]                                 dut_ack_mem_tag;
+  logic     [      ACK_DEPTH-1:0]                                 dut_ack_mem_pool;
+  logic     [ACK_OUT_COUNT_W-1:0]                                 dut_ack_out_count;
+  logic     [  ACK_OUT_PTR_W-1:0]                                 dut_ack_out_rd_ptr;
+  logic     [  ACK_OUT_PTR_W-1:0]                                 dut_ack_out_wr_ptr;
+  logic     [  ACK_OUT_DEPTH-1:0]                                 dut_ack_out_tag;
+  logic     [  ACK_OUT_DEPTH-1:0]                                 dut_ack_out_pool;
+  logic     [        FRESH_W-1:0]                                 dut_fresh;
+  logic     [    NUM_STREAMS-1:0]                                 dut_recycled_pop;
+  logic     [    NUM_STREAMS-1:0][    FRESH_W-1:0]                dut_recycled_count;
+  logic     [    NUM_STREAMS-1:0][    FRESH_W-1:0]                dut_recycled_ram_count;
+  logic     [    NUM_STREAMS-1:0]                                 dut_recycled_pending;
+  logic     [    NUM_STREAMS-1:0][            1:0]                dut_recycled_out_count;
+  logic     [    NUM_STREAMS-1:0][  BUF_IDX_W-1:0]                dut_recycled_out_head;
+  logic     [    NUM_STREAMS-1:0][  BUF_IDX_W-1:0]                dut_recycled_out_tail;
+  logic     [    NUM_STREAMS-1:0][  BUF_IDX_W-1:0]                dut_recycled_rd_ptr;
+  logic     [    NUM_STREAMS-1:0][  BUF_IDX_W-1:0]                dut_recycled_wr_ptr;
+  logic     [    NUM_STREAMS-1:0][  BUF_IDX_W-1:0]                dut_recycled_rd_data;
+  logic     [    NUM_STREAMS-1:0][  BUF_FLITS-1:0][BUF_IDX_W-1:0] dut_recycled_mem;
 
   always_ff @(posedge i_clk) begin
     first_r <= 1'b0;
@@ -108,7 +123,6 @@ module ingress_formal
       .o_q_meta            (q_meta),
       .i_rd_req            (rd_req),
       .i_rd_vc             (i_rd_vc),
-      .o_rd_grant          (rd_grant),
       .o_rd_valid          (rd_valid),
       .o_rd_meta           (rd_meta),
       .o_rd_tag            (rd_tag),
@@ -118,6 +132,8 @@ module ingress_formal
       .o_ret_valid         (ret_valid),
       .o_ret_vc            (ret_vc),
       .o_ret_pool          (ret_pool),
+      .o_ack_ret_valid     (ack_ret_valid),
+      .o_ack_ret_pool      (ack_ret_pool),
       .o_count             (dut_count),
       .o_head              (dut_head),
       .o_tail              (dut_tail),
@@ -132,14 +148,23 @@ module ingress_formal
       .o_release           (dut_release),
       .o_release_slot      (dut_release_slot),
       .o_ram_tag           (dut_ram_tag),
-      .o_ack_on            (dut_ack_on),
-      .o_ack_next_port     (dut_ack_next_port),
-      .o_ack_inflight      (dut_ack_inflight),
-      .o_ack_data_port     (dut_ack_data_port),
-      .o_ack_count         (dut_ack_count),
-      .o_ack_rd_ptr        (dut_ack_rd_ptr),
+      .o_ack_push          (dut_ack_push),
+      .o_ack_push_tag      (dut_ack_push_tag),
+      .o_ack_push_pool     (dut_ack_push_pool),
       .o_ack_wr_ptr        (dut_ack_wr_ptr),
-      .o_ack_fifo_tag      (dut_ack_fifo_tag),
+      .o_ack_rd_ptr        (dut_ack_rd_ptr),
+      .o_ack_ram_count     (dut_ack_ram_count),
+      .o_ack_read          (dut_ack_read),
+      .o_ack_pending       (dut_ack_pending),
+      .o_ack_rd_tag        (dut_ack_rd_tag),
+      .o_ack_rd_pool       (dut_ack_rd_pool),
+      .o_ack_mem_tag       (dut_ack_mem_tag),
+      .o_ack_mem_pool      (dut_ack_mem_pool),
+      .o_ack_out_count     (dut_ack_out_count),
+      .o_ack_out_rd_ptr    (dut_ack_out_rd_ptr),
+      .o_ack_out_wr_ptr    (dut_ack_out_wr_ptr),
+      .o_ack_out_tag       (dut_ack_out_tag),
+      .o_ack_out_pool      (dut_ack_out_pool),
       .o_fresh             (dut_fresh),
       .o_recycled_pop      (dut_recycled_pop),
       .o_recycled_count    (dut_recycled_count),
@@ -163,6 +188,8 @@ module ingress_formal
   logic     [NUM_STREAMS-1:0][        1:0]           owed_count_r;
   logic     [NUM_STREAMS-1:0][        1:0]           owed_pool_r;
   logic     [NUM_STREAMS-1:0][        1:0][VC_W-1:0] owed_vc_r;
+  logic                                              ack_owed_r;
+  logic                                              ack_owed_pool_r;
   logic     [    COUNT_W-1:0]                        ghost_real_r;
   logic     [ NUM_QUEUES-1:0]                        ghost_rd;
   logic     [ NUM_QUEUES-1:0]                        ghost_close;
@@ -182,14 +209,16 @@ module ingress_formal
   logic                                              tag_push;
   logic                                              tag_take;
   logic     [NUM_STREAMS-1:0]                        tag_rd_r;
-  logic                                              tag_in_ack_r;
   logic                                              ack_pop;
 
-  // the environment writes a flit only into a free slot (the credit bound),
-  // closes a queue only with a free phantom, reads only non-empty queues, and
-  // never marks a written flit synthetic
-  assign app_valid = i_app_valid && rst_n && ghost_real_r < COUNT_W'(BUF_FLITS) && !i_app_meta.err
-      && 32'(i_app_queue) < NUM_QUEUES;
+  // the environment writes a flit or an ack only while the sender holds a
+  // credit, counted from the credits the buffer returns, so that data flits
+  // and ack records together never exceed the buffer, and an ack only into a
+  // free record; it closes a queue only with a free phantom, reads only
+  // non-empty queues, and never marks a written flit synthetic
+  assign app_valid = i_app_valid && rst_n && !i_app_meta.err && 32'(i_app_queue) < NUM_QUEUES &&
+      32'(ghost_real_r) + 32'(ghost_count_r[ACK_QUEUE]) + 32'(ack_owed_r) < BUF_FLITS &&
+      (32'(i_app_queue) != ACK_QUEUE || 32'(ghost_count_r[ACK_QUEUE]) < ACK_DEPTH);
   assign close_valid = i_close_valid && rst_n && 32'(i_close_queue) < ACK_QUEUE;
   assign tag_push = app_valid && i_app_tag && !tag_live_r && !tag_done_r;
   assign app_tag = tag_push;
@@ -200,24 +229,20 @@ module ingress_formal
     end
   end
 
-  // the ack queue reads on the port whose grant it takes
-  assign ack_rd  = rd_grant != '1;
+  // an ack record leaves the queue when brg_e2e takes it
   assign ack_pop = ack_valid && i_ack_ready;
+  assign ack_rd  = ack_pop;
 
   always_comb begin
     ghost_rd = '0;
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      engine_rd[s] = rd_req[s] && rd_grant[s];
+      engine_rd[s] = rd_req[s];
       rd_queue[s]  = QUEUE_W'(32'(i_rd_vc[s]) * NUM_STREAMS + s);
       real_rd[s]   = 1'b0;
       rd_pool[s]   = ghost_pool_r[rd_queue[s]][0];
       if (engine_rd[s]) begin
         ghost_rd[rd_queue[s]] = 1'b1;
         real_rd[s] = !ghost_synth_r[rd_queue[s]][0];
-      end
-      if (!rd_grant[s]) begin
-        real_rd[s] = 1'b1;
-        rd_pool[s] = ghost_pool_r[ACK_QUEUE][0];
       end
     end
     if (ack_rd) begin
@@ -236,7 +261,13 @@ module ingress_formal
       ghost_synth_r <= '0;
       ghost_real_r  <= '0;
       owed_count_r  <= '0;
+      ack_owed_r    <= 1'b0;
     end else begin
+      // the credit of an ack record, owed from its pop
+      ack_owed_r <= ack_pop;
+      if (ack_pop) begin
+        ack_owed_pool_r <= ghost_pool_r[ACK_QUEUE][0];
+      end
       // credits owed per read port, oldest first
       for (int s = 0; s < NUM_STREAMS; s++) begin
         logic [1:0] count;
@@ -252,7 +283,7 @@ module ingress_formal
         end
         if (real_rd[s] && count != 2'd3) begin
           pool[count[0]] = rd_pool[s];
-          vc[count[0]] = rd_grant[s] ? VC_W'(i_rd_vc[s]) : VC_ACK;
+          vc[count[0]] = VC_W'(i_rd_vc[s]);
           count = count + 1'b1;
         end
         owed_count_r[s] <= count;
@@ -276,7 +307,8 @@ module ingress_formal
         ghost_count_r[q] <= ghost_base[q] + COUNT_W'(ghost_close[q]) + COUNT_W'(ghost_app[q]);
       end
       // the sender writes again only once the credit has come back
-      ghost_real_r <= ghost_real_r + COUNT_W'(app_valid) - COUNT_W'(ret_valid[0]) - COUNT_W'(ret_valid[1]);
+      ghost_real_r <= ghost_real_r + COUNT_W'(app_valid && 32'(i_app_queue) != ACK_QUEUE) -
+          COUNT_W'(ret_valid[0]) - COUNT_W'(ret_valid[1]);
 
     end
   end
@@ -285,18 +317,12 @@ module ingress_formal
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
-      tag_live_r   <= 1'b0;
-      tag_done_r   <= 1'b0;
-      tag_rd_r     <= '0;
-      tag_in_ack_r <= 1'b0;
+      tag_live_r <= 1'b0;
+      tag_done_r <= 1'b0;
+      tag_rd_r   <= '0;
     end else begin
       for (int s = 0; s < NUM_STREAMS; s++) begin
         tag_rd_r[s] <= tag_take && engine_rd[s] && rd_queue[s] == tag_queue_r;
-      end
-      if (tag_take && 32'(tag_queue_r) == ACK_QUEUE) begin
-        tag_in_ack_r <= 1'b1;
-      end else if (ack_pop && ack_tag) begin
-        tag_in_ack_r <= 1'b0;
       end
       if (tag_push) begin
         tag_live_r  <= 1'b1;
@@ -340,9 +366,14 @@ module ingress_formal
         assert (owed_count_r[s] <= 2'd2);
       end
 
-      // ack flits leave in order through the output queue, the tagged one once
-      if (ack_pop && ack_tag) begin
-        assert (tag_in_ack_r);
+      // ack records leave in order, the tagged one once, and each returns its
+      // credit to its pool in the next cycle
+      if (ack_pop) begin
+        assert (ack_tag == (tag_take && 32'(tag_queue_r) == ACK_QUEUE));
+      end
+      assert (ack_ret_valid == ack_owed_r);
+      if (ack_ret_valid) begin
+        assert (ack_ret_pool == ack_owed_pool_r);
       end
     end
   end
@@ -362,13 +393,13 @@ module ingress_formal
       SLOT_RECYCLED
     } slot_state_e;
 
-    logic        [NUM_QUEUES-1:0][  DEPTH-1:0][SLOT_W-1:0] ghost_slot_r;
-    slot_state_e [ NUM_SLOTS-1:0]                          slot_state_r;
-    logic        [ NUM_SLOTS-1:0]                          slot_port_r;
-    logic        [ NUM_SLOTS-1:0][QUEUE_W-1:0]             slot_queue_r;
-    logic        [ NUM_SLOTS-1:0][COUNT_W-1:0]             slot_pos_r;
-    logic        [NUM_QUEUES-1:0]                          read_port;
-    logic                                                  close_take;
+    logic        [NUM_LISTS-1:0][  DEPTH-1:0][SLOT_W-1:0] ghost_slot_r;
+    slot_state_e [NUM_SLOTS-1:0]                          slot_state_r;
+    logic        [NUM_SLOTS-1:0]                          slot_port_r;
+    logic        [NUM_SLOTS-1:0][QUEUE_W-1:0]             slot_queue_r;
+    logic        [NUM_SLOTS-1:0][COUNT_W-1:0]             slot_pos_r;
+    logic        [NUM_LISTS-1:0]                          read_port;
+    logic                                                 close_take;
 
     assign close_take = close_valid && close_ready;
 
@@ -378,9 +409,6 @@ module ingress_formal
         if (engine_rd[s]) begin
           read_port[rd_queue[s]] = 1'(s);
         end
-        if (!rd_grant[s]) begin
-          read_port[ACK_QUEUE] = 1'(s);
-        end
       end
     end
 
@@ -388,7 +416,7 @@ module ingress_formal
       if (!rst_n) begin
         slot_state_r <= {NUM_SLOTS{SLOT_FREE}};
       end else begin
-        for (int q = 0; q < NUM_QUEUES; q++) begin
+        for (int q = 0; q < NUM_LISTS; q++) begin
           logic [DEPTH-1:0][SLOT_W-1:0] slot;
           slot = ghost_rd[q] ? ghost_slot_r[q] >> SLOT_W : ghost_slot_r[q];
           if (ghost_close[q]) begin
@@ -412,7 +440,7 @@ module ingress_formal
             SLOT_QUEUED: begin
               if (ghost_rd[queue] && pos == '0) begin
                 state = (i < BUF_FLITS) ? SLOT_RELEASED : SLOT_FREE;
-                port  = read_port[queue];
+                port  = read_port[queue[LIST_W-1:0]];
               end else if (ghost_rd[queue]) begin
                 pos = pos - 1'b1;
               end
@@ -435,7 +463,7 @@ module ingress_formal
             queue = i_close_queue;
             pos   = ghost_base[i_close_queue];
           end
-          if (app_valid && 32'(dut_app_slot) == i) begin
+          if (app_valid && 32'(i_app_queue) != ACK_QUEUE && 32'(dut_app_slot) == i) begin
             state = SLOT_QUEUED;
             queue = i_app_queue;
             pos   = ghost_base[i_app_queue] + COUNT_W'(ghost_close[i_app_queue]);
@@ -472,29 +500,45 @@ module ingress_formal
       end
     end
 
-    // tagged ack entries, ack write pointer and real slots held
-    logic [ACK_COUNT_W:0] ack_tagged;
-    logic [ACK_COUNT_W:0] ack_wr_ptr;
-    logic [    COUNT_W:0] real_held;
+    // ack records in pop order: output queue, ram read in flight, ram, write
+    // register; and the real slots held
+    localparam int ACK_SUM_W = ACK_COUNT_W + 2;
+    logic [ACK_DEPTH-1:0] ack_entry_tag;
+    logic [ACK_DEPTH-1:0] ack_entry_pool;
+    logic [ACK_SUM_W-1:0] ack_held;
+    logic [COUNT_W:0] real_held;
 
     always_comb begin
-      ack_tagged = '0;
-      for (int i = 0; i < ACK_OUT_DEPTH; i++) begin
-        logic [ACK_COUNT_W:0] index;
-        index = (ACK_COUNT_W + 1)'(dut_ack_rd_ptr) + (ACK_COUNT_W + 1)'(i);
-        if (32'(index) >= ACK_OUT_DEPTH) begin
-          index = index - (ACK_COUNT_W + 1)'(ACK_OUT_DEPTH);
+      logic [ACK_SUM_W-1:0] out_count;
+      logic [ACK_SUM_W-1:0] in_ram;
+      logic [ACK_SUM_W-1:0] in_push;
+      out_count = ACK_SUM_W'(dut_ack_out_count);
+      in_ram = out_count + ACK_SUM_W'(dut_ack_pending);
+      in_push = in_ram + ACK_SUM_W'(dut_ack_ram_count);
+      ack_held = in_push + ACK_SUM_W'(dut_ack_push);
+      for (int i = 0; i < ACK_DEPTH; i++) begin
+        logic [ACK_SUM_W-1:0] index;
+        index = '0;
+        ack_entry_tag[i] = dut_ack_push_tag;
+        ack_entry_pool[i] = dut_ack_push_pool;
+        if (ACK_SUM_W'(i) < out_count) begin
+          index = ACK_SUM_W'(dut_ack_out_rd_ptr) + ACK_SUM_W'(i);
+          if (index >= ACK_SUM_W'(ACK_OUT_DEPTH)) begin
+            index = index - ACK_SUM_W'(ACK_OUT_DEPTH);
+          end
+          ack_entry_tag[i]  = dut_ack_out_tag[index];
+          ack_entry_pool[i] = dut_ack_out_pool[index];
+        end else if (ACK_SUM_W'(i) < in_ram) begin
+          ack_entry_tag[i]  = dut_ack_rd_tag;
+          ack_entry_pool[i] = dut_ack_rd_pool;
+        end else if (ACK_SUM_W'(i) < in_push) begin
+          index = ACK_SUM_W'(dut_ack_rd_ptr) + ACK_SUM_W'(i) - in_ram;
+          if (index >= ACK_SUM_W'(ACK_DEPTH)) begin
+            index = index - ACK_SUM_W'(ACK_DEPTH);
+          end
+          ack_entry_tag[i]  = dut_ack_mem_tag[index];
+          ack_entry_pool[i] = dut_ack_mem_pool[index];
         end
-        if (i < 32'(dut_ack_count) && dut_ack_fifo_tag[index]) begin
-          ack_tagged = ack_tagged + 1'b1;
-        end
-      end
-      ack_wr_ptr = (ACK_COUNT_W + 1)'(dut_ack_rd_ptr) + (ACK_COUNT_W + 1)'(dut_ack_count);
-      if (32'(ack_wr_ptr) >= ACK_OUT_DEPTH) begin
-        ack_wr_ptr = ack_wr_ptr - (ACK_COUNT_W + 1)'(ACK_OUT_DEPTH);
-      end
-      if (dut_ack_inflight && rd_tag[dut_ack_data_port]) begin
-        ack_tagged = ack_tagged + 1'b1;
       end
       real_held = '0;
       for (int i = 0; i < BUF_FLITS; i++) begin
@@ -508,7 +552,7 @@ module ingress_formal
     always_ff @(posedge i_clk) begin
       if (rst_n) begin
         // queue positions and slot owners
-        for (int q = 0; q < NUM_QUEUES; q++) begin
+        for (int q = 0; q < NUM_LISTS; q++) begin
           assert (dut_count[q] == ghost_count_r[q]);
           assert (32'(ghost_count_r[q]) <= DEPTH);
           for (int p = 0; p < DEPTH; p++) begin
@@ -518,9 +562,6 @@ module ingress_formal
                   && 32'(slot_queue_r[ghost_slot_r[q][p]]) == q
                   && 32'(slot_pos_r[ghost_slot_r[q][p]]) == p);
               assert ((32'(ghost_slot_r[q][p]) >= BUF_FLITS) == ghost_synth_r[q][p]);
-              if (q == ACK_QUEUE) begin
-                assert (!ghost_synth_r[q][p]);
-              end
             end
           end
           // head and tail registers and the head descriptor
@@ -536,7 +577,7 @@ module ingress_formal
 
         for (int i = 0; i < NUM_SLOTS; i++) begin
           if (slot_state_r[i] == SLOT_QUEUED) begin
-            assert (32'(slot_queue_r[i]) < NUM_QUEUES
+            assert (32'(slot_queue_r[i]) < NUM_LISTS
                 && slot_pos_r[i] < ghost_count_r[slot_queue_r[i]]
                 && 32'(ghost_slot_r[slot_queue_r[i]][slot_pos_r[i]]) == i);
             // the link to the successor and its descriptor
@@ -600,10 +641,11 @@ module ingress_formal
           assert (!tag_done_r && 32'(tag_queue_r) < NUM_QUEUES
               && tag_pos_r < ghost_count_r[tag_queue_r]
               && !ghost_synth_r[tag_queue_r][tag_pos_r]);
-          if (tag_pos_r == '0) begin
-            assert (dut_head_meta[tag_queue_r] == tag_meta_r);
+          if (32'(tag_queue_r) == ACK_QUEUE) begin
+          end else if (tag_pos_r == '0) begin
+            assert (dut_head_meta[tag_queue_r[LIST_W-1:0]] == tag_meta_r);
           end else begin
-            assert (dut_link_meta[ghost_slot_r[tag_queue_r][tag_pos_r-1'b1]] == tag_meta_r);
+            assert (dut_link_meta[ghost_slot_r[tag_queue_r[LIST_W-1:0]][tag_pos_r-1'b1]] == tag_meta_r);
           end
         end
         for (int i = 0; i < BUF_FLITS; i++) begin
@@ -615,20 +657,34 @@ module ingress_formal
           end
         end
 
-        // ack output queue and the tagged flit
-        assert (32'(dut_ack_count) + 32'(dut_ack_inflight) <= ACK_OUT_DEPTH);
-        assert (32'(dut_ack_rd_ptr) < ACK_OUT_DEPTH && 32'(dut_ack_wr_ptr) < ACK_OUT_DEPTH);
-        assert ((ACK_COUNT_W + 1)'(dut_ack_wr_ptr) == ack_wr_ptr);
-        assert (32'(ack_tagged) == 32'(tag_in_ack_r));
-
-        // ack read port
-        for (int s = 0; s < NUM_STREAMS; s++) begin
-          assert (dut_ack_on[s] == !rd_grant[s]);
-          assert (dut_ack_on[s] == (ghost_count_r[ACK_QUEUE] != '0 && 32'(dut_ack_count)
-              + 32'(dut_ack_inflight) < ACK_OUT_DEPTH && 32'(dut_ack_next_port) == s));
+        // ack records against the ghost queue, in pop order
+        assert (32'(ghost_count_r[ACK_QUEUE]) <= ACK_DEPTH);
+        assert (ack_held == ACK_SUM_W'(ghost_count_r[ACK_QUEUE]));
+        assert (32'(dut_ack_wr_ptr) < ACK_DEPTH && 32'(dut_ack_rd_ptr) < ACK_DEPTH);
+        if (32'(dut_ack_rd_ptr) + 32'(dut_ack_ram_count) >= ACK_DEPTH) begin
+          assert (32'(dut_ack_wr_ptr) == 32'(dut_ack_rd_ptr) + 32'(dut_ack_ram_count) - ACK_DEPTH);
+        end else begin
+          assert (32'(dut_ack_wr_ptr) == 32'(dut_ack_rd_ptr) + 32'(dut_ack_ram_count));
         end
-        if (tag_in_ack_r) begin
-          assert (tag_done_r && !tag_live_r);
+        assert (32'(dut_ack_out_count) + 32'(dut_ack_pending) <= ACK_OUT_DEPTH);
+        if (dut_ack_read) begin
+          assert (dut_ack_ram_count != '0 &&
+              32'(dut_ack_out_count) + 32'(dut_ack_pending) < ACK_OUT_DEPTH);
+        end
+        assert (32'(dut_ack_out_rd_ptr) < ACK_OUT_DEPTH && 32'(dut_ack_out_wr_ptr) < ACK_OUT_DEPTH);
+        if (32'(dut_ack_out_rd_ptr) + 32'(dut_ack_out_count) >= ACK_OUT_DEPTH) begin
+          assert (32'(dut_ack_out_wr_ptr) ==
+              32'(dut_ack_out_rd_ptr) + 32'(dut_ack_out_count) - ACK_OUT_DEPTH);
+        end else begin
+          assert (32'(dut_ack_out_wr_ptr) == 32'(dut_ack_out_rd_ptr) + 32'(dut_ack_out_count));
+        end
+        for (int i = 0; i < ACK_DEPTH; i++) begin
+          if (i < 32'(ghost_count_r[ACK_QUEUE])) begin
+            assert (!ghost_synth_r[ACK_QUEUE][i]);
+            assert (ack_entry_pool[i] == ghost_pool_r[ACK_QUEUE][i]);
+            assert (ack_entry_tag[i] == (tag_live_r && 32'(tag_queue_r) == ACK_QUEUE
+                && 32'(tag_pos_r) == i));
+          end
         end
       end
     end
@@ -638,6 +694,7 @@ module ingress_formal
       if (rst_n) begin
         cover (tag_rd_r != '0);
         cover (ack_pop && ack_tag);
+        cover (dut_ack_read);
         cover (dut_recycled_ram_count[0] != '0);
         cover (!close_ready && ghost_real_r == COUNT_W'(BUF_FLITS));
       end

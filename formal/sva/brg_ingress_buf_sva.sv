@@ -81,7 +81,7 @@ module brg_ingress_buf_sva
 
   // an ack record leaves the queue when brg_e2e takes it; its reserved bits
   // are not kept
-  assign ack_rd  = o_ack_valid && i_ack_ready;
+  assign ack_rd = o_ack_valid && i_ack_ready;
   assign ack_sig = signature(FLIT_W'(o_ack));
   assign app_sig = (32'(i_app_queue) == ACK_QUEUE) ? signature(
       FLIT_W'(i_app_data[ACK_FIELDS_W-1:0])

@@ -4,18 +4,18 @@ module brg_ingress_ack
 #(
     parameter int DEPTH = brg_pkg::INGRESS_FLITS - NUM_DATA_VCS * brg_pkg::INGRESS_VC_RESERVE
 ) (
-    input  logic     i_clk,
-    input  logic     i_rst_n,
+    input  logic    i_clk,
+    input  logic    i_rst_n,
     // ack flit stored at stage 2
-    input  logic     i_push_valid,
+    input  logic    i_push_valid,
     input  rx_ack_t i_push_rec,
     // ack flits for brg_e2e
-    output logic     o_ack_valid,
-    output ack_t     o_ack,
-    input  logic     i_ack_ready,
+    output logic    o_ack_valid,
+    output ack_t    o_ack,
+    input  logic    i_ack_ready,
     // credit of a record that left, in the cycle after it left
-    output logic     o_ret_valid,
-    output logic     o_ret_pool
+    output logic    o_ret_valid,
+    output logic    o_ret_pool
 );
 
   localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
@@ -182,10 +182,14 @@ module brg_ingress_ack
   assert property (@(posedge i_clk) disable iff (!i_rst_n) out_push |-> out_push_ready)
   else $error("brg_ingress_ack: output queue overrun");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(wr_ptr_r) == wr_ptr_expect)
-  else $error("brg_ingress_ack: pointers %0d and %0d against %0d records in the ram", wr_ptr_r,
-               rd_ptr_r, ram_count_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(wr_ptr_r) == wr_ptr_expect)
+  else
+    $error(
+        "brg_ingress_ack: pointers %0d and %0d against %0d records in the ram",
+        wr_ptr_r,
+        rd_ptr_r,
+        ram_count_r
+    );
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ram_count_r != '0 && out_count == '0 && !read_pending_r |-> read_r)

@@ -196,11 +196,11 @@ module brg_ingress_buf
   // read ports, one per engine
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      rd_fire[s] = i_rd_req[s];
+      rd_fire[s]  = i_rd_req[s];
       rd_queue[s] = LIST_W'(32'(i_rd_vc[s]) * NUM_STREAMS + s);
-      rd_slot[s] = head_r[rd_queue[s]];
-      rd_info[s] = head_info_r[rd_queue[s]];
-      rd_real[s] = !rd_info[s].meta.err;
+      rd_slot[s]  = head_r[rd_queue[s]];
+      rd_info[s]  = head_info_r[rd_queue[s]];
+      rd_real[s]  = !rd_info[s].meta.err;
     end
   end
 
@@ -338,8 +338,8 @@ module brg_ingress_buf
   end
 
   assign o_rd_valid = rd_valid_r;
-  assign o_rd_meta  = rd_meta_r;
-  assign o_rd_data  = ram_rd_data;
+  assign o_rd_meta = rd_meta_r;
+  assign o_rd_data = ram_rd_data;
 
   // ack record queue beside the flit buffer, with no read port of its own
   assign app_ack = ack_t'(i_app_data[$bits(ack_t)-1:0]);

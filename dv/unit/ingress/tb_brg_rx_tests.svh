@@ -1114,6 +1114,7 @@ task automatic run_test(string name);
     "ack_rate": test_ack_rate();
     "ack_fill": test_ack_fill();
     "ack_link_down": test_ack_link_down();
+    "ack_reset": test_ack_reset();
     default: m.fail($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -6,7 +6,7 @@
 // ack reaches brg_e2e once and in order, and every credit comes back
 task automatic test_ack_rate();
   longint unsigned idle[S];
-  longint unsigned b0  [S];
+  longint unsigned b0[S];
   int acks_sent;
   int both_read;
   int grant_low;
@@ -51,8 +51,8 @@ task automatic test_ack_rate();
       m.fail($sformatf("ack_rate: stream %0d idle in %0d of 2,000 cycles", s, idle[s]));
   end
   if (both_read < 50)
-    m.fail($sformatf("ack_rate: only %0d cycles with both engines on a port that passed an ack",
-                     both_read));
+    m.fail($sformatf(
+           "ack_rate: only %0d cycles with both engines on a port that passed an ack", both_read));
   if (grant_low != 0) m.fail($sformatf("ack_rate: read grant low in %0d port cycles", grant_low));
   drain(40000);
   for (int p = 0; p < P; p++) check_credits(p, "ack_rate");
@@ -96,8 +96,11 @@ task automatic test_ack_fill();
       m.fail($sformatf("ack_fill: packet %0d not delivered while the acks were held", i));
   end
   if (m.exp_ack[1].size() != RSV + SHR)
-    m.fail($sformatf("ack_fill: %0d ack records held after the data, expected %0d",
-                     m.exp_ack[1].size(), RSV + SHR));
+    m.fail($sformatf(
+           "ack_fill: %0d ack records held after the data, expected %0d",
+           m.exp_ack[1].size(),
+           RSV + SHR
+           ));
   m.ack_hold[1] = 1'b0;
   drain();
   check_credits(1, "ack_fill");
@@ -120,23 +123,61 @@ task automatic test_ack_link_down();
     stable = (m.vcq[2][VC_ACK].size() == 0) ? stable + 1 : 0;
   end
   if (m.exp_ack[2].size() != RSV + 20)
-    m.fail($sformatf("ack_link_down: %0d ack records held, expected %0d", m.exp_ack[2].size(),
-                     RSV + 20));
+    m.fail($sformatf(
+           "ack_link_down: %0d ack records held, expected %0d", m.exp_ack[2].size(), RSV + 20));
   m.link_cmd[2] = 1'b0;
   wait_cycles(40);
   m.link_cmd[2] = 1'b1;
   wait_init(2);
   wait_cycles(40);
   if (m.crd_rsv[2][VC_ACK] != 0 || m.crd_shr[2] != SHR - 20)
-    m.fail($sformatf("ack_link_down: INIT gave %0d ack and %0d shared credits, expected 0 and %0d",
-                     m.crd_rsv[2][VC_ACK], m.crd_shr[2], SHR - 20));
+    m.fail($sformatf(
+           "ack_link_down: INIT gave %0d ack and %0d shared credits, expected 0 and %0d",
+           m.crd_rsv[2][VC_ACK],
+           m.crd_shr[2],
+           SHR - 20
+           ));
   m.ack_ready_pct = 40;
-  m.ack_hold[2] = 1'b0;
+  m.ack_hold[2]   = 1'b0;
   for (int round = 0; round < 4; round++) begin
     random_traffic(60, 30);
     wait_cycles(300);
   end
   drain();
   for (int p = 0; p < P; p++) check_credits(p, "ack_link_down");
+  m.final_checks(link_up);
+endtask
+
+// a reset of one cycle in a cycle in which brg_e2e takes an ack record: no
+// credit of the old epoch is returned in the new one, and every credit of the
+// new one comes back
+task automatic test_ack_reset();
+  int guard;
+  start();
+  for (int i = 0; i < 200; i++) m.send_ack(i % P);
+  guard = 0;
+  do begin
+    @(negedge clk);
+    guard++;
+  end while ((ack_valid & ack_ready) == '0 && guard < 1000);
+  if ((ack_valid & ack_ready) == '0) m.fail("ack_reset: no ack record taken");
+  rst_n = 1'b0;
+  run   = 1'b0;
+  m.reset_model();
+  mres_q.delete();
+  mres_at.delete();
+  for (int s = 0; s < S; s++) cur_pkt[s] = -1;
+  @(negedge clk);
+  rst_n = 1'b1;
+  wait_cycles(20);
+  run = 1'b1;
+  for (int p = 0; p < P; p++) wait_init(p);
+  for (int p = 0; p < P; p++) check_credits(p, "ack_reset");
+  for (int round = 0; round < 3; round++) begin
+    random_traffic(60, 40);
+    wait_cycles(300);
+  end
+  drain();
+  for (int p = 0; p < P; p++) check_credits(p, "ack_reset");
   m.final_checks(link_up);
 endtask
