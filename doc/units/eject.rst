@@ -77,6 +77,14 @@ every other port would wait for the held stream. Such a response waits until
 it is complete, as a request does whenever the other stream has flits queued
 on its port and VC.
 
+A message that is new at its queue head in this cycle has no registered
+result lookup yet (see Timing). The engine then forms the request choice twice
+from one round-robin pointer, once taking the new message as a candidate and
+once leaving it out, and the valid bit of its ticket, read directly, selects
+between the two choices late in the cycle. A queue of messages whose results
+are present is therefore read at one packet per cycle, and a new message
+without its result never costs a read.
+
 The tiers alone would let a steady supply of complete responses hold a
 complete request back without limit, so each engine bounds the wait. It
 counts the response packets it starts while a complete request for its
@@ -164,13 +172,21 @@ Beats of consecutive packets follow without an idle beat while their flits
 are present. After a framing-error packet one idle cycle is possible, because
 the synthetic tail is removed in the cycle its beat is taken.
 
-An assertion in brg_eject_engine checks the idle rule. It fails when the
-stream has no valid beat with tready high for four cycles in a row while a
-complete packet for the stream, a candidate but for the prefetch room, waits
-at a queue head whose read port is granted. Four cycles cover the three from
-the header read to the header beat. Cycles in which the engine is inside a
-packet whose next flit has not arrived, or holds a last beat for want of
-room in the delivery queue, do not count.
+A complete packet waits for its stream in a cycle in which its head flit is
+at the head of its queue, its tail is written in the buffer, the valid bit of
+its ticket is set when it is a request-VC MSG, and the read port of its port
+is granted, unless it is a response held back by the request wait bound. An
+assertion in brg_eject_engine fails in any cycle in which tready is high, no
+beat is valid, and a complete packet waited three cycles before, the time from
+the header read to the header beat. These cycles are exempt:
+
+- the three cycles after a fetch on the port at the head of the packet order
+  found the next flit of its packet missing or the read port not granted,
+- a beat that waits for a synthetic tail in flight, and the cycle after a
+  synthetic tail is removed,
+- a last beat held for want of room in the delivery queue.
+
+The assertion is in every testbench that builds the engines.
 
 Deliveries
 ----------
@@ -214,13 +230,14 @@ select into the queue state. Two changes keep it within one cycle:
 
 - The result valid bit of each request queue head is looked up (a 256:1
   select on the ticket) one cycle ahead and registered with the ticket it was
-  looked up for. A head is a candidate only while its ticket equals the
+  looked up for. A head is a sure candidate only while its ticket equals the
   registered one. A result on ``i_mres`` whose port and ticket equal those of
   a waiting head is compared directly in the same lookup stage and sets the
   registered bit too, so that head is a candidate in the cycle after its
-  result, the first cycle in which its table entry can be read. A message
-  that is new at its queue head still waits one cycle for the lookup, which
-  costs a matched message nothing when its result arrives later.
+  result, the first cycle in which its table entry can be read. For a message
+  new at its queue head the same select is made without the register. It runs
+  beside the tiers and the round-robin choice and selects between the two
+  request choices with one AND-OR and a multiplexer at their end.
 - The ingress grant comes from registers, so the request no longer waits for
   a grant that depends on it.
 
@@ -351,6 +368,9 @@ throughput      two full host streams, one beat per cycle each
 eject_rate      all four buffers full of complete packets of 1 to 8 payload
                 flits for both streams: no idle cycle on either stream in
                 2,000 cycles
+rate_*          one-beat and two-beat packets complete on one port or on all
+                four, both streams, with results present: a beat in every
+                cycle until each stream's packets are out (see below)
 framing         heads where a body was expected (stored behind the synthetic
                 tail, to the same or the other stream) and bodies with no head
 phantoms        nine closed packets waiting for ejection in one port: the

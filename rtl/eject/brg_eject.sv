@@ -55,6 +55,8 @@ module brg_eject
   logic [NUM_PORTS-1:0][NUM_STREAMS-1:0] res_arriving;
   logic [NUM_PORTS-1:0][NUM_STREAMS-1:0] res_present;
   logic [NUM_PORTS-1:0][NUM_STREAMS-1:0] res_present_r;
+  logic [NUM_PORTS-1:0][NUM_STREAMS-1:0] res_fresh;
+  logic [NUM_PORTS-1:0][NUM_STREAMS-1:0] res_direct;
   logic [NUM_PORTS-1:0][NUM_STREAMS-1:0][TICKET_W-1:0] res_head_ticket_r;
   logic [NUM_PORTS-1:0][NUM_STREAMS-1:0] res_rd;
   logic [NUM_PORTS-1:0][NUM_STREAMS-1:0] res_take;
@@ -94,8 +96,13 @@ module brg_eject
         end
       end
 
-      assign res_present[p][s] = res_present_r[p][s] &&
-          (res_head_ticket_r[p][s] == i_q_meta[p][DVC_REQ][s].ticket);
+      assign res_present[p][s] = res_present_r[p][s] && !res_fresh[p][s];
+
+      // A head new in this cycle has no registered lookup yet. Its valid bit is
+      // also read directly, late in the cycle, so the engine can start it as a
+      // late correction of its choice and read one message per cycle from a queue.
+      assign res_fresh[p][s] = (res_head_ticket_r[p][s] != i_q_meta[p][DVC_REQ][s].ticket);
+      assign res_direct[p][s] = res_valid_r[p][i_q_meta[p][DVC_REQ][s].ticket];
 
       // a read of a message header takes its result
       assign res_rd[p][s] = o_rd_req[p][s] && i_rd_grant[p][s];
@@ -165,6 +172,8 @@ module brg_eject
     logic [NUM_PORTS-1:0][NUM_DATA_VCS-1:0] q_other;
     logic [NUM_PORTS-1:0] other_below_reserve;
     logic [NUM_PORTS-1:0] present;
+    logic [NUM_PORTS-1:0] fresh;
+    logic [NUM_PORTS-1:0] direct;
     logic [NUM_PORTS-1:0] rd_grant;
 
     always_comb begin
@@ -187,6 +196,8 @@ module brg_eject
           end
         end
         present[p]  = res_present[p][s];
+        fresh[p]    = res_fresh[p][s];
+        direct[p]   = res_direct[p][s];
         rd_grant[p] = i_rd_grant[p][s];
       end
     end
@@ -204,6 +215,8 @@ module brg_eject
         .i_q_other            (q_other),
         .i_other_below_reserve(other_below_reserve),
         .i_res_present        (present),
+        .i_res_fresh          (fresh),
+        .i_res_direct         (direct),
         .o_rd_req             (engine_rd_req[s]),
         .o_rd_vc              (engine_rd_vc[s]),
         .i_rd_grant           (rd_grant),

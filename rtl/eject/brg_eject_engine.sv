@@ -16,7 +16,11 @@ module brg_eject_engine
     input  rx_meta_t [NUM_PORTS-1:0][NUM_DATA_VCS-1:0] i_q_meta,
     input  logic     [NUM_PORTS-1:0][NUM_DATA_VCS-1:0] i_q_other,
     input  logic     [NUM_PORTS-1:0]                   i_other_below_reserve,
+    // result of each request queue head: the registered lookup, whether the
+    // head is too new for it, and the valid bit read directly, late in the cycle
     input  logic     [NUM_PORTS-1:0]                   i_res_present,
+    input  logic     [NUM_PORTS-1:0]                   i_res_fresh,
+    input  logic     [NUM_PORTS-1:0]                   i_res_direct,
     // reads from the ingress ports; a grant is known before the request
     output logic     [NUM_PORTS-1:0]                   o_rd_req,
     output logic     [NUM_PORTS-1:0][       DVC_W-1:0] o_rd_vc,
@@ -46,6 +50,17 @@ module brg_eject_engine
   localparam int DLV_COUNT_W = $clog2(DLV_DEPTH + 1);
   localparam int REQ_WAIT_W = $clog2(REQ_WAIT + 1);
 
+  // lowest request at or above the pointer, else the lowest overall
+  function automatic logic [NUM_PORTS-1:0] rr_first(input logic [NUM_PORTS-1:0] req,
+                                                     input logic [NUM_PORTS-1:0] mask);
+    logic [NUM_PORTS-1:0] above;
+    above = req & mask;
+    if (above != '0) begin
+      return above & (~above + 1'b1);
+    end
+    return req & (~req + 1'b1);
+  endfunction
+
   typedef struct packed {
     logic              head;
     logic              tail;
@@ -67,21 +82,35 @@ module brg_eject_engine
 
   // packet choice
   logic [NUM_PORTS-1:0][NUM_DATA_VCS-1:0] early;
+  logic [NUM_PORTS-1:0][NUM_DATA_VCS-1:0] ready;
   logic [NUM_PORTS-1:0][NUM_DATA_VCS-1:0] cand;
   logic [NUM_PORTS-1:0][NUM_DATA_VCS-1:0] complete;
+  logic [NUM_PORTS-1:0] req_cand_guess;
+  logic [NUM_PORTS-1:0] req_complete_guess;
+  logic [NUM_PORTS-1:0] res_absent;
+  logic [NUM_PORTS-1:0] res_known;
   logic [NUM_PORTS-1:0] rsp_req;
   logic [NUM_PORTS-1:0] req_req;
+  logic [NUM_PORTS-1:0] req_req_guess;
   logic rsp_complete;
   logic req_complete;
-  // the arbiter indices are used, their one-hot grants are not
+  logic req_complete_any_guess;
+  // the response arbiter index is used, its one-hot grant is not
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_PORTS-1:0] rsp_grant;
-  logic [NUM_PORTS-1:0] req_grant;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [NUM_PORTS-1:0] req_mask_r;
+  logic [NUM_PORTS-1:0] req_mask_nxt;
+  logic [NUM_PORTS-1:0] req_grant_sure;
+  logic [NUM_PORTS-1:0] req_grant_guess;
+  logic [NUM_PORTS-1:0] req_grant;
   logic [PORT_IDX_W-1:0] rsp_idx;
   logic [PORT_IDX_W-1:0] req_idx;
   logic rsp_any;
   logic req_any;
+  logic pick_rsp_sure;
+  logic pick_rsp_guess;
+  logic guess_bad;
   logic pick_rsp;
   logic pick_valid;
   logic [PORT_IDX_W-1:0] pick_port;
@@ -183,23 +212,32 @@ module brg_eject_engine
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int v = 0; v < NUM_DATA_VCS; v++) begin
         early[p][v] = !i_q_other[p][v] || ((DVC_W'(v) == DVC_RSP) && i_other_below_reserve[p]);
-        cand[p][v] = i_q_valid[p][v] && i_q_meta[p][v].head && i_rd_grant[p] &&
+        ready[p][v] = i_q_valid[p][v] && i_q_meta[p][v].head && i_rd_grant[p] &&
             ((DVC_W'(v) == DVC_REQ) ? room[p] : rsp_room[p]) &&
-            (i_q_done[p][v] || early[p][v]) &&
+            (i_q_done[p][v] || early[p][v]);
+        cand[p][v] = ready[p][v] &&
             ((DVC_W'(v) != DVC_REQ) || !i_q_meta[p][v].msg || i_res_present[p]);
         complete[p][v] = cand[p][v] && i_q_done[p][v];
       end
+      req_cand_guess[p] = ready[p][DVC_REQ] &&
+          (!i_q_meta[p][DVC_REQ].msg || i_res_present[p] || i_res_fresh[p]);
+      req_complete_guess[p] = req_cand_guess[p] && i_q_done[p][DVC_REQ];
+      res_absent[p] = i_q_meta[p][DVC_REQ].msg && i_res_fresh[p] && !i_res_direct[p];
+      res_known[p] = i_res_present[p] || (i_res_fresh[p] && i_res_direct[p]);
     end
     rsp_complete = 1'b0;
     req_complete = 1'b0;
+    req_complete_any_guess = 1'b0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       rsp_complete = rsp_complete || complete[p][DVC_RSP];
       req_complete = req_complete || complete[p][DVC_REQ];
+      req_complete_any_guess = req_complete_any_guess || req_complete_guess[p];
     end
     // a packet still arriving is read at link pace, so a complete one goes first
     for (int p = 0; p < NUM_PORTS; p++) begin
       rsp_req[p] = rsp_complete ? complete[p][DVC_RSP] : cand[p][DVC_RSP];
       req_req[p] = req_complete ? complete[p][DVC_REQ] : cand[p][DVC_REQ];
+      req_req_guess[p] = req_complete_any_guess ? req_complete_guess[p] : req_cand_guess[p];
     end
   end
 
@@ -215,19 +253,39 @@ module brg_eject_engine
       .o_valid    (rsp_any)
   );
 
-  brg_rr_arb #(
-      .N(NUM_PORTS)
-  ) u_req_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (req_req),
-      .i_take     (pick_start && !pick_rsp),
-      .o_grant    (req_grant),
-      .o_grant_idx(req_idx),
-      .o_valid    (req_any)
-  );
+  // Requests are chosen twice from one pointer. The guess takes a message head
+  // new in this cycle as if its result were present, the sure choice leaves it
+  // out. The directly read valid bit then selects between them, so the late
+  // lookup passes only one AND-OR and a select.
+  assign req_grant_guess = rr_first(req_req_guess, req_mask_r);
+  assign req_grant_sure = rr_first(req_req, req_mask_r);
+  assign pick_rsp_guess = rsp_complete || (rsp_any && !req_complete_any_guess);
+  assign pick_rsp_sure = rsp_complete || (rsp_any && !req_complete);
+  assign guess_bad = !pick_rsp_guess && ((req_grant_guess & res_absent) != '0);
+  assign req_grant = guess_bad ? req_grant_sure : req_grant_guess;
+  assign req_any = (req_grant != '0);
+  assign pick_rsp = guess_bad ? pick_rsp_sure : pick_rsp_guess;
 
-  assign pick_rsp = rsp_complete || (rsp_any && !req_complete);
+  always_comb begin
+    req_idx = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (req_grant[p]) begin
+        req_idx = req_idx | PORT_IDX_W'(p);
+      end
+    end
+  end
+
+  // request pointer moves past the port taken
+  assign req_mask_nxt = ~(req_grant | (req_grant - 1'b1));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_mask_r <= '1;
+    end else if (pick_start && !pick_rsp) begin
+      req_mask_r <= (req_mask_nxt == '0) ? '1 : req_mask_nxt;
+    end
+  end
+
   assign pick_valid = rsp_any || req_any;
   assign pick_port = pick_rsp ? rsp_idx : req_idx;
   assign pick_vc = pick_rsp ? DVC_RSP : DVC_REQ;
@@ -238,7 +296,7 @@ module brg_eject_engine
     req_waiting = 1'b0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (i_q_valid[p][DVC_REQ] && i_q_meta[p][DVC_REQ].head && i_q_done[p][DVC_REQ] &&
-          (!i_q_meta[p][DVC_REQ].msg || i_res_present[p])) begin
+          (!i_q_meta[p][DVC_REQ].msg || res_known[p])) begin
         req_waiting = 1'b1;
       end
     end
@@ -474,43 +532,69 @@ module brg_eject_engine
   else $error("brg_eject_engine: delivery queue overrun");
 
 `ifndef SYNTHESIS
-  // The stream must not idle while a complete packet waits at a queue head
-  // whose read port is free. A new packet needs IDLE_LIMIT - 1 cycles from its
-  // read to its header beat. A packet read at link pace and a last beat held for
-  // a delivery record are not counted.
-  localparam int IDLE_LIMIT = 4;
-  logic [NUM_PORTS-1:0] waiting;
+  // A complete packet waits while its head is at its queue head, its tail is
+  // written, its result is present and its read port is granted, unless it is
+  // a response held back by the request wait bound. From the third cycle after
+  // one waits, the stream offers a beat whenever tready is high. Exempt are the
+  // three cycles after a fetch on the port at the head of the packet order
+  // found its next flit missing or its grant low, a beat waiting for a
+  // synthetic tail in flight, a last beat held for a delivery record, and the
+  // cycle after a synthetic tail is removed.
+  localparam int LATENCY = 3;
+  logic waiting;
+  logic [LATENCY-1:0] waited_r;
+  logic [LATENCY-1:0] fetch_stall_r;
+  logic [LATENCY-1:0][PORT_IDX_W-1:0] stall_port_r;
+  logic paced;
+  logic merged_r;
   logic starved;
-  logic [$clog2(IDLE_LIMIT+1)-1:0] starved_run_r;
 
   always_comb begin
+    waiting = 1'b0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      waiting[p] = 1'b0;
       for (int v = 0; v < NUM_DATA_VCS; v++) begin
         if (i_q_valid[p][v] && i_q_meta[p][v].head && i_q_done[p][v] && i_rd_grant[p] &&
-            ((DVC_W'(v) != DVC_REQ) || !i_q_meta[p][v].msg || i_res_present[p])) begin
-          waiting[p] = 1'b1;
+            ((DVC_W'(v) != DVC_REQ) || !i_q_meta[p][v].msg || i_res_direct[p]) &&
+            !((DVC_W'(v) == DVC_RSP) && req_first_r)) begin
+          waiting = 1'b1;
         end
       end
     end
   end
 
-  assign starved = i_tready && !o_tvalid && (waiting != '0) &&
-      !(busy_r && !i_q_valid[fetch_port_r][fetch_vc_r]) &&
-      !(beat_ready && out_last_r && !dlv_push_ready);
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      starved_run_r <= '0;
-    end else if (!starved) begin
-      starved_run_r <= '0;
-    end else if (32'(starved_run_r) < IDLE_LIMIT) begin
-      starved_run_r <= starved_run_r + 1'b1;
+      waited_r <= '0;
+      fetch_stall_r <= '0;
+      stall_port_r <= '0;
+      merged_r <= 1'b0;
+    end else begin
+      waited_r <= {waited_r[LATENCY-2:0], waiting};
+      fetch_stall_r <= {
+        fetch_stall_r[LATENCY-2:0],
+        busy_r && !(i_q_valid[fetch_port_r][fetch_vc_r] && i_rd_grant[fetch_port_r])
+      };
+      stall_port_r <= {stall_port_r[LATENCY-2:0], fetch_port_r};
+      merged_r <= accept && merge;
     end
   end
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(starved_run_r) < IDLE_LIMIT)
-  else $error("brg_eject_engine: stream idle while a complete packet waits on a free read port");
+  always_comb begin
+    paced = 1'b0;
+    for (int k = 0; k < LATENCY; k++) begin
+      if (fetch_stall_r[k] && order_valid && (stall_port_r[k] == order_port)) begin
+        paced = 1'b1;
+      end
+    end
+  end
+
+  assign starved = i_tready && !o_tvalid && waited_r[LATENCY-1] &&
+      !paced &&
+      !(out_valid_r && !beat_ready && inflight_err_r[out_port_r]) &&
+      !(beat_ready && out_last_r && !dlv_push_ready) && !merged_r;
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !starved)
+  else $error("brg_eject_engine: stream idle while a complete packet waits");
 `endif
 
 endmodule

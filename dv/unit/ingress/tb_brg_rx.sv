@@ -1204,6 +1204,7 @@ module tb_brg_rx;
     end
   endtask
 
+  `include "tb_brg_rx_rate.svh"
   `include "tb_brg_rx_tests.svh"
   `include "tests_cov.svh"
 

@@ -1111,6 +1111,10 @@ task automatic run_test(string name);
     "restart_wrap": test_restart_wrap();
     "ack_checks": test_ack_checks();
     "req_wait": test_req_wait();
-    default: m.fail($sformatf("unknown test %s", name));
+    default: begin
+      bit found;
+      run_rate_test(name, found);
+      if (!found) m.fail($sformatf("unknown test %s", name));
+    end
   endcase
 endtask
