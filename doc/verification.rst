@@ -617,6 +617,116 @@ dispatch rate       ``dispatch_rate``. Every fabric link runs at one flit per
                     throughout, must never read zero.
 ==================  ===========================================================
 
+Ejection stream rate
+~~~~~~~~~~~~~~~~~~~~
+
+The tests below measure the ejection stream target of the Performance targets
+section of the interface specification, together with the rule of its
+Ejection format section that packets follow back to back while their flits
+are present. A monitor of the receiving instance follows every data flit at
+its ports and every beat on its two ejection streams. It counts a miss in
+every cycle in which tready of a stream is high, the stream has no valid
+beat, and a packet for that stream waits. A packet waits once its last flit
+has been at the port for 10 cycles (the ejection latency target) and the
+packet ahead of it from the same port, VC and stream has left. A message on
+the request VC waits from 16 cycles after its last flit (the matched latency
+at chains of 2), plus 4 cycles (the match rate) for every message that
+arrived before it and had not started. A started packet waits for its next
+beat from 10 cycles after that flit arrived. Messages of a context that the
+test marks as slow never count as waiting. Any miss fails the test.
+
+Packets go from A to B (from B to A in ``eject_acks``) with classes 0 to 7
+uniform, so both streams carry requests and responses. Responses are DATA
+packets. Of the requests, a set share are messages to context 80 of the
+receiver (81 in ``eject_acks``), and half of those take one of 96 posted keys
+while any is left (MATCHED), while the others are stored (UNEXPECTED). The
+rest are DATA. The
+links run at one flit per cycle. A one-beat packet has no payload (len 0),
+and a two-beat packet carries 1 to 64 bytes.
+
+In a drain test the receiver holds both streams low while the packets
+arrive, 150 flits for each port used, sent in rounds of 16 packets with the
+fabric's choice of port set for each round. Once every packet is complete at
+the receiver and the MSG counter of the context has counted every message,
+and 200 cycles later, every packet counts as waiting and tready of both
+streams rises in one cycle. The figure is the beats taken on a stream per
+cycle from the release to the last beat of its backlog. The target is 1, so
+the window must hold no idle cycle.
+
+=====================  ======================================================
+Test                   Stimulus
+=====================  ======================================================
+eject_drain_one_port   One-beat packets on one port chosen by the seed, 40%
+                       of the requests messages.
+eject_drain_one_all    One-beat packets on the four ports in rotation.
+eject_drain_two_port   Two-beat packets on one port.
+eject_drain_two_all    Two-beat packets on the four ports in rotation.
+eject_drain_pending    One-beat packets on ports 0 to 2. Contexts 60 to 67
+                       each hold 15 exact posts on the chain of one key. Just
+                       before the release, 96 one-beat messages of those
+                       contexts arrive on port 3, each walking a chain of 15
+                       posts it does not match, and they count as slow. At
+                       least one of them must still be undelivered when both
+                       backlogs have drained, and all must be delivered
+                       UNEXPECTED.
+eject_stream_one       tready held high at B. Both streams of A offer one-beat
+                       packets back to back for 8,000 cycles after 1,000 of
+                       warm-up, 12% of the requests messages, with a fabric
+                       delay of 8 to 60 cycles. Each stream must take more
+                       than a quarter beat per cycle, and every packet must be
+                       delivered and acked.
+eject_stream_two       As ``eject_stream_one`` with two-beat packets, which
+                       offer B two flits per cycle, the capacity of its two
+                       streams.
+eject_acks             A holds its streams low while B sends two-beat packets
+                       on the four ports in rotation, and A sends 1,200
+                       one-beat packets to B and the remote nodes, which ack
+                       each packet alone. The fabric holds every ack flit
+                       toward A until all 1,200 pairs are held, and ID_STATUS
+                       must then read 2,896. In one cycle A raises tready and
+                       the fabric lets the acks go, spread evenly over the four
+                       ports, while B sends 400 more two-beat packets. At
+                       least 50 cycles of the drain window must bring an ack
+                       flit on every port of A. Every packet of A must raise
+                       its ACK event once (the scoreboard fails a second one),
+                       ID_STATUS must read 4,096 and STALE_ACK zero at rest,
+                       and every payload must match.
+=====================  ======================================================
+
+The figures below were measured on the design of release 1.0 with the 256-bit
+receive command, by ``make build/sim/top/<test>.<seed>.result``. A drain
+figure is the beats per cycle of the drain window of stream 0 and stream 1.
+The streaming tests give the beats per cycle each stream took in the window,
+which has no target because A offers less than the two streams can take
+(one-beat packets) or exactly what they take (two-beat packets). Misses are
+counted over the whole run.
+
+=====================  ====  ================  ======  ======
+Test                   Seed  Figure            Misses  Result
+=====================  ====  ================  ======  ======
+eject_drain_one_port   1     0.5395, 0.5075    136     fail
+eject_drain_one_all    1     0.5350, 0.5018    556     fail
+eject_drain_two_port   1     0.9500, 0.9610    7       fail
+eject_drain_two_all    1     1.0000, 1.0000    0       pass
+eject_drain_pending    1     0.5032, 0.5042    469     fail
+eject_stream_one       1     0.4994, 0.5009    7,204   fail
+eject_stream_two       1     0.9959, 0.9851    0       pass
+eject_stream_two       2     0.9924, 0.9999    1       fail
+eject_acks             1     0.9744, 0.9592    43      fail
+=====================  ====  ================  ======  ======
+
+With one-beat packets each stream takes a beat in about every other cycle,
+from one port or from four, and with or without slow matching beside it. In
+``eject_drain_pending`` 69 of the 96 slow messages were still undelivered
+when both backlogs had drained. In ``eject_drain_two_port`` and in
+``eject_stream_two`` at seed 2 the idle cycles come while a message with its
+result made waits at a queue head. In ``eject_acks`` 233 cycles of the drain
+window brought an ack flit on every port, every ack was applied once and
+ID_STATUS read 2,896 before the release and 4,096 at rest, but the streams
+were idle in 43 cycles, partly inside packets whose next flit was present.
+
+
+
 Formal proofs
 -------------
 

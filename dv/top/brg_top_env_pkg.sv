@@ -3,6 +3,7 @@ package brg_top_env_pkg;
 
   typedef class brg_top_sb;
   typedef class brg_top_fabric;
+  typedef class brg_rate_monitor;
 
   `include "brg_top_sb.svh"
   `include "brg_top_host.svh"
@@ -10,5 +11,6 @@ package brg_top_env_pkg;
   `include "brg_top_env.svh"
   `include "brg_top_tests.svh"
   `include "brg_top_tests_adapt.svh"
+  `include "brg_top_tests_rate.svh"
 
 endpackage

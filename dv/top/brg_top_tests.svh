@@ -18,6 +18,26 @@ class brg_top_tests;
   extern task eject_rate();
   extern task lat_match(int chain, int target);
 
+  // ejection rate tests
+  localparam longint RATE_HOLD = 64'h7FFF_FFFF_FFFE;
+  localparam longint RATE_FREE = 2;
+  bit [15:0] rate_ctx;
+  bit [55:0] rate_keys[$];
+  int rate_messages;
+  int rate_posts;
+  bit rate_hold_acks;
+  extern function void rate_setup(int dst, bit [15:0] ctx, int posts);
+  extern function brg_pkt rate_packet(int src, int stream, int len, int msg_pct);
+  extern task rate_load(int src, int ports[$], int flits_per_port, bit two_beats, int msg_pct);
+  extern task rate_settle(brg_rate_monitor mon, int inst, int expect_packets);
+  extern function void rate_report(brg_rate_monitor mon);
+  extern function void rate_judge(brg_rate_monitor mon);
+  extern function void rate_hold_sweep();
+  extern task eject_drain(bit two_beats, int nports);
+  extern task eject_drain_pending();
+  extern task eject_stream(bit two_beats);
+  extern task eject_acks();
+
   // a claim of the test that must have been exercised
   function void need(bit ok, string what);
     required++;
@@ -97,6 +117,14 @@ class brg_top_tests;
       "msoak_mixed": msoak_mixed();
       "msoak_full": msoak_full();
       "msoak_handoff": msoak_handoff();
+      "eject_drain_one_port": eject_drain(0, 1);
+      "eject_drain_one_all": eject_drain(0, 4);
+      "eject_drain_two_port": eject_drain(1, 1);
+      "eject_drain_two_all": eject_drain(1, 4);
+      "eject_drain_pending": eject_drain_pending();
+      "eject_stream_one": eject_stream(0);
+      "eject_stream_two": eject_stream(1);
+      "eject_acks": eject_acks();
       default: begin
         $display("FAIL unknown test %s", test);
         $fatal(1, "unknown test");
