@@ -183,13 +183,10 @@ Failing tests
   dispatch rate with the real tracker (top ``dispatch_rate``) passes at one
   dispatch per cycle.
 - The ejection stream does not take a beat in every cycle in which a packet
-  for it waits (Ejection stream rate in the verification document). One-beat
-  packets leave each stream about every other cycle (0.50 to 0.54 beats per
-  cycle) in top ``eject_drain_one_port``, ``eject_drain_one_all``,
-  ``eject_drain_pending`` and ``eject_stream_one``. Two-beat packets from one
-  port drain at 0.95 and 0.96 (``eject_drain_two_port``), and a stream at full
-  rate idles once beside a waiting message (``eject_stream_two`` at seed 2).
-  With ack flits arriving on all four ports the streams drain a backlog of
-  two-beat packets at 0.97 and 0.96 with 43 idle cycles (``eject_acks``).
-  Two-beat packets from four ports drain at one beat per cycle
-  (``eject_drain_two_all``).
+  for it waits when the packets are one beat long (Ejection stream rate in
+  the verification document). Each stream then takes a beat about every other
+  cycle (0.49 to 0.55 beats per cycle) in top ``eject_drain_one_port``,
+  ``eject_drain_one_all``, ``eject_drain_pending`` and ``eject_stream_one``,
+  from one port or from four. Two-beat packets drain at one beat per cycle,
+  also with ack flits arriving on every port (``eject_drain_two_port``,
+  ``eject_drain_two_all``, ``eject_acks``).

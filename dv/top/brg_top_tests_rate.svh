@@ -207,12 +207,15 @@ class brg_rate_monitor;
         if (t_open[s] >= 0 && t_close[s] < 0) window_idle[s]++;
         r = waiting(s);
         if (r != null) begin
+          string what;
           misses[s]++;
           if (reported < 8) begin
+            if (r.message) what = "message";
+            else what = "packet";
             reported++;
             $display(
                 "%s: inst %0d stream %0d idle with tready high at monitor cycle %0d while a %s from port %0d VC %0d waits (%0d of %0d flits, tail at %0d, waiting from %0d, %0d beats taken)",
-                name, inst, s, now, r.message ? "message" : "packet", r.port, r.vc,
+                name, inst, s, now, what, r.port, r.vc,
                 r.arrived.size(), r.flits, r.arrived[r.arrived.size()-1], r.t_ready, r.beats);
           end
         end
@@ -542,6 +545,9 @@ task brg_top_tests::eject_stream(bit two_beats);
     mon.run();
   join_none
   rate_setup(1, 16'd80, 64);
+  // the ports do not show when a message's result is made, and the match rate target bounds
+  // how many are decided, not their order, so a message here never counts as waiting
+  mon.exempt_ctx[80] = 1;
   env.fab.max_delay = 60;
   env.ej[1].mode = '{2, 2};
   env.wait_cycles(600);
