@@ -176,3 +176,11 @@ Failing tests
   and fails with the design as it is. The top-level
   dispatch rate with the real tracker (top ``dispatch_rate``) passes at one
   dispatch per cycle.
+- The ejection stream does not take a beat in every cycle in which a packet
+  for it waits when the packets are one beat long (Ejection stream rate in
+  the verification document). Each stream then takes a beat about every other
+  cycle (0.49 to 0.55 beats per cycle) in top ``eject_drain_one_port``,
+  ``eject_drain_one_all``, ``eject_drain_pending`` and ``eject_stream_one``,
+  from one port or from four. Two-beat packets drain at one beat per cycle,
+  also with ack flits arriving on every port (``eject_drain_two_port``,
+  ``eject_drain_two_all``, ``eject_acks``).

@@ -1115,6 +1115,10 @@ task automatic run_test(string name);
     "ack_fill": test_ack_fill();
     "ack_link_down": test_ack_link_down();
     "ack_reset": test_ack_reset();
-    default: m.fail($sformatf("unknown test %s", name));
+    default: begin
+      bit found;
+      run_rate_test(name, found);
+      if (!found) m.fail($sformatf("unknown test %s", name));
+    end
   endcase
 endtask
