@@ -58,6 +58,13 @@ of the verification document). Only the induction proof of brg_ingress_buf, at
 converging, and the credit, order, matching and ejection proofs have no
 strengthening invariants.
 
+- With the ack record queue, the credit and ingress proofs timed out at the
+  300-second limit of ``make formal`` on a machine shared with other jobs and
+  passed with the limit raised (Formal proofs in the verification document).
+  The ingress proof took 252 seconds of processor time against 205 for the
+  buffer before the ack record queue, so on an idle machine it is expected
+  to pass with less margin than before; this was not measured on an idle
+  machine.
 - The credit proof covers brg_ingress alone against a harness sender that
   keeps the egress counters, not the egress RTL, for 26 cycles with
   single-flit packets. Packets cut by an INIT, the 1,024-cycle INIT repeat
@@ -141,8 +148,8 @@ Weaknesses
   of CTX_STATE or CTX_NEXT_SEQ relies on the matching engine answering within
   8 cycles (asserted); the register block has no time-out for it.
 - The flow table's four count tables take 128 macros, one per 128 entries.
-  The ingress buffer keeps a copy of its flit RAM per host stream (36 macros
-  per port).
+  The ingress buffer keeps a copy of its flit RAM per host stream, and its
+  ack record queue a RAM of its own (42 macros per port).
 - The INIT rules of the link were model-checked without a control flit that
   carries both an INIT and an INIT_ACK, and without the ingress putting its
   INIT on the egress's INIT_ACK flit; the ingress and the top-level tests

@@ -785,8 +785,8 @@ order                    ``brg_ord_tbl``,       Packets of one flow are delivere
                                                 gives the count, pin, frozen and kept
                                                 state as of the events of its request
                                                 cycle
-credit                   ``brg_ingress``,       Per pool, the harness sender's counter      smtbmc          pass, 97 s
-                         8 flits, 2 reserved    plus the returns on their way to it equals  bitwuzla, 26
+credit                   ``brg_ingress``,       Per pool, the harness sender's counter      smtbmc          pass, 856 s
+                         8 flits, 2 reserved    plus the returns on their way to it equals  bitwuzla, 26    (below)
                          per VC                 the sender's credit view rebuilt at the
                                                 ingress ports; that view plus the pending
                                                 returns never exceeds the pool, never goes
@@ -794,17 +794,20 @@ credit                   ``brg_ingress``,       Per pool, the harness sender's c
                                                 and buffer are idle; no flit overruns its
                                                 pool; an INIT never advertises more than
                                                 the pool
-ingress                  ``brg_ingress_buf``,   Every flit written leaves once, in order,   smtbmc          pass, 207 s
-                         8 slots, 8 synthetic   by the read that reaches it and with its    bitwuzla, 11
-                         tails                  descriptor; every real flit returns one
+ingress                  ``brg_ingress_buf``,   Every flit written leaves once, in order,   smtbmc          pass, 501 s
+                         8 slots, 8 synthetic   by the read that reaches it and with its    bitwuzla, 11    (below)
+                         tails, 4 ack records   descriptor; every real flit returns one
                                                 credit of its pool and VC within two
-                                                cycles and a synthetic tail none; queue
+                                                cycles and a synthetic tail none; every
+                                                ack record leaves once, in order, when
+                                                brg_e2e takes it, and returns one credit
+                                                of its pool in the next cycle; queue
                                                 heads follow the flit counts
-ingress_induction        ``brg_ingress_buf``,   As for ingress, and the invariants that     smtbmc          pass, 56 s
-                         4 slots, 2 synthetic   make them inductive (below)                 bitwuzla,
-                         tails                                                              unbounded
+ingress_induction        ``brg_ingress_buf``,   As for ingress, and the invariants that     smtbmc          pass, 184 s
+                         4 slots, 2 synthetic   make them inductive (below)                 bitwuzla,       (below)
+                         tails, 4 ack records                                               unbounded
 ingress_induction_large  ``brg_ingress_buf``,   As for ingress_induction, run by            smtbmc          pass, 674 s
-                         8 slots, 2 synthetic   ``make formal_long``                        bitwuzla,
+                         8 slots, 2 synthetic   ``make formal_long``                        bitwuzla,       (below)
                          tails                                                              unbounded
 match                    ``brg_match``,         A message takes the oldest eligible post    smtbmc          pass, 183 s
                          2 ports, 2 contexts,   of its context and a post the oldest        bitwuzla, 40
@@ -821,6 +824,19 @@ eject                    ``brg_eject``,         A complete packet at a queue hea
                                                 at most four responses start on a stream
                                                 while a complete request waits
 =======================  =====================  ==========================================  ==============  =========
+
+The credit, ingress and ingress_induction figures were taken with the ack
+record queue on a machine shared with other jobs (a load of about 20 on 8
+cores), so their clock times are several times those of an idle machine.
+Credit passed in 856 seconds (340 seconds of processor time) and ingress in
+501 seconds (252 seconds of processor time), both with the time limit raised
+to 1,200 and 900 seconds, after each had timed out at the 300-second limit.
+On the same machine at the same time, the unchanged proofs of the RTL before
+the ack record queue took 1,031 seconds (430 seconds of processor time) for
+credit and 290 seconds (205 seconds of processor time) for ingress.
+Ingress_induction passed within the limit, in 184 seconds (96 seconds of
+processor time). Ingress_induction_large was not run with the ack record
+queue, and its figure is that of the buffer before it.
 
 The harnesses model the surroundings as follows.
 
@@ -876,11 +892,13 @@ credit
     a reset of the sender.
 
 ingress
-    Flits are written only while the sender holds a credit, counted from the
-    credits the buffer returns, and synthetic tails only when one is free.
-    Reads come from either stream on non-empty queues, and the ack queue
-    reads on the port whose grant it takes. Flit data is zero except for one
-    tagged flit, which is followed to its exit.
+    Flits and ack flits are written only while the sender holds a credit,
+    counted from the credits the buffer returns, so that data flits and ack
+    records together never exceed the slots, and ack flits only while the ack
+    record queue (4 records in the harness) has room. Synthetic tails are
+    written only when one is free. Reads come from either stream on non-empty
+    queues, and brg_e2e takes ack records at any time. Flit data is zero
+    except for one tagged flit, which is followed to its exit.
 
     The induction proof runs the same harness at 4 slots and 2 synthetic tails
     with the invariants switched on (parameter ``INVARIANTS``). A ghost keeps
@@ -895,16 +913,19 @@ ingress
     recycled-index queue, whose output stage, pending read and RAM window hold
     each entry once. Both RAM copies carry the tag bit at the tagged flit's slot
     and at no other queued slot, and the link to that slot, or the head when it
-    is first, holds its descriptor. The ack output queue and the ack read in
-    flight hold the tagged flit at most once, and the ack queue takes a read
-    port exactly when it holds a flit and the output queue has room. Each owed
-    credit is a release in flight, and the sender's count of real flits is the
-    queued and released real slots. At this size,
-    ``formal/ingress_induction/ingress_induction_cover.sby`` (run with ``sby``
-    by hand) reaches an engine read of the tagged flit (step 4), the tagged
-    flit leaving the ack output queue (step 5), a full buffer with every
-    synthetic tail in use (step 6) and entries in the RAM of a recycled-index
-    queue (step 7).
+    is first, holds its descriptor. The ack records in the output queue, the
+    RAM read in flight, the RAM window and the write register, in that order,
+    are the ghost ack queue: they carry its pool bits, and the tag bit only at
+    the tagged record's position. The RAM and output queue pointers agree with
+    their counts, and a RAM read is in flight only with room for its data.
+    Each owed credit is a release in flight, and the sender's count of real
+    flits is the queued and released real slots. At this size and before the
+    ack record queue, ``formal/ingress_induction/ingress_induction_cover.sby``
+    (run with ``sby`` by hand) reached an engine read of the tagged flit (step
+    4), the tagged flit leaving the ack output queue (step 5), a full buffer
+    with every synthetic tail in use (step 6) and entries in the RAM of a
+    recycled-index queue (step 7). Its covers now include a read of the ack
+    record RAM, and it has not been run since the ack record queue was added.
 
     The bounded proof leaves the invariants out, because they slow its solver,
     and keeps the size of 8 slots and 8 synthetic tails, at which the induction

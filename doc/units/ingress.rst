@@ -376,59 +376,90 @@ address.
      - Two read ports
      - Registered credit check
      - Registered grant
+     - Registered grant, again
+     - Ack record queue
    * - cells
      - 59,168
      - 98,141
      - 93,030
      - 110,748
+     - 92,585
+     - 79,524
    * - area (um2)
      - 13,706
      - 22,179
      - 21,938
      - 23,405
+     - 21,789
+     - 22,250
    * - macros (fakeregfile_128x64)
      - 20
      - 36
      - 36
      - 36
+     - 36
+     - 42
    * - worst setup slack after fanout repair (ps)
      - 514
      - 569
      - 616
      - 594
+     - 383
+     - 655
    * - worst path after repair
      - ``i_ej_rd_vc`` to the RAM of the slot free queue
      - ``i_ej_rd_vc`` to the head descriptor register of a queue
      - ``i_ej_rd_vc`` to the head descriptor register of a queue
      - ``i_ej_rd_vc`` to the head descriptor register of a queue
+     - ``i_ej_rd_vc`` to the phantom slot bit map
+     - ``i_ej_rd_vc`` to the head slot register of a queue
    * - stage 2 VC register to the link tables
      - not reported
      - 610
      - 806
      - 746
+     - 824
+     - 865
    * - ``o_ej_rd_grant``
      - not reported
      - not reported
      - not reported
      - 1,293
+     - 1,293
+     - constant
    * - ``i_ej_rd_req`` to a register
      - not reported
      - not reported
      - not reported
      - 611
+     - 628
+     - 657
+   * - ``i_ack_ready`` to a register
+     - not reported
+     - not reported
+     - not reported
+     - not reported
+     - 1,119
+     - 1,205
 
 The second flit RAM copy and the second slot free queue are most of the
 growth. The first three columns were measured with the same flow, the first on
-the block with one read port. The last column was measured on later RTL with a
-flow that maps every flop with a synchronous set or reset with a gate at its D
-pin, so its cells and area are not comparable with the others. The row for
+the block with one read port. The fourth column was measured on later RTL with
+a flow that maps every flop with a synchronous set or reset with a gate at its
+D pin, so its cells and area are not comparable with the others. The last two
+columns were measured with one flow on the same day, on the RTL just before
+the ack record queue and on the RTL with it, so they compare with each other
+and not with the fourth. The ack record queue adds the six macros of its RAM
+and removes the fifth queue of the buffer with its link lookup and read port
+selects. The drop in cells was not split by cause. The row for
 the stage 2 VC register is the worst path from the VC field of that register
 into the link tables after fanout repair. In the hierarchical synthesis of the
 full design (``make synth``, before the credit check was registered) this path
 missed the clock by 37 ps in port 0 and met it by no more than 23 ps in the
-other ports. The last two rows are the slack of the grant output, which leaves
-its register directly, and of the worst path from the read request to a
-register, which ends in the head descriptor of a queue. Before the grant was
+other ports. The rows for the grant output and the read request are the slack
+of the grant output, which leaves its register directly, and of the worst path
+from the read request to a register, which ends in the head descriptor or head
+slot of a queue. Before the grant was
 registered, the hierarchical synthesis missed the clock by 33 ps on the path
 from the ack queue count through the grant, the request of brg_eject and the
 queue select back into the queue state. Inputs are timed as if they arrived
@@ -457,6 +488,11 @@ Decisions not given by the specification
   own egress's INIT_ACK.
 - A peer restart whose INIT arrives together with the INIT_ACK of the pending
   INIT is not answered with a fresh INIT.
+- Ack flits are kept in a queue of their own and not in the flit buffer, whose
+  256 slots hold at most 240 data flits (the two data VC reserves and the
+  shared pool).
+- An ack record keeps bits 171:0 of its flit, so ``o_ack`` carries the
+  reserved bits as zero whatever the flit held.
 
 Verification
 ------------
