@@ -133,7 +133,7 @@ leaves the queue, so the peer can never have more ack flits in it than that.
 
 The record is registered after stage 2 and written into a brg_ram_2p at the
 write pointer in the next cycle, so that the RAM's write enable, address and
-data all come from flops. When the RAM holds no older record and no RAM read is
+data come from flops, with only the reset gating the enables. When the RAM holds no older record and no RAM read is
 in flight, the record also goes straight into a three-entry output queue of
 registers, which drives ``o_ack_valid`` and ``o_ack``, and the read pointer
 passes it. Otherwise the RAM is read at the read pointer. The read enable is a

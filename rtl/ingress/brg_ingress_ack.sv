@@ -53,8 +53,8 @@ module brg_ingress_ack
   logic pop;
 
   // The record is registered before the ram, so that the macro's write enable,
-  // address and data all leave flops. Every record is written, also one that
-  // goes straight to the output queue.
+  // address and data leave flops, the enable gated only by the reset. Every
+  // record is written, also one that goes straight to the output queue.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       push_r <= 1'b0;
