@@ -919,13 +919,12 @@ ingress
     the tagged record's position. The RAM and output queue pointers agree with
     their counts, and a RAM read is in flight only with room for its data.
     Each owed credit is a release in flight, and the sender's count of real
-    flits is the queued and released real slots. At this size and before the
-    ack record queue, ``formal/ingress_induction/ingress_induction_cover.sby``
-    (run with ``sby`` by hand) reached an engine read of the tagged flit (step
-    4), the tagged flit leaving the ack output queue (step 5), a full buffer
-    with every synthetic tail in use (step 6) and entries in the RAM of a
-    recycled-index queue (step 7). Its covers now include a read of the ack
-    record RAM, and it has not been run since the ack record queue was added.
+    flits is the queued and released real slots. At this size,
+    ``formal/ingress_induction/ingress_induction_cover.sby`` (run with ``sby``
+    by hand) reaches an engine read of the tagged flit (step 4), brg_e2e
+    taking the tagged ack record (step 4), a full buffer with every synthetic
+    tail in use (step 6), a read of the ack record RAM (step 7) and entries in
+    the RAM of a recycled-index queue (step 7).
 
     The bounded proof leaves the invariants out, because they slow its solver,
     and keeps the size of 8 slots and 8 synthetic tails, at which the induction
