@@ -129,14 +129,14 @@ dst_nid, src_nid, count and pairs (bits 171:0 of the flit) and the pool bit of
 its credit. The reserved bits 255:172 are zero by the flit format and are not
 kept, so they are zero on ``o_ack``. The queue holds 224 records, the ack
 reserve (16) and the shared pool (208). A record holds its credit until it
-leaves the queue, so the peer can never have more ack flits in it than that.
+leaves the queue, so the credits never let more ack flits into it than that.
 
 The record is registered after stage 2 and written into a brg_ram_2p at the
 write pointer in the next cycle, so that the RAM's write enable, address and
-data come from flops, with only the reset gating the enables. When the RAM holds no older record and no RAM read is
-in flight, the record also goes straight into a three-entry output queue of
-registers, which drives ``o_ack_valid`` and ``o_ack``, and the read pointer
-passes it. Otherwise the RAM is read at the read pointer. The read enable is a
+data come from flops, with only the reset gating the enables. When the RAM
+holds no older record and no RAM read is in flight, the record also goes
+straight into a three-entry output queue of registers, which drives
+``o_ack_valid`` and ``o_ack``, and the read pointer passes it. Otherwise the RAM is read at the read pointer. The read enable is a
 register, formed a cycle ahead from the RAM count and the output queue count
 as they will be after the cycle, and the read data enter the output queue one
 cycle after the read. With ``i_ack_ready`` high the queue gives brg_e2e one
