@@ -168,8 +168,8 @@ Weaknesses
   queue tests and is waived without a proof, because the Yosys equivalence of
   brg_ingress_ack did not finish in 900 seconds. Every other row is
   killed. Rows 61 to 64 were drawn with the script for the ack record queue
-  and run with ``dv/mutants/run.py`` on their own, with rows 17, 30 and 48,
-  which moved with their lines. Rows 34 to 41 and 44 to 60 were written by hand for logic added
+  and run with ``dv/mutants/run.py`` on their own, with rows 17, 30, 48 and
+  60, which moved with their lines. Rows 34 to 41 and 44 to 60 were written by hand for logic added
   after the rows were drawn with the script, so they test what their writers
   chose to test. Row 58 was removed with the dispatch logic it
   pointed at.
