@@ -77,6 +77,13 @@ proof of the matching engine. ``abc pdr`` ran 5 to
 converging, and the credit, order, matching and ejection proofs have no
 strengthening invariants.
 
+- With the ack record queue, the credit and ingress proofs timed out at the
+  300-second limit of ``make formal`` on a machine shared with other jobs and
+  passed with the limit raised (Formal proofs in the verification document).
+  The ingress proof took 252 seconds of processor time against 205 for the
+  buffer before the ack record queue, so on an idle machine it is expected
+  to pass with less margin than before; this was not measured on an idle
+  machine.
 - The credit proof covers brg_ingress alone against a harness sender that
   keeps the egress counters, not the egress RTL, for 26 cycles with
   single-flit packets. Packets cut by an INIT, the 1,024-cycle INIT repeat
@@ -138,8 +145,6 @@ Weaknesses
   each stream had idle beats while packets were present (top ctx_counters).
   The ejection idle assertion checks only whole idle cycles beside a complete
   packet at a granted read port, not a rate below one beat per cycle.
-- An ack flit read takes an ejection engine's read port when both engines are
-  reading, which can leave one idle beat on a stream at full rate.
 - A response starts before its tail only while the other stream holds fewer
   flits than the VC reserve (16) in its port's response queue. When a held
   stream's queued responses fill that reserve and its stalled requests hold
@@ -189,7 +194,8 @@ Weaknesses
   of CTX_STATE or CTX_NEXT_SEQ relies on the matching engine answering within
   8 cycles (asserted); the register block has no time-out for it.
 - The flow table's four count tables take 32 macros, with four entries in a
-  word of 60 or 52 of the 64 bits. The ingress buffer keeps a copy of its flit RAM per host stream (36 macros
+  word of 60 or 52 of the 64 bits. The ingress buffer keeps a copy of its flit
+  RAM per host stream, and its ack record queue a RAM of its own (42 macros
   per port).
 - The INIT rules of the link were model-checked without a control flit that
   carries both an INIT and an INIT_ACK, and without the ingress putting its
@@ -235,11 +241,24 @@ Weaknesses
   check, which S3 checks again, so only the rate falls. Row 84 stops the pin
   table from counting further sends of a flow, which only weakens the
   prediction. Every other row of that run is killed, except row 42, which is
-  waived. Rows 34 to 41 and 44 to 60 were written by hand for logic added
+  waived. Row 95 (the load
+  enable of the ack record queue's write register) survives the ack record
+  queue tests and is waived without a proof, because the Yosys equivalence of
+  brg_ingress_ack did not finish in 900 seconds. Every other row is
+  killed. Rows 95 to 98 were drawn with the script for the ack record queue
+  and run with ``dv/mutants/run.py`` on their own, with rows 17, 30, 48 and
+  60, which moved with their lines. Rows 34 to 41 and 44 to 60 were written by hand for logic added
   after the rows were drawn with the script, so they test what their writers
   chose to test. Row 58 was removed with the dispatch logic it pointed at.
 
 Failing tests
 -------------
 
-No test of the test list is a known failure.
+- The ejection stream does not take a beat in every cycle in which a packet
+  for it waits when the packets are one beat long (Ejection stream rate in
+  the verification document). Each stream then takes a beat about every other
+  cycle (0.49 to 0.55 beats per cycle) in top ``eject_drain_one_port``,
+  ``eject_drain_one_all``, ``eject_drain_pending`` and ``eject_stream_one``,
+  from one port or from four. Two-beat packets drain at one beat per cycle,
+  also with ack flits arriving on every port (``eject_drain_two_port``,
+  ``eject_drain_two_all``, ``eject_acks``).

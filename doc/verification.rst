@@ -802,6 +802,130 @@ overflowed index    ``mask_overflow``. 2,200 masked posts (mask 0xFF, without
                     and 0.25.
 ==================  ===========================================================
 
+Ejection stream rate
+~~~~~~~~~~~~~~~~~~~~
+
+The tests below measure the ejection stream target of the Performance targets
+section of the interface specification, together with the rule of its
+Ejection format section that packets follow back to back while their flits
+are present. A monitor of the receiving instance follows every data flit at
+its ports and every beat on its two ejection streams. It counts a miss in
+every cycle in which tready of a stream is high, the stream has no valid
+beat, and a packet for that stream waits. A packet waits once its last flit
+has been at the port for 10 cycles (the ejection latency target) and the
+packet ahead of it from the same port, VC and stream has left. A message on
+the request VC waits from 16 cycles after its last flit (the matched latency
+at chains of 2), plus 4 cycles (the match rate) for every message that
+arrived before it and had not started. A started packet waits for its next
+beat from 10 cycles after that flit arrived. Messages of a context that the
+test marks as slow never count as waiting. Any miss fails the test.
+
+Packets go from A to B (from B to A in ``eject_acks``) with classes 0 to 7
+uniform, so both streams carry requests and responses. Responses are DATA
+packets. Of the requests, a set share are messages to context 80 of the
+receiver (81 in ``eject_acks``), and half of those take one of 96 posted keys
+while any is left (MATCHED), while the others are stored (UNEXPECTED). The
+rest are DATA. The
+links run at one flit per cycle. A one-beat packet has no payload (len 0),
+and a two-beat packet carries 1 to 64 bytes.
+
+In a drain test the receiver holds both streams low while the packets
+arrive, 150 flits for each port used, sent in rounds of 16 packets with the
+fabric's choice of port set for each round. Once every packet is complete at
+the receiver and the MSG counter of the context has counted every message,
+and 200 cycles later, every packet counts as waiting and tready of both
+streams rises in one cycle. The figure is the beats taken on a stream per
+cycle from the release to the last beat of its backlog. The target is 1, so
+the window must hold no idle cycle.
+
+=====================  ======================================================
+Test                   Stimulus
+=====================  ======================================================
+eject_drain_one_port   One-beat packets on one port chosen by the seed, 40%
+                       of the requests messages.
+eject_drain_one_all    One-beat packets on the four ports in rotation.
+eject_drain_two_port   Two-beat packets on one port.
+eject_drain_two_all    Two-beat packets on the four ports in rotation.
+eject_drain_pending    One-beat packets on ports 0 to 2. Contexts 60 to 67
+                       each hold 15 exact posts on the chain of one key. Just
+                       before the release, 96 one-beat messages of those
+                       contexts arrive on port 3, each walking a chain of 15
+                       posts it does not match, and they count as slow. At
+                       least one of them must still be undelivered when both
+                       backlogs have drained, and all must be delivered
+                       UNEXPECTED.
+eject_stream_one       tready held high at B. Both streams of A offer one-beat
+                       packets back to back for 8,000 cycles after 1,000 of
+                       warm-up, 12% of the requests messages, with a fabric
+                       delay of 8 to 60 cycles. The messages count as slow,
+                       because the ports do not show when a result is made
+                       and the match rate target bounds how many messages
+                       are decided, not their order. Each stream must take
+                       more than a quarter beat per cycle, and every packet
+                       must be delivered and acked.
+eject_stream_two       As ``eject_stream_one`` with two-beat packets, which
+                       offer B two flits per cycle, the capacity of its two
+                       streams.
+eject_acks             A holds its streams low while B sends two-beat packets
+                       on the four ports in rotation, and A sends 1,200
+                       one-beat packets to B and the remote nodes, which ack
+                       each packet alone. The fabric holds every ack flit
+                       toward A until all 1,200 pairs are held, and ID_STATUS
+                       must then read 2,896. In one cycle A raises tready and
+                       the fabric lets the acks go, spread evenly over the four
+                       ports, while B sends 400 more two-beat packets. At
+                       least 50 cycles of the drain window must bring an ack
+                       flit on every port of A. Every packet of A must raise
+                       its ACK event once (the scoreboard fails a second one),
+                       ID_STATUS must read 4,096 and STALE_ACK zero at rest,
+                       and every payload must match.
+=====================  ======================================================
+
+The figures below were measured by ``make build/sim/top/<test>.<seed>.result``
+on the design with the ingress ack record queue and the ejection request
+choice that reads a queue of messages at one packet per cycle. A drain figure
+is the beats per cycle of the drain window of stream 0 and stream 1. The
+streaming tests give the beats per cycle each stream took in the window,
+which has no target, because A offers less than the two streams can take
+(one-beat packets) or exactly what they take (two-beat packets). Misses are
+counted over the whole run.
+
+=====================  ====  ================  ======  ======
+Test                   Seed  Figure            Misses  Result
+=====================  ====  ================  ======  ======
+eject_drain_one_port   1     0.5467, 0.5075    134     fail
+eject_drain_one_all    1     0.5350, 0.5018    556     fail
+eject_drain_two_port   1     1.0000, 1.0000    0       pass
+eject_drain_two_all    1     1.0000, 1.0000    0       pass
+eject_drain_pending    1     0.5032, 0.5042    469     fail
+eject_stream_one       1     0.4896, 0.5099    6,223   fail
+eject_stream_two       1     0.9884, 0.9960    0       pass
+eject_stream_two       2     0.9966, 0.9931    0       pass
+eject_acks             1     1.0000, 1.0000    0       pass
+=====================  ====  ================  ======  ======
+
+With one-beat packets each stream takes a beat in about every other cycle,
+from one port or from four, and with or without slow matching beside it. In
+``eject_drain_pending`` 69 of the 96 slow messages were still undelivered
+when both backlogs had drained. In ``eject_acks`` 240 cycles of the drain
+window brought an ack flit on every port, every ack was applied once, and
+ID_STATUS read 2,896 before the release and 4,096 at rest.
+
+On the design of release 1.0 with the 256-bit receive command, before those
+two changes, the drain tests gave the same one-beat figures,
+``eject_drain_two_port`` drained at 0.9500 and 0.9610 with every idle cycle
+beside a matched message at a queue head, and ``eject_acks`` at 0.9744 and
+0.9592 with 43 idle cycles, some inside packets whose next flit was present.
+``eject_drain_two_all`` and ``eject_stream_two`` at seed 1 passed. The
+streaming tests then counted a message as waiting from 16 cycles after its
+last flit plus 4 for every earlier message not yet started. That rule found
+one idle cycle in ``eject_stream_two`` at seed 2 on that design, and four at
+each seed with only the ack record queue added, every one beside a message
+and none beside a DATA packet, so the streaming tests now treat their
+messages as slow.
+
+
+
 Formal proofs
 -------------
 
@@ -846,8 +970,8 @@ order                    ``brg_ord_tbl``,       Packets of one flow are delivere
                                                 gives the count, pin, frozen and kept
                                                 state as of the events of its request
                                                 cycle
-credit                   ``brg_ingress``,       Per pool, the harness sender's counter      smtbmc          pass, 97 s
-                         8 flits, 2 reserved    plus the returns on their way to it equals  bitwuzla, 26
+credit                   ``brg_ingress``,       Per pool, the harness sender's counter      smtbmc          pass, 856 s
+                         8 flits, 2 reserved    plus the returns on their way to it equals  bitwuzla, 26    (below)
                          per VC                 the sender's credit view rebuilt at the
                                                 ingress ports; that view plus the pending
                                                 returns never exceeds the pool, never goes
@@ -855,17 +979,20 @@ credit                   ``brg_ingress``,       Per pool, the harness sender's c
                                                 and buffer are idle; no flit overruns its
                                                 pool; an INIT never advertises more than
                                                 the pool
-ingress                  ``brg_ingress_buf``,   Every flit written leaves once, in order,   smtbmc          pass, 207 s
-                         8 slots, 8 synthetic   by the read that reaches it and with its    bitwuzla, 11
-                         tails                  descriptor; every real flit returns one
+ingress                  ``brg_ingress_buf``,   Every flit written leaves once, in order,   smtbmc          pass, 501 s
+                         8 slots, 8 synthetic   by the read that reaches it and with its    bitwuzla, 11    (below)
+                         tails, 4 ack records   descriptor; every real flit returns one
                                                 credit of its pool and VC within two
-                                                cycles and a synthetic tail none; queue
+                                                cycles and a synthetic tail none; every
+                                                ack record leaves once, in order, when
+                                                brg_e2e takes it, and returns one credit
+                                                of its pool in the next cycle; queue
                                                 heads follow the flit counts
-ingress_induction        ``brg_ingress_buf``,   As for ingress, and the invariants that     smtbmc          pass, 56 s
-                         4 slots, 2 synthetic   make them inductive (below)                 bitwuzla,
-                         tails                                                              unbounded
+ingress_induction        ``brg_ingress_buf``,   As for ingress, and the invariants that     smtbmc          pass, 184 s
+                         4 slots, 2 synthetic   make them inductive (below)                 bitwuzla,       (below)
+                         tails, 4 ack records                                               unbounded
 ingress_induction_large  ``brg_ingress_buf``,   As for ingress_induction, run by            smtbmc          pass, 674 s
-                         8 slots, 2 synthetic   ``make formal_long``                        bitwuzla,
+                         8 slots, 2 synthetic   ``make formal_long``                        bitwuzla,       (below)
                          tails                                                              unbounded
 match                    ``brg_match``,         A message takes the oldest eligible post    smtbmc          pass, 733 s
                          2 ports, 2 contexts,   of its context under the post's tag         bitwuzla, 40
@@ -898,6 +1025,18 @@ The times of match and match_walk were measured one proof at a time with
 about 20 on 8 cores. On that machine ``make formal`` stopped match at its time
 limit of 300 seconds at step 34, and credit and ingress at theirs as well, so
 the time of match at depth 40 on an idle machine has not been measured.
+The credit, ingress and ingress_induction figures were taken with the ack
+record queue on a machine shared with other jobs (a load of about 20 on 8
+cores), so their clock times are several times those of an idle machine.
+Credit passed in 856 seconds (340 seconds of processor time) and ingress in
+501 seconds (252 seconds of processor time), both with the time limit raised
+to 1,200 and 900 seconds, after each had timed out at the 300-second limit.
+On the same machine at the same time, the unchanged proofs of the RTL before
+the ack record queue took 1,031 seconds (430 seconds of processor time) for
+credit and 290 seconds (205 seconds of processor time) for ingress.
+Ingress_induction passed within the limit, in 184 seconds (96 seconds of
+processor time). Ingress_induction_large was not run with the ack record
+queue, and its figure is that of the buffer before it.
 
 The harnesses model the surroundings as follows.
 
@@ -953,11 +1092,13 @@ credit
     a reset of the sender.
 
 ingress
-    Flits are written only while the sender holds a credit, counted from the
-    credits the buffer returns, and synthetic tails only when one is free.
-    Reads come from either stream on non-empty queues, and the ack queue
-    reads on the port whose grant it takes. Flit data is zero except for one
-    tagged flit, which is followed to its exit.
+    Flits and ack flits are written only while the sender holds a credit,
+    counted from the credits the buffer returns, so that data flits and ack
+    records together never exceed the slots, and ack flits only while the ack
+    record queue (4 records in the harness) has room. Synthetic tails are
+    written only when one is free. Reads come from either stream on non-empty
+    queues, and brg_e2e takes ack records at any time. Flit data is zero
+    except for one tagged flit, which is followed to its exit.
 
     The induction proof runs the same harness at 4 slots and 2 synthetic tails
     with the invariants switched on (parameter ``INVARIANTS``). A ghost keeps
@@ -972,16 +1113,18 @@ ingress
     recycled-index queue, whose output stage, pending read and RAM window hold
     each entry once. Both RAM copies carry the tag bit at the tagged flit's slot
     and at no other queued slot, and the link to that slot, or the head when it
-    is first, holds its descriptor. The ack output queue and the ack read in
-    flight hold the tagged flit at most once, and the ack queue takes a read
-    port exactly when it holds a flit and the output queue has room. Each owed
-    credit is a release in flight, and the sender's count of real flits is the
-    queued and released real slots. At this size,
+    is first, holds its descriptor. The ack records in the output queue, the
+    RAM read in flight, the RAM window and the write register, in that order,
+    are the ghost ack queue: they carry its pool bits, and the tag bit only at
+    the tagged record's position. The RAM and output queue pointers agree with
+    their counts, and a RAM read is in flight only with room for its data.
+    Each owed credit is a release in flight, and the sender's count of real
+    flits is the queued and released real slots. At this size,
     ``formal/ingress_induction/ingress_induction_cover.sby`` (run with ``sby``
-    by hand) reaches an engine read of the tagged flit (step 4), the tagged
-    flit leaving the ack output queue (step 5), a full buffer with every
-    synthetic tail in use (step 6) and entries in the RAM of a recycled-index
-    queue (step 7).
+    by hand) reaches an engine read of the tagged flit (step 4), brg_e2e
+    taking the tagged ack record (step 4), a full buffer with every synthetic
+    tail in use (step 6), a read of the ack record RAM (step 7) and entries in
+    the RAM of a recycled-index queue (step 7).
 
     The bounded proof leaves the invariants out, because they slow its solver,
     and keeps the size of 8 slots and 8 synthetic tails, at which the induction

@@ -1111,6 +1111,14 @@ task automatic run_test(string name);
     "restart_wrap": test_restart_wrap();
     "ack_checks": test_ack_checks();
     "req_wait": test_req_wait();
-    default: m.fail($sformatf("unknown test %s", name));
+    "ack_rate": test_ack_rate();
+    "ack_fill": test_ack_fill();
+    "ack_link_down": test_ack_link_down();
+    "ack_reset": test_ack_reset();
+    default: begin
+      bit found;
+      run_rate_test(name, found);
+      if (!found) m.fail($sformatf("unknown test %s", name));
+    end
   endcase
 endtask
