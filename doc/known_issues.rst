@@ -93,11 +93,18 @@ Weaknesses
   past 18 cycles when walks collide in one bank after overflow placement.
 - The specification gives no time bound for HANDOFF_DONE; the top-level
   testbench waits up to 10,000 cycles for an expected matching event.
-- With both ejection streams released together and twelve one-beat
-  NOT_MATCHED packets waiting for each, the 24 packets left in 22 cycles, so
-  each stream had idle beats while packets were present (top ctx_counters).
-  The ejection idle assertion checks only whole idle cycles beside a complete
-  packet at a granted read port, not a rate below one beat per cycle.
+- The ejection idle assertion exempts a last beat held for want of room in
+  the delivery record queue. brg_e2e takes one delivery per cycle for both
+  streams together, so one-beat packets on both streams leave at one packet
+  per cycle in all, about half a beat per cycle on each stream, against the
+  ejection stream target. The unit tests, whose host model takes each
+  stream's records in every cycle, measure one beat per cycle on each stream
+  (brg_eject: host ejection, Verification).
+- The late result select of the ejection engines lengthens the path from the
+  ingress queue heads to the ejection read request. The block keeps 201 ps
+  of slack with its port budgets, but the whole path across both units is
+  estimated at about 1,760 ps before placement and has not been timed as one
+  path (brg_eject: host ejection, Timing).
 - An ack flit read takes an ejection engine's read port when both engines are
   reading, which can leave one idle beat on a stream at full rate.
 - A response starts before its tail only while the other stream holds fewer
@@ -184,12 +191,16 @@ Failing tests
   dispatch per cycle.
 - The ejection stream does not take a beat in every cycle in which a packet
   for it waits (Ejection stream rate in the verification document). One-beat
-  packets leave each stream about every other cycle (0.50 to 0.54 beats per
+  packets leave each stream about every other cycle (0.49 to 0.55 beats per
   cycle) in top ``eject_drain_one_port``, ``eject_drain_one_all``,
-  ``eject_drain_pending`` and ``eject_stream_one``. Two-beat packets from one
-  port drain at 0.95 and 0.96 (``eject_drain_two_port``), and a stream at full
-  rate idles once beside a waiting message (``eject_stream_two`` at seed 2).
-  With ack flits arriving on all four ports the streams drain a backlog of
-  two-beat packets at 0.97 and 0.96 with 43 idle cycles (``eject_acks``).
-  Two-beat packets from four ports drain at one beat per cycle
-  (``eject_drain_two_all``).
+  ``eject_drain_pending`` and ``eject_stream_one``. In every idle cycle of
+  ``eject_drain_one_port`` the stream held a last beat because its delivery
+  record queue was full: brg_e2e takes one delivery per cycle for both
+  streams together. ``eject_stream_two`` counts 4 misses at seed 1, which
+  passed before the late result select, and 4 at seed 2. In the cycles
+  traced at both seeds the waiting message's result had not reached brg_eject,
+  which started the message in the cycle after it came. The monitor counts a
+  message as waiting from a time it infers from the match rate target, and
+  these results came after that time. Two-beat packets drain at one beat per cycle from one
+  port and from four (``eject_drain_two_port``, ``eject_drain_two_all``), and
+  so do both streams in ``eject_acks``.

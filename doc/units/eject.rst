@@ -254,20 +254,24 @@ candidates, and the wait count is updated from the packet start.
      - Arriving result compared
      - Same, flop map
      - Request wait bound
+     - Late result select
    * - cells
      - 75,222
      - 77,620
      - 77,951
      - 78,627
      - 79,075
+     - 78,697
    * - area (um2)
      - 13,201
      - 15,646
      - 15,674
      - 15,724
      - 15,808
+     - 15,775
    * - macros (fakeregfile_128x64)
      - 8
+     - 16
      - 16
      - 16
      - 16
@@ -278,18 +282,21 @@ candidates, and the wait count is updated from the packet start.
      - 344
      - 322
      - 355
+     - 201
    * - slack from ``i_rd_grant`` to ``o_rd_req`` (ps)
      -
      -
      -
      - 402
      - 457
+     - not reported
    * - worst path after repair
      - ``i_q_meta`` to the order queue pointer of engine 1
      - ``i_q_meta`` to ``o_rd_vc``
      - ``i_q_meta`` to ``o_rd_req``
      - ``i_q_meta`` to ``o_rd_vc``
      - ``i_q_meta`` to ``o_rd_req``
+     - ``i_q_meta`` to ``o_rd_vc``
 
 The earlier figures are those of the synthesis manual, measured on an
 earlier version of the block. The second result table copy per port doubles
@@ -305,6 +312,16 @@ the ingress side of the same path about 820 ps from its input. With a clock
 to output time of about 100 ps at the queue registers, the whole path comes
 to about 1,620 ps of the 1,739 ps period before placement. It has not been
 timed as one path, because no synthesis run holds both units.
+
+The late result select (last column, same flow) puts the request choice on
+the path to ``o_rd_vc``, because the choice between the two request choices
+decides whether a response or a request starts. The path now takes about
+840 ps inside the block, from a ticket bit of ``i_q_meta`` through the
+compare with the registered ticket, the tiers, the request choice and the
+select, and about 290 ps of it are buffers for the fanout of the chosen VC.
+With the ingress side as measured before, the whole path would come to about
+1,760 ps before placement, over the period, so the full-design synthesis has
+to decide it.
 
 Reset
 -----
@@ -389,3 +406,79 @@ reset           reset in mid-traffic, stale flits in the first cycles after
 chaos           random traffic with bad CRC and destination, ack flits, link
                 flaps and peer restarts, all backpressure random
 ==============  ===============================================================
+
+The rate tests fill the buffers with complete packets while both streams are
+held, with the results of the messages among them present, and then hold
+tready high. A stream must show a beat in every cycle until its packets are
+out, and the idle assertion above runs throughout. In the tests with a pending
+result, each stream also has a message at the tail of a request queue (on
+port 1, or on port 3 when all ports carry traffic) whose result is held back
+until the measurement ends.
+
+.. list-table:: ``make build/sim/unit/ingress/<test>.1.result``
+   :header-rows: 1
+
+   * - Test
+     - Ports
+     - Beats per packet
+     - Packets
+     - Result held back
+     - Beats per cycle, stream 0 and 1
+   * - rate_1beat_port1
+     - 1
+     - 1
+     - 100 per stream, both VCs, a quarter messages
+     - no
+     - 1.000, 1.000
+   * - rate_1beat_port4
+     - 4
+     - 1
+     - 200 per stream, both VCs, a quarter messages
+     - no
+     - 1.000, 1.000
+   * - rate_2beat_port1
+     - 1
+     - 2
+     - 50 per stream, both VCs, a quarter messages
+     - no
+     - 1.000, 1.000
+   * - rate_2beat_port4
+     - 4
+     - 2
+     - 100 per stream, both VCs, a quarter messages
+     - no
+     - 1.000, 1.000
+   * - rate_1beat_port1_pending
+     - 1
+     - 1
+     - 100 per stream, both VCs, a quarter messages
+     - yes
+     - 1.000, 1.000
+   * - rate_1beat_port4_pending
+     - 4
+     - 1
+     - 200 per stream, both VCs, a quarter messages
+     - yes
+     - 1.000, 1.000
+   * - rate_2beat_port4_pending
+     - 4
+     - 2
+     - 100 per stream, both VCs, a quarter messages
+     - yes
+     - 1.000, 1.000
+   * - rate_msg_port1
+     - 1
+     - 1
+     - 100 per stream, all messages
+     - no
+     - 1.000, 1.000
+   * - rate_msg_port4_pending
+     - 4
+     - 1
+     - 200 per stream, all messages
+     - yes
+     - 1.000, 1.000
+
+Before the request choice was made twice, rate_1beat_port1 had 14 and 8
+idle cycles in 114 and 108 cycles, because a message new at its queue head
+waited a cycle for its result lookup.

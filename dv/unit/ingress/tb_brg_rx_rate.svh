@@ -116,6 +116,80 @@ task automatic rate_run(string name, int ports, int beats, bit pending, bit mess
   m.final_checks(link_up);
 endtask
 
+// Two-beat requests for stream 0 on all four ports at full link rate, which
+// builds a backlog on every port. Requests start round-robin over the ports,
+// so past the first and before the last few, each request's port follows the
+// one before.
+task automatic rr_order();
+  int starts[$];
+  int per_port;
+  start();
+  per_port = 24;
+  for (int i = 0; i < per_port; i++) begin
+    for (int p = 0; p < P; p++) m.send_pkt(p, VC_REQ, 0, 0, 64);
+  end
+  while (starts.size() < per_port * P) begin
+    @(negedge clk);
+    if (ej_tvalid[0] && ej_tready[0] && cur_pkt[0] < 0) begin
+      eject_hdr_t h;
+      h = eject_hdr_t'(ej_tdata[0]);
+      starts.push_back(m.pk[32'(h.hdr.pkt_id)].port);
+    end
+  end
+  for (int i = 2 * P; i < (per_port - 2) * P; i++) begin
+    if (starts[i] != (starts[i-1] + 1) % P)
+      m.fail($sformatf("rr_order: request %0d from port %0d after one from port %0d", i, starts[i],
+                       starts[i-1]));
+  end
+  drain();
+  m.final_checks(link_up);
+endtask
+
+// A complete request goes ahead of a response still arriving. Stream 0 is held
+// inside a long packet of port 2 while a slow response for it starts to arrive
+// on port 0 and a one-beat request arrives complete on port 1.
+task automatic tier_order();
+  int lead;
+  int rsp;
+  int req;
+  int guard;
+  start();
+  m.tready_hold[0] = 1'b1;
+  lead = m.new_pkt(2, VC_REQ, 0, 0, 20 * 64);
+  m.push_flits(lead);
+  m.send_pct[0] = 5;
+  rsp = m.new_pkt(0, VC_RSP, 0, 0, 40 * 64);
+  m.push_flits(rsp);
+  req = m.new_pkt(1, VC_REQ, 0, 0, 0);
+  m.push_flits(req);
+  guard = 0;
+  while ((m.pk[rsp].n_sent < 2 || m.pk[req].n_sent == 0) && guard < 2000) begin
+    @(posedge clk);
+    guard++;
+  end
+  wait_cycles(10);
+  if (m.pk[rsp].n_sent >= m.pk[rsp].nflits)
+    m.fail("tier_order: the response arrived complete before the release");
+  m.tready_hold[0] = 1'b0;
+  drain(40000);
+  if (m.pk[req].t_hdr_beat > m.pk[rsp].t_hdr_beat)
+    m.fail($sformatf("tier_order: request header beat in cycle %0d after the response's in %0d",
+                     m.pk[req].t_hdr_beat, m.pk[rsp].t_hdr_beat));
+  m.final_checks(link_up);
+endtask
+
+// every queued flit sent to the buffers
+task automatic drain_peer();
+  int guard;
+  guard = 0;
+  while (!m.sender_idle() && guard < 5000) begin
+    @(posedge clk);
+    guard++;
+  end
+  wait_cycles(20);
+  if (!m.sender_idle()) m.fail("flits not sent before the release");
+endtask
+
 task automatic run_rate_test(string name, output bit found);
   found = 1'b1;
   case (name)
@@ -128,6 +202,8 @@ task automatic run_rate_test(string name, output bit found);
     "rate_2beat_port4_pending": rate_run(name, P, 2, 1);
     "rate_msg_port1": rate_run(name, 1, 1, 0, 1);
     "rate_msg_port4_pending": rate_run(name, P, 1, 1, 1);
+    "rr_order": rr_order();
+    "tier_order": tier_order();
     default: found = 1'b0;
   endcase
 endtask
