@@ -388,6 +388,11 @@ eject_rate      all four buffers full of complete packets of 1 to 8 payload
 rate_*          one-beat and two-beat packets complete on one port or on all
                 four, both streams, with results present: a beat in every
                 cycle until each stream's packets are out (see below)
+rr_order        two-beat requests on all four ports at link rate: past the
+                first and before the last eight, each request starts on the
+                port after the one before
+tier_order      a complete request and a response still arriving wait while
+                the stream is inside a long packet: the request goes first
 framing         heads where a body was expected (stored behind the synthetic
                 tail, to the same or the other stream) and bodies with no head
 phantoms        nine closed packets waiting for ejection in one port: the

@@ -52,7 +52,7 @@ module brg_eject_engine
 
   // lowest request at or above the pointer, else the lowest overall
   function automatic logic [NUM_PORTS-1:0] rr_first(input logic [NUM_PORTS-1:0] req,
-                                                     input logic [NUM_PORTS-1:0] mask);
+                                                    input logic [NUM_PORTS-1:0] mask);
     logic [NUM_PORTS-1:0] above;
     above = req & mask;
     if (above != '0) begin
@@ -532,14 +532,11 @@ module brg_eject_engine
   else $error("brg_eject_engine: delivery queue overrun");
 
 `ifndef SYNTHESIS
-  // A complete packet waits while its head is at its queue head, its tail is
-  // written, its result is present and its read port is granted, unless it is
-  // a response held back by the request wait bound. From the third cycle after
-  // one waits, the stream offers a beat whenever tready is high. Exempt are the
-  // three cycles after a fetch on the port at the head of the packet order
-  // found its next flit missing or its grant low, a beat waiting for a
-  // synthetic tail in flight, a last beat held for a delivery record, and the
-  // cycle after a synthetic tail is removed.
+  // idle check
+  // Three cycles, the header read latency, after a complete packet waits, the
+  // stream offers a beat whenever tready is high. Link pace on the port at the
+  // head of the packet order, a synthetic tail and a full delivery queue are
+  // exempt.
   localparam int LATENCY = 3;
   logic waiting;
   logic [LATENCY-1:0] waited_r;

@@ -33,7 +33,7 @@ task automatic rate_run(string name, int ports, int beats, bit pending, bit mess
       for (int s = 0; s < S; s++) begin
         int vc;
         int idx;
-        vc  = messages ? VC_REQ : $urandom % NUM_DATA_VCS;
+        vc = messages ? VC_REQ : $urandom % NUM_DATA_VCS;
         idx = m.new_pkt(p, vc, s, vc == VC_REQ && (messages || ($urandom % 2) != 0),
                         (beats - 1) * 64);
         m.push_flits(idx);
@@ -94,13 +94,16 @@ task automatic rate_run(string name, int ports, int beats, bit pending, bit mess
     end
   end
   for (int s = 0; s < S; s++) begin
-    $display("%s: stream %0d, %0d beats in %0d cycles with tready high, %0d idle, %0d.%03d beats per cycle",
-             name, s, got[s], cycles[s], idle[s], got[s] / cycles[s],
-             (got[s] * 1000 / cycles[s]) % 1000);
-    if (left[s] != 0) m.fail($sformatf("%s: stream %0d, %0d packets not delivered", name, s, left[s]));
+    $display(
+        "%s: stream %0d, %0d beats in %0d cycles with tready high, %0d idle, %0d.%03d beats per cycle",
+        name, s, got[s], cycles[s], idle[s], got[s] / cycles[s],
+        (got[s] * 1000 / cycles[s]) % 1000);
+    if (left[s] != 0)
+      m.fail($sformatf("%s: stream %0d, %0d packets not delivered", name, s, left[s]));
     if (got[s] != longint'(measured[s].size() * beats))
-      m.fail($sformatf("%s: stream %0d, %0d beats, expected %0d", name, s, got[s],
-                       measured[s].size() * beats));
+      m.fail($sformatf(
+             "%s: stream %0d, %0d beats, expected %0d", name, s, got[s], measured[s].size() * beats
+             ));
     if (idle[s] != 0)
       m.fail($sformatf("%s: stream %0d idle in %0d of %0d cycles", name, s, idle[s], cycles[s]));
     if (pending && m.pk[held[s]].delivered)
@@ -138,8 +141,10 @@ task automatic rr_order();
   end
   for (int i = 2 * P; i < (per_port - 2) * P; i++) begin
     if (starts[i] != (starts[i-1] + 1) % P)
-      m.fail($sformatf("rr_order: request %0d from port %0d after one from port %0d", i, starts[i],
-                       starts[i-1]));
+      m.fail(
+          $sformatf(
+          "rr_order: request %0d from port %0d after one from port %0d", i, starts[i], starts[i-1]
+          ));
   end
   drain();
   m.final_checks(link_up);
@@ -157,6 +162,12 @@ task automatic tier_order();
   m.tready_hold[0] = 1'b1;
   lead = m.new_pkt(2, VC_REQ, 0, 0, 20 * 64);
   m.push_flits(lead);
+  guard = 0;
+  while (m.pk[lead].n_sent < 8 && guard < 2000) begin
+    @(posedge clk);
+    guard++;
+  end
+  wait_cycles(10);
   m.send_pct[0] = 5;
   rsp = m.new_pkt(0, VC_RSP, 0, 0, 40 * 64);
   m.push_flits(rsp);
@@ -173,8 +184,11 @@ task automatic tier_order();
   m.tready_hold[0] = 1'b0;
   drain(40000);
   if (m.pk[req].t_hdr_beat > m.pk[rsp].t_hdr_beat)
-    m.fail($sformatf("tier_order: request header beat in cycle %0d after the response's in %0d",
-                     m.pk[req].t_hdr_beat, m.pk[rsp].t_hdr_beat));
+    m.fail($sformatf(
+           "tier_order: request header beat in cycle %0d after the response's in %0d",
+           m.pk[req].t_hdr_beat,
+           m.pk[rsp].t_hdr_beat
+           ));
   m.final_checks(link_up);
 endtask
 
