@@ -190,3 +190,7 @@ Failing tests
   from one port or from four. Two-beat packets drain at one beat per cycle,
   also with ack flits arriving on every port (``eject_drain_two_port``,
   ``eject_drain_two_all``, ``eject_acks``).
+- In top ``eject_acks`` at seed 2, after both backlogs had drained at one beat
+  per cycle and the ack burst had passed, stream 1 of A was idle for three
+  cycles while a two-beat response of B, whose last flit had reached port 1
+  ten cycles before, waited. Seeds 1 and 3 pass.

@@ -717,6 +717,8 @@ eject_stream_one       1     0.4896, 0.5099    6,223   fail
 eject_stream_two       1     0.9884, 0.9960    0       pass
 eject_stream_two       2     0.9966, 0.9931    0       pass
 eject_acks             1     1.0000, 1.0000    0       pass
+eject_acks             2     1.0000, 1.0000    3       fail
+eject_drain_two_port   2     1.0000, 1.0000    0       pass
 =====================  ====  ================  ======  ======
 
 With one-beat packets each stream takes a beat in about every other cycle,
@@ -724,7 +726,11 @@ from one port or from four, and with or without slow matching beside it. In
 ``eject_drain_pending`` 69 of the 96 slow messages were still undelivered
 when both backlogs had drained. In ``eject_acks`` 240 cycles of the drain
 window brought an ack flit on every port, every ack was applied once, and
-ID_STATUS read 2,896 before the release and 4,096 at rest.
+ID_STATUS read 2,896 before the release and 4,096 at rest. At seed 2 both
+drain windows were full, but afterwards, with B still sending, stream 1 of A
+was idle for three cycles while a complete two-beat response waited.
+``eject_drain_two_all`` and ``eject_acks`` at seed 3 and ``eject_stream_two``
+at seed 3 also passed, and are not in the test list.
 
 On the design of release 1.0 with the 256-bit receive command, before those
 two changes, the drain tests gave the same one-beat figures,
