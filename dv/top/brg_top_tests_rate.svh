@@ -190,7 +190,7 @@ class brg_rate_monitor;
         if (current[s] != null) begin
           current[s].beats++;
           if (vif.ej_tlast[s]) begin
-            current[s].done = 1;
+            current[s].done   = 1;
             current[s].t_last = now;
             by_key.delete(current[s].key);
             finished++;
@@ -215,15 +215,15 @@ class brg_rate_monitor;
             reported++;
             $display(
                 "%s: inst %0d stream %0d idle with tready high at monitor cycle %0d while a %s from port %0d VC %0d waits (%0d of %0d flits, tail at %0d, waiting from %0d, %0d beats taken)",
-                name, inst, s, now, what, r.port, r.vc,
-                r.arrived.size(), r.flits, r.arrived[r.arrived.size()-1], r.t_ready, r.beats);
+                name, inst, s, now, what, r.port, r.vc, r.arrived.size(), r.flits,
+                r.arrived[r.arrived.size()-1], r.t_ready, r.beats);
           end
         end
       end
     end
   endfunction
 
-  function void sample();
+  function void sample ();
     int acks;
     now++;
     acks = 0;
@@ -249,7 +249,7 @@ class brg_rate_monitor;
   task run();
     forever begin
       @(posedge vif.clk);
-      sample();
+      sample ();
     end
   endtask
 
@@ -336,7 +336,7 @@ endfunction
 task brg_top_tests::rate_load(int src, int ports[$], int flits_per_port, bit two_beats,
                               int msg_pct);
   int dst;
-  int left[M_PORTS];
+  int left [M_PORTS];
   bit busy;
   dst = 1 - src;
   for (int i = 0; i < ports.size(); i++) left[ports[i]] = flits_per_port;
@@ -383,16 +383,16 @@ task brg_top_tests::rate_settle(brg_rate_monitor mon, int inst, int expect_packe
   need(mon.complete == longint'(expect_packets), $sformatf(
        "%0d of %0d packets complete at the receiver", mon.complete, expect_packets));
   env.write_ok(inst, R_CTX_SELECT, 32'(rate_ctx));
-  taken = 0;
+  taken  = 0;
   waited = 0;
   while (waited < 20000) begin
-    env.read_ok(inst, R_CTX_CNT + 16'(4 * 1), taken);
+    env.read_ok(inst, R_CTX_CNT + 16'(4 * CC_MESSAGES), taken);
     if (int'(taken) >= rate_messages) break;
     env.wait_cycles(100);
     waited += 100;
   end
-  $display("%s: %0d packets complete at the receiver, %0d of %0d messages taken by matching",
-           name, mon.complete, taken, rate_messages);
+  $display("%s: %0d packets complete at the receiver, %0d of %0d messages taken by matching", name,
+           mon.complete, taken, rate_messages);
   env.wait_cycles(200);
   mon.all_ready(int'(taken) >= rate_messages);
 endtask
@@ -416,8 +416,10 @@ function void brg_top_tests::rate_judge(brg_rate_monitor mon);
          "stream %0d backlog not drained, %0d packets left", s, mon.backlog_left[s]));
     need(mon.backlog_beats[s] > 0, $sformatf("stream %0d had no backlog", s));
     need(mon.window_idle[s] == 0, $sformatf(
-         "stream %0d idle %0d cycles with tready high while its backlog waited", s,
-         mon.window_idle[s]));
+         "stream %0d idle %0d cycles with tready high while its backlog waited",
+         s,
+         mon.window_idle[s]
+         ));
   end
   $display("%s: %0d idle cycles with tready high while a complete packet waited, over the run",
            name, mon.total_misses());
@@ -446,9 +448,9 @@ task brg_top_tests::eject_drain(bit two_beats, int nports);
   for (int i = 0; i < sb.all.size(); i++) if (sb.all[i].src == 0) expect_packets++;
   rate_settle(mon, 1, expect_packets);
   $display("%s: %s packets from %s, %0d packets held at B", name,
-           two_beats ? "two-beat" : "one-beat", nports > 1 ? $sformatf(
-           "ports %0d to %0d in rotation", ports[0], ports[nports-1]) : $sformatf(
-           "port %0d", ports[0]), mon.complete);
+           two_beats ? "two-beat" : "one-beat", nports > 1 ? $sformatf
+           ("ports %0d to %0d in rotation", ports[0], ports[nports-1]) : $sformatf
+           ("port %0d", ports[0]), mon.complete);
   mon.arm();
   env.ej[1].mode = '{2, 2};
   env.drain(40000);
@@ -476,7 +478,7 @@ task brg_top_tests::eject_drain_pending();
   join_none
   rate_setup(1, 16'd80, 96);
   rank = 24'h00_0456;
-  tag = 32'h0003_C3C3;
+  tag  = 32'h0003_C3C3;
   for (int c = 0; c < SLOW_CTX; c++) begin
     env.post_cmd(1, RC_CTX_ENABLE, 16'(60 + c), 0, 0, 32'd1);
     mon.exempt_ctx[60+c] = 1;
@@ -523,8 +525,8 @@ task brg_top_tests::eject_drain_pending();
   env.fab.force_port[1] = -1;
   env.drain(60000);
   for (int i = 0; i < slow.size(); i++)
-  need(slow[i].delivered && slow[i].seen_status == ST_UNEXPECTED, $sformatf(
-       "slow message %0d not delivered UNEXPECTED", i));
+    need(slow[i].delivered && slow[i].seen_status == ST_UNEXPECTED, $sformatf(
+         "slow message %0d not delivered UNEXPECTED", i));
   rate_judge(mon);
   finish();
 endtask
@@ -568,10 +570,15 @@ task brg_top_tests::eject_stream(bit two_beats);
   end
   cycles = env.cycle - t_start;
   for (int s = 0; s < M_STREAMS; s++)
-  $display(
-      "%s: stream %0d took %0d beats in %0d cycles, %0.4f beats per cycle, %0d idle cycles with tready high and a packet waiting",
-      name, s, mon.beats[s] - start_beats[s], cycles,
-      real'(mon.beats[s] - start_beats[s]) / real'(cycles), mon.misses[s]);
+    $display(
+        "%s: stream %0d took %0d beats in %0d cycles, %0.4f beats per cycle, %0d idle cycles with tready high and a packet waiting",
+        name,
+        s,
+        mon.beats[s] - start_beats[s],
+        cycles,
+        real'(mon.beats[s] - start_beats[s]) / real'(cycles),
+        mon.misses[s]
+    );
   $display("%s: %0d %s packets offered, %0d of them messages", name, n,
            two_beats ? "two-beat" : "one-beat", rate_messages);
   need(mon.beats[0] - start_beats[0] > cycles / 4 && mon.beats[1] - start_beats[1] > cycles / 4,
@@ -642,7 +649,7 @@ task brg_top_tests::eject_acks();
   for (int i = 0; i < sb.all.size(); i++) if (sb.all[i].src == 1) expect_packets++;
   rate_settle(mon, 0, expect_packets);
   waited = 0;
-  pairs = 0;
+  pairs  = 0;
   while (waited < 20000) begin
     pairs = 0;
     flits = 0;
@@ -660,8 +667,8 @@ task brg_top_tests::eject_acks();
   end
   need(pairs == own, $sformatf("%0d of %0d ack pairs held before the release", pairs, own));
   env.read_ok(0, R_ID_STATUS, data);
-  $display("%s: %0d ack flits with %0d pairs held, ID_STATUS %0d before the release", name,
-           flits, pairs, data[12:0]);
+  $display("%s: %0d ack flits with %0d pairs held, ID_STATUS %0d before the release", name, flits,
+           pairs, data[12:0]);
   need(int'(data[12:0]) == 4096 - own, $sformatf(
        "ID_STATUS %0d with %0d packets unacked, expected %0d", data[12:0], own, 4096 - own));
 
