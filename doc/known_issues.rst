@@ -181,10 +181,11 @@ Failing tests
   the verification document). Each stream then takes a beat about every other
   cycle (0.49 to 0.55 beats per cycle) in top ``eject_drain_one_port``,
   ``eject_drain_one_all``, ``eject_drain_pending`` and ``eject_stream_one``,
-  from one port or from four. Two-beat packets drain at one beat per cycle,
-  also with ack flits arriving on every port (``eject_drain_two_port``,
-  ``eject_drain_two_all``, ``eject_acks``).
+  from one port or from four. In the drain tests the two streams together
+  start exactly one packet per cycle. Two-beat packets drain at one beat per
+  cycle, also with ack flits arriving on every port
+  (``eject_drain_two_port``, ``eject_drain_two_all``, ``eject_acks``).
 - In top ``eject_acks`` at seed 2, after both backlogs had drained at one beat
-  per cycle and the ack burst had passed, stream 1 of A was idle for three
+  per cycle, with B still sending, stream 1 of A was idle for three
   cycles while a two-beat response of B, whose last flit had reached port 1
   ten cycles before, waited. Seeds 1 and 3 pass.

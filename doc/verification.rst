@@ -722,7 +722,9 @@ eject_drain_two_port   2     1.0000, 1.0000    0       pass
 =====================  ====  ================  ======  ======
 
 With one-beat packets each stream takes a beat in about every other cycle,
-from one port or from four, and with or without slow matching beside it. In
+from one port or from four, and with or without slow matching beside it.
+The two streams together start exactly one packet per cycle (600 in 600
+cycles in ``eject_drain_one_all``), and their idle cycles alternate. In
 ``eject_drain_pending`` 69 of the 96 slow messages were still undelivered
 when both backlogs had drained. In ``eject_acks`` 240 cycles of the drain
 window brought an ack flit on every port, every ack was applied once, and
