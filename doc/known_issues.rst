@@ -105,8 +105,6 @@ Weaknesses
   of slack with its port budgets, but the whole path across both units is
   estimated at about 1,760 ps before placement and has not been timed as one
   path (brg_eject: host ejection, Timing).
-- An ack flit read takes an ejection engine's read port when both engines are
-  reading, which can leave one idle beat on a stream at full rate.
 - A response starts before its tail only while the other stream holds fewer
   flits than the VC reserve (16) in its port's response queue. When a held
   stream's queued responses fill that reserve and its stalled requests hold
@@ -132,10 +130,6 @@ Weaknesses
   1,000 dispatches over twelve seeds, but the full-design synthesis then
   failed by 94 ps on the path from the S1 register through head selection
   into the class queues, so it was taken back (Failing tests below).
-- No simulation test fills the ingress buffer's ack output queue while the
-  packet tracker holds off its ready. A test bug in the queue's room count
-  that ignores that ready survived top ``data_random`` and ``ack_burst``; the
-  formal ingress proof finds it at step 6.
 - In ``top soak_mixed`` each host injection stream, offered beats at full
   rate with mixed lengths, accepted about 0.956 of them, about one cycle per
   packet. The stream rate figure counts header flits and is met
@@ -190,17 +184,18 @@ Failing tests
   dispatch rate with the real tracker (top ``dispatch_rate``) passes at one
   dispatch per cycle.
 - The ejection stream does not take a beat in every cycle in which a packet
-  for it waits (Ejection stream rate in the verification document). One-beat
-  packets leave each stream about every other cycle (0.49 to 0.55 beats per
-  cycle) in top ``eject_drain_one_port``, ``eject_drain_one_all``,
-  ``eject_drain_pending`` and ``eject_stream_one``. In every idle cycle of
+  for it waits when the packets are one beat long (Ejection stream rate in
+  the verification document). Each stream then takes a beat about every other
+  cycle (0.49 to 0.55 beats per cycle) in top ``eject_drain_one_port``,
+  ``eject_drain_one_all``, ``eject_drain_pending`` and ``eject_stream_one``,
+  from one port or from four. In the drain tests the two streams together
+  start exactly one packet per cycle. In every idle cycle of
   ``eject_drain_one_port`` the stream held a last beat because its delivery
   record queue was full: brg_e2e takes one delivery per cycle for both
-  streams together. ``eject_stream_two`` counts 4 misses at seed 1, which
-  passed before the late result select, and 4 at seed 2. In the cycles
-  traced at both seeds the waiting message's result had not reached brg_eject,
-  which started the message in the cycle after it came. The monitor counts a
-  message as waiting from a time it infers from the match rate target, and
-  these results came after that time. Two-beat packets drain at one beat per cycle from one
-  port and from four (``eject_drain_two_port``, ``eject_drain_two_all``), and
-  so do both streams in ``eject_acks``.
+  streams together. Two-beat packets drain at one beat per cycle, also with
+  ack flits arriving on every port (``eject_drain_two_port``,
+  ``eject_drain_two_all``, ``eject_acks``).
+- In top ``eject_acks`` at seed 2, after both backlogs had drained at one beat
+  per cycle, with B still sending, stream 1 of A was idle for three
+  cycles while a two-beat response of B, whose last flit had reached port 1
+  ten cycles before, waited. Seeds 1 and 3 pass.
