@@ -747,29 +747,10 @@ each seed with only the ack record queue added, every one beside a message
 and none beside a DATA packet, so the streaming tests now treat their
 messages as slow.
 
-With the ack record queue of the ingress and the late result select of the
-ejection engines (brg_eject: host ejection, Packet choice), the same tests
-gave the figures below.
-
-=====================  ====  ================  ======  ======
-Test                   Seed  Figure            Misses  Result
-=====================  ====  ================  ======  ======
-eject_drain_one_port   1     0.5467, 0.5075    134     fail
-eject_drain_one_all    1     0.5350, 0.5018    556     fail
-eject_drain_two_port   1     1.0000, 1.0000    0       pass
-eject_drain_two_all    1     1.0000, 1.0000    0       pass
-eject_drain_pending    1     0.5032, 0.5042    469     fail
-eject_stream_one       1     0.4896, 0.5099    6,473   fail
-eject_stream_two       1     0.9884, 0.9960    4       fail
-eject_stream_two       2     0.9966, 0.9931    4       fail
-eject_acks             1     1.0000, 1.0000    0       pass
-=====================  ====  ================  ======  ======
-
-In ``eject_drain_one_port`` every idle cycle of the drain window held a last
-beat whose delivery record found the record queue full, because brg_e2e
-takes one delivery per cycle for both streams. In ``eject_stream_two`` the
-traced misses at both seeds came while the waiting message's result had not
-yet reached brg_eject.
+A trace of ``eject_drain_one_port`` at seed 1 shows that in every idle cycle
+of the drain window the stream held a last beat whose delivery record found
+the record queue full, because brg_e2e takes one delivery per cycle for both
+streams together.
 
 
 
