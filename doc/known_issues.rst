@@ -198,4 +198,8 @@ Failing tests
 - In top ``eject_acks`` at seed 2, after both backlogs had drained at one beat
   per cycle, with B still sending, stream 1 of A was idle for three
   cycles while a two-beat response of B, whose last flit had reached port 1
-  ten cycles before, waited. Seeds 1 and 3 pass.
+  ten cycles before, waited. Seeds 1 and 3 pass. A trace shows the engine of
+  that stream inside a response of port 2 that it had started before its
+  tail, while no complete packet waited, and whose next flit had not yet
+  arrived. A packet cut through keeps its stream until its tail, so the
+  complete response of port 1 waited behind it.
