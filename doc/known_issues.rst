@@ -200,6 +200,5 @@ Failing tests
   cycles while a two-beat response of B, whose last flit had reached port 1
   ten cycles before, waited. Seeds 1 and 3 pass. A trace shows the engine of
   that stream inside a response of port 2 that it had started before its
-  tail, while no complete packet waited, and whose next flit had not yet
-  arrived. A packet cut through keeps its stream until its tail, so the
+  tail and whose next flit had not yet arrived. A packet cut through keeps its stream until its tail, so the
   complete response of port 1 waited behind it.
