@@ -140,11 +140,18 @@ Weaknesses
   past 18 cycles when walks collide in one bank after overflow placement.
 - The specification gives no time bound for HANDOFF_DONE; the top-level
   testbench waits up to 10,000 cycles for an expected matching event.
-- With both ejection streams released together and twelve one-beat
-  NOT_MATCHED packets waiting for each, the 24 packets left in 22 cycles, so
-  each stream had idle beats while packets were present (top ctx_counters).
-  The ejection idle assertion checks only whole idle cycles beside a complete
-  packet at a granted read port, not a rate below one beat per cycle.
+- The ejection idle assertion exempts a last beat held for want of room in
+  the delivery record queue. brg_e2e takes one delivery per cycle for both
+  streams together, so one-beat packets on both streams leave at one packet
+  per cycle in all, about half a beat per cycle on each stream, against the
+  ejection stream target. The unit tests, whose host model takes each
+  stream's records in every cycle, measure one beat per cycle on each stream
+  (brg_eject: host ejection, Verification).
+- The late result select of the ejection engines lengthens the path from the
+  ingress queue heads to the ejection read request. The block keeps 201 ps
+  of slack with its port budgets, but the whole path across both units is
+  estimated at about 1,760 ps before placement and has not been timed as one
+  path (brg_eject: host ejection, Timing).
 - A response starts before its tail only while the other stream holds fewer
   flits than the VC reserve (16) in its port's response queue. When a held
   stream's queued responses fill that reserve and its stalled requests hold
@@ -259,6 +266,17 @@ Failing tests
   the verification document). Each stream then takes a beat about every other
   cycle (0.49 to 0.55 beats per cycle) in top ``eject_drain_one_port``,
   ``eject_drain_one_all``, ``eject_drain_pending`` and ``eject_stream_one``,
-  from one port or from four. Two-beat packets drain at one beat per cycle,
-  also with ack flits arriving on every port (``eject_drain_two_port``,
+  from one port or from four. In the drain tests the two streams together
+  start exactly one packet per cycle. In every idle cycle of
+  ``eject_drain_one_port`` the stream held a last beat because its delivery
+  record queue was full: brg_e2e takes one delivery per cycle for both
+  streams together. Two-beat packets drain at one beat per cycle, also with
+  ack flits arriving on every port (``eject_drain_two_port``,
   ``eject_drain_two_all``, ``eject_acks``).
+- In top ``eject_acks`` at seed 2, after both backlogs had drained at one beat
+  per cycle, with B still sending, stream 1 of A was idle for three
+  cycles while a two-beat response of B, whose last flit had reached port 1
+  ten cycles before, waited. Seeds 1 and 3 pass. A trace shows the engine of
+  that stream inside a response of port 2 that it had started before its
+  tail and whose next flit had not yet arrived. A packet cut through keeps its stream until its tail, so the
+  complete response of port 1 waited behind it.
