@@ -177,16 +177,18 @@ Weaknesses
   in its table part and three in its tracker part, one cookie per ACK event,
   and one-entry candidate and event queues.
 - Mutants (``make mutants``, deliberate one-line test bugs in
-  ``dv/mutants/mutants.tsv``): rows 16, 18, 43, 68 and 71 survive and are
+  ``dv/mutants/mutants.tsv``): rows 16, 18, 43 and 68 survive and are
   listed with the reasons for their equivalence in
   ``dv/mutants/equivalent.tsv``. Rows 16, 43 and 68 were proved by Yosys in
   the last run of the matching rows (``dv/mutants/run.py rtl/match/``). Row 43
   ran out of its 900 seconds in one earlier run on a loaded machine, because
   the wider operation record of the tag ignore masks lengthens the proof of
-  brg_mctl. Row 69 survives as a known survivor (reason in
-  ``dv/mutants/known_survivors.tsv``): it changes a register of the
+  brg_mctl. Rows 69 and 71 survive as known survivors (reasons in
+  ``dv/mutants/known_survivors.tsv``). Row 69 changes a register of the
   unexpected walker only in cycles in which nothing reads it, which the
-  name-matched proof cannot show. Rows 61 to 72 were drawn with the script
+  name-matched proof cannot show. Row 71 widens a compare that is true in
+  every cycle of the init sweep at the full size, and its proof on brg_munexp
+  did not finish in 900 seconds. Rows 61 to 72 were drawn with the script
   from the four matching files that carry most of the mask logic; none of
   them fell on a line added for masks. Row 42 survives and is waived without a
   proof (reason in ``dv/mutants/waivers.tsv``), because the flow table it
