@@ -161,12 +161,10 @@ Weaknesses
   once without timeouts and once with timeouts but without dispatch freezes
   and choices of a second entry, so a timeout is not checked in the same run
   as a dispatch freeze.
-- ``make model`` failed in its last run, which was made before the tracker
-  part took the registered freed-generation write: the tracker run did not
-  finish within the target's five minutes on a machine at a load average of
-  about 22, while the link, order, table and timeout runs passed. The current
-  tracker part, run on its own without the limit on the same machine,
-  explored 941,924 states without an error in 559 seconds.
+- ``make model`` depends on the load of the machine. Its tracker run took
+  135 seconds at a load average of 10 to 14, but did not finish within the
+  target's five minutes at a load average of about 22, where it took 559
+  seconds on its own.
 - Mutants (``make mutants``, deliberate one-line test bugs in
   ``dv/mutants/mutants.tsv``): rows 16, 18 and 43 survive and are proved
   equivalent to the design by Yosys in every mutant run (reasons in

@@ -323,15 +323,12 @@ tracker    brg_e2e free pipeline cycle by cycle: three IDs in     941,924
 =========  =====================================================  ===========
 
 Every run explores its whole state space without an error. In the last
-``make model``, on an eight-core machine at a load average of about 22 with
-two threads per run, link took 137 seconds, order under 1 second, table 82
-seconds and timeout 207 seconds. The tracker run, then without the registered
-freed-generation write, did not finish within the five minutes of the target
-there. The current tracker part, run on its own without the limit on the
-same machine and load, explored the states in the table without an error in
-559 seconds. Before the freed-generation write was registered, the
-tracker run had 903,553 states and took 70 seconds on a machine with less
-load.
+``make model``, on a shared eight-core machine at a load average of 10 to 14
+with two threads per run, link took 58 seconds, order under 1 second, table
+28 seconds, timeout 91 seconds and tracker 135 seconds. In an earlier run at
+a load average of about 22 the tracker run did not finish within the five
+minutes of the target, and on its own it took 559 seconds there. Before the
+freed-generation write was registered, the tracker run had 903,553 states.
 
 Copies of the pipeline model with one fault each, which are not kept in the
 tree, stop with an error. For the earlier pipeline, with writes in stage 1,
