@@ -174,7 +174,16 @@ Weaknesses
   killed. Rows 34 to 41 and 44 to 60 were written by hand for logic added
   after the rows were drawn with the script, so they test what their writers
   chose to test. Row 58 was removed with the dispatch logic it
-  pointed at.
+  pointed at. Rows 61 to 69 were drawn with the script from the flow table
+  and the tracker after their writes were registered. Rows 61, 62, 64 and 67
+  survive and are waived without a proof (reasons in
+  ``dv/mutants/waivers.tsv``): 61 and 67 set a stage valid in reset, which
+  only the init sweep sees, 62 widens a slice beyond the flow index, which
+  the simulator reads as zero and the equivalence frontend rejects, and 64
+  clears the frozen bit that a timeout also sets. These rows and the rows on
+  the same files (3, 39, 40, 44 and 52) were run with ``dv/mutants/run.py``
+  per file, and ``make mutants`` over the whole table was not run after
+  these changes.
 
 Failing tests
 -------------
