@@ -216,12 +216,10 @@ Weaknesses
   once without timeouts and once with timeouts but without dispatch freezes
   and choices of a second entry, so a timeout is not checked in the same run
   as a dispatch freeze.
-- ``make model`` failed in its last run, which was made before the tracker
-  part took the registered freed-generation write: the tracker run did not
-  finish within the target's five minutes on a machine at a load average of
-  about 22, while the link, order, table and timeout runs passed. The current
-  tracker part, run on its own without the limit on the same machine,
-  explored 941,924 states without an error in 559 seconds.
+- ``make model`` depends on the load of the machine. Its tracker run took
+  135 seconds at a load average of 10 to 14, but did not finish within the
+  target's five minutes at a load average of about 22, where it took 559
+  seconds on its own.
 - Mutants (``make mutants``, deliberate one-line test bugs in
   ``dv/mutants/mutants.tsv``): rows 16, 18, 43 and 68 survive and are
   listed with the reasons for their equivalence in
@@ -259,6 +257,13 @@ Weaknesses
   60, which moved with their lines. Rows 34 to 41 and 44 to 60 were written by hand for logic added
   after the rows were drawn with the script, so they test what their writers
   chose to test. Row 58 was removed with the dispatch logic it pointed at.
+  Rows 86 to 94 were drawn with the script from the flow table and the
+  tracker after their writes were registered. Rows 86, 87, 89 and 92 survive
+  and have neither a test that kills them nor a proof, and are listed in
+  ``dv/mutants/known_survivors.tsv``: 86 and 92 set a stage valid in reset,
+  which only the init sweep sees, 87 widens a slice beyond the flow index,
+  which the simulator reads as zero and the equivalence frontend rejects, and
+  89 clears the frozen bit that a timeout also sets.
 
 Failing tests
 -------------
