@@ -52,8 +52,9 @@ Formal proofs
 
 ``make formal`` runs six proofs (the depths are in the Formal proofs section
 of the verification document). Only the induction proof of brg_ingress_buf, at
-4 slots and 2 synthetic tails, is unbounded. The same proof at 8 slots takes
-674 seconds and runs in ``make formal_long``, outside CI. ``abc pdr`` ran 5 to
+4 slots and 2 synthetic tails, is unbounded. The same proof at 8 slots took
+674 seconds before the ack record queue and 1,229 seconds with it on a shared
+machine, and runs in ``make formal_long``, outside CI. ``abc pdr`` ran 5 to
 10 minutes on the order, ingress, credit and ejection harnesses without
 converging, and the credit, order, matching and ejection proofs have no
 strengthening invariants.

@@ -806,7 +806,7 @@ ingress                  ``brg_ingress_buf``,   Every flit written leaves once, 
 ingress_induction        ``brg_ingress_buf``,   As for ingress, and the invariants that     smtbmc          pass, 184 s
                          4 slots, 2 synthetic   make them inductive (below)                 bitwuzla,       (below)
                          tails, 4 ack records                                               unbounded
-ingress_induction_large  ``brg_ingress_buf``,   As for ingress_induction, run by            smtbmc          pass, 674 s
+ingress_induction_large  ``brg_ingress_buf``,   As for ingress_induction, run by            smtbmc          pass, 1,229 s
                          8 slots, 2 synthetic   ``make formal_long``                        bitwuzla,       (below)
                          tails                                                              unbounded
 match                    ``brg_match``,         A message takes the oldest eligible post    smtbmc          pass, 183 s
@@ -835,8 +835,8 @@ On the same machine at the same time, the unchanged proofs of the RTL before
 the ack record queue took 1,031 seconds (430 seconds of processor time) for
 credit and 290 seconds (205 seconds of processor time) for ingress.
 Ingress_induction passed within the limit, in 184 seconds (96 seconds of
-processor time). Ingress_induction_large was not run with the ack record
-queue, and its figure is that of the buffer before it.
+processor time), and ingress_induction_large within the 1,800-second limit of
+``make formal_long``, in 1,229 seconds (1,092 seconds of processor time).
 
 The harnesses model the surroundings as follows.
 
@@ -929,7 +929,8 @@ ingress
     The bounded proof leaves the invariants out, because they slow its solver,
     and keeps the size of 8 slots and 8 synthetic tails, at which the induction
     step did not finish in 15 minutes with bitwuzla or in 10 with yices. At 8
-    slots and 2 synthetic tails it passes in 674 seconds, too long for CI, so
+    slots and 2 synthetic tails it passed in 674 seconds before the ack record
+    queue and in 1,229 seconds with it on a shared machine, too long for CI, so
     ``make formal_long`` runs that size as ``ingress_induction_large``. The
     induction step fails, with a trace at the broken invariant, on a copy of the
     RTL that links a flit written together with a synthetic tail of the same
