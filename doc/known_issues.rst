@@ -121,9 +121,6 @@ strengthening invariants.
   other jobs, where ``make formal`` stopped it at its limit of 300 seconds,
   so whether it fits that limit in CI is not known. The age walk proof took
   1,288 seconds there, within the 1,800 seconds of ``make formal_long``.
-- The matching unit tests drive no mask field, so the bind module checks
-  masks only as zero and as the all-ones mask of ANY_TAG, and never sees an
-  age walk or its hand-off.
 - The ejection proof runs 16 steps with packets of at most two flits, too
   short to reach its 24-cycle delivery bound. It checks that at most four
   responses start while a complete request of the stream waits, but the

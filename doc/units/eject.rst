@@ -113,11 +113,9 @@ do not change.
 Once started, a packet is read to its tail, one flit per granted cycle, as its
 flits arrive. An engine requests a port only when its prefetch buffer for that
 port has room for one more flit, counting the flit in flight, and only while
-the port's grant is high. The grant is low in a cycle in which the ingress
-reads an ack flit through this engine's read port. The ingress gives an ack
-to a port whose engine did not read in the previous cycle when there is one,
-so an engine reading at full rate loses a cycle only while both engines do,
-and then at most for every other ack.
+the port's grant is high. Ack flits are kept by the ingress in a record
+queue of their own and take no read slot, so the grant is high in every cycle
+after the init sweep.
 
 Results
 -------
