@@ -22,14 +22,18 @@ module brg_e2e_coal
 
   localparam int SLOT_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
   localparam int PAIR_CNT_W = $clog2(ACK_PAIRS + 1);
+  localparam int PAIR_IDX_W = $clog2(ACK_PAIRS);
   localparam int OUT_QUEUE = 2;
 
-  // input arbitration
-  logic      [        NUM_STREAMS-1:0]                                        dlv_grant;
-  logic                                                                       dlv_grant_idx;
-  logic                                                                       dlv_any;
-  logic                                                                       dlv_take;
-  dlv_ack_t                                                                   dlv;
+  // deliveries
+  logic      [        NUM_STREAMS-1:0]                                        dlv_valid;
+  dlv_ack_t  [        NUM_STREAMS-1:0]                                        dlv;
+  ack_pair_t [        NUM_STREAMS-1:0]                                        new_pair;
+  logic                                                                       same_src;
+  logic                                                                       first_r;
+  logic      [        NUM_STREAMS-1:0]                                        first;
+  logic      [        NUM_STREAMS-1:0]                                        dlv_take;
+  logic                                                                       both;
 
   // slots
   logic      [              SLOTS-1:0]                                        slot_valid_r;
@@ -37,22 +41,32 @@ module brg_e2e_coal
   logic      [              SLOTS-1:0][PAIR_CNT_W-1:0]                        slot_count_r;
   logic      [              SLOTS-1:0][ ACK_PAIRS-1:0][$bits(ack_pair_t)-1:0] slot_pairs_r;
   logic      [              SLOTS-1:0][   TIMER_W-1:0]                        slot_age_r;
-  logic      [              SLOTS-1:0]                                        slot_hit;
+  logic      [              SLOTS-1:0]                                        slot_six;
+  logic      [              SLOTS-1:0]                                        slot_seven;
   logic      [              SLOTS-1:0]                                        slot_expired;
-  logic                                                                       hit_any;
-  logic      [             SLOT_W-1:0]                                        hit_idx;
   logic                                                                       free_any;
   logic      [             SLOT_W-1:0]                                        free_idx;
   logic      [             SLOT_W-1:0]                                        victim_r;
-  logic      [             SLOT_W-1:0]                                        target;
-  logic                                                                       target_full;
-  logic                                                                       dlv_push;
   logic                                                                       timer_any;
   logic      [             SLOT_W-1:0]                                        timer_idx;
   logic                                                                       timer_push;
+
+  // per stream lookup
+  logic      [        NUM_STREAMS-1:0][     SLOTS-1:0]                        slot_hit;
+  logic      [        NUM_STREAMS-1:0]                                        hit_any;
+  logic      [        NUM_STREAMS-1:0][    SLOT_W-1:0]                        hit_idx;
+  logic      [        NUM_STREAMS-1:0][    SLOT_W-1:0]                        target;
+  logic      [        NUM_STREAMS-1:0]                                        target_full;
+  logic      [        NUM_STREAMS-1:0]                                        opens;
+  logic      [        NUM_STREAMS-1:0]                                        needs_push;
+  logic      [        NUM_STREAMS-1:0]                                        victim_hit;
+  logic                                                                       pair_six;
+  logic                                                                       pair_push;
+  logic                                                                       conflict;
+  logic      [        NUM_STREAMS-1:0]                                        push_ok;
+  logic      [        NUM_STREAMS-1:0]                                        dlv_push;
+  logic                                                                       push_request;
   logic      [             SLOT_W-1:0]                                        flush_idx;
-  logic                                                                       install;
-  ack_pair_t                                                                  new_pair;
 
   // output queue and output stage
   logic                                                                       out_push;
@@ -67,41 +81,36 @@ module brg_e2e_coal
   ack_rec_t                                                                   out_rec_r;
   logic                                                                       out_done;
 
-  // one delivery per cycle, round-robin over the streams
-  brg_rr_arb #(
-      .N(NUM_STREAMS)
-  ) u_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (i_dlv_valid & {NUM_STREAMS{i_run}}),
-      .i_take     (dlv_take),
-      .o_grant    (dlv_grant),
-      .o_grant_idx(dlv_grant_idx),
-      .o_valid    (dlv_any)
-  );
+  // The delivery bus holds stale data while a stream is idle, so every
+  // lookup result counts only with a valid delivery.
+  always_comb begin
+    for (int i = 0; i < NUM_STREAMS; i++) begin
+      dlv_valid[i] = i_dlv_valid[i] && i_run;
+      dlv[i] = i_dlv[i];
+      new_pair[i].pkt_id = i_dlv[i].pkt_id;
+      new_pair[i].gen = i_dlv[i].gen;
+    end
+  end
 
-  assign dlv = i_dlv[dlv_grant_idx];
-  assign new_pair.pkt_id = dlv.pkt_id;
-  assign new_pair.gen = dlv.gen;
+  assign same_src = dlv[0].src_nid == dlv[1].src_nid;
+  assign both = dlv_valid[0] && dlv_valid[1];
 
-  // slot lookup
+  // slot lookup, both streams in parallel
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      slot_hit[s] = slot_valid_r[s] && slot_nid_r[s] == dlv.src_nid;
+      slot_six[s] = slot_count_r[s] == PAIR_CNT_W'(ACK_PAIRS - 2);
+      slot_seven[s] = slot_count_r[s] == PAIR_CNT_W'(ACK_PAIRS - 1);
       slot_expired[s] = slot_valid_r[s] && slot_age_r[s] >= i_ack_timer;
+      for (int i = 0; i < NUM_STREAMS; i++) begin
+        slot_hit[i][s] = dlv_valid[i] && slot_valid_r[s] && slot_nid_r[s] == dlv[i].src_nid;
+      end
     end
   end
 
   always_comb begin
-    hit_any  = 1'b0;
-    hit_idx  = '0;
     free_any = 1'b0;
     free_idx = '0;
     for (int s = SLOTS - 1; s >= 0; s--) begin
-      if (slot_hit[s]) begin
-        hit_any = 1'b1;
-        hit_idx = SLOT_W'(s);
-      end
       if (!slot_valid_r[s]) begin
         free_any = 1'b1;
         free_idx = SLOT_W'(s);
@@ -109,46 +118,85 @@ module brg_e2e_coal
     end
   end
 
-  // The delivery goes to its hit slot, else a free slot, else the victim,
-  // which is flushed first. A slot that reaches eight pairs is flushed with
-  // the new pair in the same cycle.
+  // A delivery goes to the slot of its source, else a free slot, else the
+  // victim, which is flushed first. A slot that reaches eight pairs is
+  // flushed with its new pairs in the same cycle.
   always_comb begin
-    if (hit_any) begin
-      target = hit_idx;
-    end else if (free_any) begin
-      target = free_idx;
-    end else begin
-      target = victim_r;
+    for (int i = 0; i < NUM_STREAMS; i++) begin
+      hit_any[i] = slot_hit[i] != '0;
+      hit_idx[i] = '0;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (slot_hit[i][s]) begin
+          hit_idx[i] = SLOT_W'(s);
+        end
+      end
+      target[i] = hit_any[i] ? hit_idx[i] : free_any ? free_idx : victim_r;
+      target_full[i] = (slot_hit[i] & slot_seven) != '0;
+      opens[i] = dlv_valid[i] && !hit_any[i];
+      needs_push[i] = target_full[i] || (opens[i] && !free_any);
+      victim_hit[i] = hit_any[i] && hit_idx[i] == victim_r;
     end
   end
 
-  // The delivery bus holds stale data while no stream is valid, so a hit
-  // counts only with a valid delivery. Otherwise an idle hit on a slot of
-  // seven pairs adds a stale eighth pair to a record flushed by the timer.
-  assign target_full = dlv_any && hit_any && slot_count_r[target] == PAIR_CNT_W'(ACK_PAIRS - 1);
-  assign dlv_push = dlv_any && (target_full || (!hit_any && !free_any));
-  assign dlv_take = dlv_any && (!dlv_push || out_push_ready);
-  assign install = dlv_take && !target_full;
-  assign o_dlv_ready = dlv_grant & {NUM_STREAMS{dlv_take}};
+  // Two deliveries of one source go to one slot together, and push a record
+  // when they bring it to eight pairs or open it on the victim. Deliveries of
+  // two sources are taken together unless both push, both open a slot, or one
+  // opens on the victim that the other hits. The stream that waits then comes
+  // first next time.
+  assign pair_six = (slot_hit[0] & slot_six) != '0;
+  assign pair_push = pair_six || target_full[0] || (opens[0] && !free_any);
+  assign conflict = both && !same_src && (
+      (needs_push[0] && needs_push[1])
+      || (opens[0] && opens[1])
+      || (opens[0] && !free_any && victim_hit[1])
+      || (opens[1] && !free_any && victim_hit[0]));
+  assign first = first_r ? 2'b10 : 2'b01;
 
-  // timer flush of another slot when the delivery does not need the queue
+  always_comb begin
+    for (int i = 0; i < NUM_STREAMS; i++) begin
+      if (both && same_src) begin
+        push_ok[i] = !pair_push || out_push_ready;
+      end else begin
+        push_ok[i] = (!needs_push[i] || out_push_ready) && (first[i] || !conflict);
+      end
+      dlv_take[i] = dlv_valid[i] && push_ok[i];
+    end
+  end
+
+  assign o_dlv_ready = dlv_take;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      first_r <= 1'b0;
+    end else if (conflict && dlv_take != '0) begin
+      first_r <= !first_r;
+    end
+  end
+
+  // timer flush of a slot no delivery uses, when no delivery needs the queue
   always_comb begin
     timer_any = 1'b0;
     timer_idx = '0;
     for (int s = SLOTS - 1; s >= 0; s--) begin
-      if (slot_expired[s] && !(dlv_any && target == SLOT_W'(s))) begin
+      if (slot_expired[s]
+          && !(dlv_valid[0] && target[0] == SLOT_W'(s))
+          && !(dlv_valid[1] && target[1] == SLOT_W'(s))) begin
         timer_any = 1'b1;
         timer_idx = SLOT_W'(s);
       end
     end
   end
 
-  assign timer_push = timer_any && !dlv_push && out_push_ready;
-  assign out_push   = (dlv_push && dlv_take) || timer_push;
-  assign flush_idx  = dlv_push ? target : timer_idx;
+  assign push_request = (dlv_valid[0] && needs_push[0]) || (dlv_valid[1] && needs_push[1])
+      || (both && same_src && pair_push);
+  assign timer_push = timer_any && !push_request && out_push_ready;
+  assign dlv_push[0] = dlv_take[0] && (both && same_src ? pair_push : needs_push[0]);
+  assign dlv_push[1] = dlv_take[1] && !(both && same_src) && needs_push[1];
+  assign out_push = dlv_push != '0 || timer_push;
+  assign flush_idx = dlv_push[1] ? target[1] : dlv_push[0] ? target[0] : timer_idx;
 
-  // flushed record; a full slot takes the new pair as its eighth. Pairs at
-  // and above the count are zero because a slot is cleared when it opens.
+  // flushed record; pairs at and above the count are zero because a slot is
+  // cleared when it opens
   always_comb begin
     out_push_data = '0;
     out_push_data.dst_nid = slot_nid_r[flush_idx];
@@ -156,9 +204,16 @@ module brg_e2e_coal
     for (int p = 0; p < ACK_PAIRS; p++) begin
       out_push_data.pairs[p] = slot_pairs_r[flush_idx][p];
     end
-    if (target_full) begin
+    if (dlv_push[1] && target_full[1]) begin
       out_push_data.count = 4'(ACK_PAIRS);
-      out_push_data.pairs[ACK_PAIRS-1] = new_pair;
+      out_push_data.pairs[ACK_PAIRS-1] = new_pair[1];
+    end else if (dlv_push[0] && target_full[0]) begin
+      out_push_data.count = 4'(ACK_PAIRS);
+      out_push_data.pairs[ACK_PAIRS-1] = new_pair[0];
+    end else if (dlv_push[0] && pair_six) begin
+      out_push_data.count = 4'(ACK_PAIRS);
+      out_push_data.pairs[ACK_PAIRS-2] = new_pair[0];
+      out_push_data.pairs[ACK_PAIRS-1] = new_pair[1];
     end
   end
 
@@ -171,11 +226,18 @@ module brg_e2e_coal
       if (timer_push) begin
         slot_valid_r[timer_idx] <= 1'b0;
       end
-      if (dlv_take) begin
-        slot_valid_r[target] <= !target_full;
-        if (!hit_any && !free_any) begin
-          victim_r <= (victim_r == SLOT_W'(SLOTS - 1)) ? '0 : victim_r + 1'b1;
+      // a pair of one source closes a six-pair slot and reopens a seven-pair one
+      if (dlv_take[0] && dlv_take[1] && same_src) begin
+        slot_valid_r[target[0]] <= !pair_six;
+      end else begin
+        for (int i = 0; i < NUM_STREAMS; i++) begin
+          if (dlv_take[i]) begin
+            slot_valid_r[target[i]] <= !target_full[i];
+          end
         end
+      end
+      if ((dlv_take[0] && opens[0] && !free_any) || (dlv_take[1] && opens[1] && !free_any)) begin
+        victim_r <= (victim_r == SLOT_W'(SLOTS - 1)) ? '0 : victim_r + 1'b1;
       end
     end
   end
@@ -186,16 +248,38 @@ module brg_e2e_coal
         slot_age_r[s] <= slot_age_r[s] + 1'b1;
       end
     end
-    if (install) begin
-      if (hit_any) begin
-        slot_count_r[target] <= slot_count_r[target] + 1'b1;
-        slot_pairs_r[target][slot_count_r[target][$clog2(ACK_PAIRS)-1:0]] <= new_pair;
-      end else begin
-        slot_nid_r[target] <= dlv.src_nid;
-        slot_count_r[target] <= PAIR_CNT_W'(1);
-        slot_pairs_r[target] <= '0;
-        slot_pairs_r[target][0] <= new_pair;
-        slot_age_r[target] <= '0;
+    if (dlv_take[0] && dlv_take[1] && same_src) begin
+      if (!hit_any[0]) begin
+        slot_nid_r[target[0]] <= dlv[0].src_nid;
+        slot_count_r[target[0]] <= PAIR_CNT_W'(2);
+        slot_pairs_r[target[0]] <= '0;
+        slot_pairs_r[target[0]][0] <= new_pair[0];
+        slot_pairs_r[target[0]][1] <= new_pair[1];
+        slot_age_r[target[0]] <= '0;
+      end else if (target_full[0]) begin
+        slot_count_r[target[0]] <= PAIR_CNT_W'(1);
+        slot_pairs_r[target[0]] <= '0;
+        slot_pairs_r[target[0]][0] <= new_pair[1];
+        slot_age_r[target[0]] <= '0;
+      end else if (!pair_six) begin
+        slot_count_r[target[0]] <= slot_count_r[target[0]] + PAIR_CNT_W'(2);
+        slot_pairs_r[target[0]][slot_count_r[target[0]][PAIR_IDX_W-1:0]] <= new_pair[0];
+        slot_pairs_r[target[0]][slot_count_r[target[0]][PAIR_IDX_W-1:0]+1'b1] <= new_pair[1];
+      end
+    end else begin
+      for (int i = 0; i < NUM_STREAMS; i++) begin
+        if (dlv_take[i] && !target_full[i]) begin
+          if (hit_any[i]) begin
+            slot_count_r[target[i]] <= slot_count_r[target[i]] + 1'b1;
+            slot_pairs_r[target[i]][slot_count_r[target[i]][PAIR_IDX_W-1:0]] <= new_pair[i];
+          end else begin
+            slot_nid_r[target[i]] <= dlv[i].src_nid;
+            slot_count_r[target[i]] <= PAIR_CNT_W'(1);
+            slot_pairs_r[target[i]] <= '0;
+            slot_pairs_r[target[i]][0] <= new_pair[i];
+            slot_age_r[target[i]] <= '0;
+          end
+        end
       end
     end
   end
@@ -256,8 +340,24 @@ module brg_e2e_coal
   assert property (@(posedge i_clk) disable iff (!i_rst_n) out_push |-> out_push_ready)
   else $error("brg_e2e_coal: record queue overflow");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(slot_hit))
-  else $error("brg_e2e_coal: one source in two slots");
+  for (genvar i = 0; i < NUM_STREAMS; i++) begin : g_stream_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(slot_hit[i]))
+    else $error("brg_e2e_coal: one source in two slots");
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dlv_ready[i] |-> i_dlv_valid[i])
+    else $error("brg_e2e_coal: delivery %0d taken while not valid", i);
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({dlv_push, timer_push}))
+  else $error("brg_e2e_coal: two records pushed in one cycle");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dlv_take[0] && dlv_take[1] && !same_src |-> target[0] != target[1])
+  else $error("brg_e2e_coal: two sources written to one slot");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      both && !conflict && (!push_request || out_push_ready) |-> dlv_take == '1)
+  else $error("brg_e2e_coal: delivery held without a conflict");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       o_ackrec_valid

@@ -155,6 +155,10 @@ module tb_e2e_check;
   int cov_idle_hit7;  // timer flush while the idle bus names a seven-pair source
   int cov_eighth_at_timer;  // eighth pair in the cycle the timer expires
   int cov_victim7;  // slot flush of a seven-pair record
+  int cov_dual;  // cycles with two deliveries taken
+  int cov_dual_full;  // record filled by two pairs of one source
+  int cov_dual_timer;  // timer flush in a cycle with two deliveries
+  int cov_dual_slot;  // slot flush in a cycle with two deliveries
   int bad_cause;
   int bad_count;
   int bad_pair;
@@ -336,6 +340,7 @@ module tb_e2e_check;
           void'(ackq[p].pop_front());
         end
       end
+      if (dual_check) dual_sample();
       if (coal_check) coal_sample();
       for (int s = 0; s < NUM_STREAMS; s++)
       if (dlv_ready[s] && dlv_valid[s]) void'(dlvq[s].pop_front());
@@ -390,6 +395,7 @@ module tb_e2e_check;
     quiet_start = -1;
     dlv_idle_mode = 0;
     coal_check = 1'b0;
+    dual_check = 1'b0;
   endtask
 
   task automatic clear_model();
@@ -422,6 +428,10 @@ module tb_e2e_check;
     cov_idle_hit7 = 0;
     cov_eighth_at_timer = 0;
     cov_victim7 = 0;
+    cov_dual = 0;
+    cov_dual_full = 0;
+    cov_dual_timer = 0;
+    cov_dual_slot = 0;
     bad_cause = 0;
     bad_count = 0;
     bad_pair = 0;
@@ -750,53 +760,64 @@ module tb_e2e_check;
   endfunction
 
   task automatic coal_sample();
-    bit d_any;
-    dlv_ack_t d;
+    dlv_ack_t d[$];
     bit d_used;
-    int n_dlv;
     pend_t exp[$];
+    pend_t left[$];
     ack_rec_t r;
     int src;
     int busy;
+    int opening;
     bit timer_due;
     bit slot_need;
     string got;
     string want;
-    n_dlv  = 0;
-    d_any  = 1'b0;
     d_used = 1'b0;
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      if (dlv_ready[s] && dlv_valid[s]) begin
-        d = dlv[s];
-        d_any = 1'b1;
-        n_dlv++;
-      end
+      if (dlv_ready[s] && dlv_valid[s]) d.push_back(dlv[s]);
     end
-    if (n_dlv > 1) fail("two deliveries taken in one cycle");
+    if (d.size() > 1) cov_dual++;
     if (u_dut.u_coal.out_push) begin
       r   = u_dut.u_coal.out_push_data;
       src = int'(r.dst_nid);
       exp.delete();
       if (pend.exists(src)) exp = pend[src];
-      if (d_any && int'(d.src_nid) == src) begin
-        exp.push_back('{d: d, cycle: cycle});
-        d_used = 1'b1;
+      // pairs of the flushed source taken now join it up to eight, stream 0 first
+      foreach (d[i]) begin
+        if (int'(d[i].src_nid) == src) begin
+          if (exp.size() < ACK_PAIRS) begin
+            exp.push_back('{d: d[i], cycle: cycle});
+            d_used = 1'b1;
+          end else begin
+            left.push_back('{d: d[i], cycle: cycle});
+          end
+        end
       end
       busy = 0;
       foreach (pend[k]) if (pend[k].size() > 0) busy++;
+      opening = 0;
+      foreach (d[i]) begin
+        bit seen;
+        seen = 1'b0;
+        for (int j = 0; j < i; j++) if (d[j].src_nid == d[i].src_nid) seen = 1'b1;
+        if (!seen && int'(d[i].src_nid) != src && pend_size(int'(d[i].src_nid)) == 0) opening++;
+      end
       timer_due = exp.size() > 0 && cycle - exp[0].cycle >= longint'(cfg.ack_timer);
-      slot_need = d_any && !d_used && pend_size(int'(d.src_nid)) == 0 && busy == COAL_SLOTS;
+      slot_need = !d_used && opening > 0 && busy + opening > COAL_SLOTS;
       // cause of the flush
       if (exp.size() == ACK_PAIRS && d_used) begin
         cov_full++;
         if (timer_due) cov_eighth_at_timer++;
+        if (d.size() > 1 && d[0].src_nid == d[1].src_nid) cov_dual_full++;
       end else if (exp.size() > 0 && exp.size() < ACK_PAIRS && !d_used && slot_need) begin
         cov_slot++;
         if (exp.size() == ACK_PAIRS - 1) cov_victim7++;
+        if (d.size() > 1) cov_dual_slot++;
       end else if (exp.size() > 0 && exp.size() < ACK_PAIRS && !d_used && timer_due) begin
         cov_timer++;
-        if (!d_any && (dlv_valid == '0) && pend_size(int'(dlv[0].src_nid)) == ACK_PAIRS - 1)
+        if (d.size() == 0 && (dlv_valid == '0) && pend_size(int'(dlv[0].src_nid)) == ACK_PAIRS - 1)
           cov_idle_hit7++;
+        if (d.size() > 1) cov_dual_timer++;
       end else begin
         bad_cause++;
         fail($sformatf(
@@ -851,14 +872,16 @@ module tb_e2e_check;
         fail($sformatf("record for %0d holds pair %s twice", src, pair_str(r.pairs[i])));
       end
       if (pend.exists(src)) pend.delete(src);
+      foreach (left[i]) pend[src].push_back(left[i]);
       coal_acked += exp.size();
       coal_out.push_back(r);
     end
-    if (d_any) begin
+    foreach (d[i]) begin
       coal_dlvs++;
-      recent.push_back(d);
+      recent.push_back(d[i]);
       if (recent.size() > 32) void'(recent.pop_front());
-      if (!d_used) pend[int'(d.src_nid)].push_back('{d: d, cycle: cycle});
+      if (!(d_used && int'(d[i].src_nid) == src))
+        pend[int'(d[i].src_nid)].push_back('{d: d[i], cycle: cycle});
     end
   endtask
 
@@ -1000,6 +1023,7 @@ module tb_e2e_check;
   end
 
   `include "tests_cov.svh"
+  `include "tests_coal_dual.svh"
 
   task automatic run_test(string test, int unsigned seed);
     void'($urandom(seed));
@@ -1021,6 +1045,7 @@ module tb_e2e_check;
       "e2e_coal_race": coal_race();
       "e2e_ack_events_off": ack_events_off();
       "e2e_id_exhaust": id_exhaust();
+      "e2e_coal_dual": coal_dual();
       default: fail($sformatf("unknown test %s", test));
     endcase
   endtask
