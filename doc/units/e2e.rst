@@ -4,8 +4,8 @@ brg_e2e: end-to-end tracking
 brg_e2e hands out packet IDs at dispatch, tracks every packet until its ack
 comes back or it times out, and builds the ack records for packets delivered
 to the local host. On the sender side it takes one allocation, one ack and one
-scan step in every cycle. On the receiver side it takes one delivery per cycle
-and coalesces acks per source NID.
+scan step in every cycle. On the receiver side it takes one delivery per
+stream in every cycle and coalesces acks per source NID.
 
 The file list is ``rtl/e2e/e2e.f``.
 
@@ -193,22 +193,49 @@ scanner's queue fills, so no event is lost.
 Ack coalescing
 --------------
 
-Deliveries from brg_eject are taken one per cycle, round-robin over the two
-streams. Each of the eight slots holds one source NID, up to seven pairs and an
-age counter. A delivery goes to the slot of its source, else to a free slot,
-else to the victim slot (a rotating pointer), whose record is flushed in the
-same cycle. A slot is flushed:
+Each of the eight slots holds one source NID, up to seven pairs and an age
+counter. The deliveries of both streams are looked up in the same cycle, each
+comparing its source NID with all eight slots. A delivery goes to the slot of
+its source, else to a free slot, else to the victim slot (a rotating pointer),
+whose record is flushed in the same cycle. A slot is flushed:
 
 - by count: the eighth pair goes out with the record in the cycle it arrives,
 - by timer: ACK_TIMER cycles after its first pair (a slot that a delivery
   uses in that cycle waits one cycle),
 - by slot: when it is the victim.
 
+Both deliveries of a cycle are normally taken. Two deliveries from one source
+go to its slot together, the pair of stream 0 first. A slot of six pairs is
+then flushed with eight. A slot of seven is flushed with the pair of stream 0
+as its eighth, and the pair of stream 1 opens it again. Deliveries from two
+sources go to their two slots, one pair each.
+
+The record queue takes one record per cycle and a cycle opens at most one
+slot, so one of two deliveries from different sources waits in the cases
+below. The stream that waited comes first in the next such case.
+
+=============================================  ================================
+Case                                           Delivery taken
+=============================================  ================================
+both would flush a record (by count or slot)   the first stream's
+both open a slot                               the first stream's
+one opens on the victim that the other hits    the first stream's
+the record queue is full                       any that flushes nothing
+=============================================  ================================
+
+Under one-beat traffic these cases are rare. A slot opens only for a source
+that holds none, and two sources that fill their records in the same cycle
+are one cycle apart after the first wait. ``e2e_coal_dual`` measures the
+rate: 64 deliveries per stream from one source are taken in 64 cycles, and
+from two sources in 65 cycles
+(``make build/sim/unit/e2e/e2e_coal_dual.1.result``).
+
 A slot is cleared when it opens, so the pairs of a record at and above its
-count are zero. The delivery bus keeps its last value while no stream is valid,
-so a slot match counts only in a cycle with a valid delivery. Without this, a
-timer flush of a seven-pair slot in an idle cycle whose stale bus named that
-source was sent as a record of eight, its last pair a repeat.
+count are zero. The delivery bus keeps its last value while a stream is idle,
+so a slot match counts only with a valid delivery on that stream. Without
+this, a timer flush of a seven-pair slot in an idle cycle whose stale bus
+named that source was sent as a record of eight, its last pair a repeat. A
+timer flush waits while either delivery needs the record queue.
 
 Flushed records go into a two-entry queue. A record is loaded into the output
 stage only while ``i_ack_port_valid`` is high and takes the port of that cycle,
@@ -231,9 +258,9 @@ Decisions
   reads unwritten RAM, whose generation decides liveness.
 - Liveness is a generation check, not a live bit (see Tracker tables and
   Timing).
-- One delivery per cycle: two-flit packets on both streams give at most one
-  delivery per cycle. Header-only packets on both streams are held back by
-  ``o_dlv_ready``.
+- One delivery per stream and cycle. Pushing two records in one cycle was
+  not done, because a cycle in which two slots fill needs it only until the
+  two sources fall a cycle apart.
 
 Timing
 ------
@@ -445,13 +472,30 @@ e2e_coal_race          stale data on the idle delivery bus; deliveries as a
                        victim), then random bursts over twelve sources
                        with short timers and backpressure; every record
                        checked at its flush against the pairs pending
+e2e_coal_dual          both streams every cycle: one source (pairs on
+                       slots of six and seven), two sources filling in one
+                       cycle, timer flushes and slot replacement beside two
+                       deliveries, random traffic over 2 to 12 sources;
+                       every pair acked once for its source, in order per
+                       stream
 =====================  ===================================================
 
 In ``e2e_coal_race`` the cycle of each flush is taken from the push strobe of
 the record queue. The record pushed then must hold, in delivery order, exactly
-the pairs of its source delivered up to and including that cycle and not yet
-flushed, with zero above the count and no pair twice. A record of fewer than
+the pairs of its source delivered before that cycle and not yet flushed,
+followed by those taken in that cycle up to eight, stream 0 first, with zero
+above the count and no pair twice. A record of fewer than
 eight pairs must be due to the timer (its first pair at least ACK_TIMER
 cycles old) or to slot need (a new source while eight are held). The records
 at the ports must equal the pushed ones in order, and every delivered pair is
 acked once. The test fails if any of the races above is not reached.
+
+``e2e_coal_dual`` runs the same flush check and a second one at the ports
+that does not depend on when records are flushed. Every pair taken from a
+stream must appear in exactly one record for its source NID, and the pairs of
+one stream and source must appear in the order they were taken. The test
+fails if one of these is not reached: a record filled by two pairs of one
+source, two pairs on a slot of seven, two sources at seven pairs delivering
+in one cycle, and a timer flush and a slot flush in a cycle with two
+deliveries. It also fails if the bursts of one source take more than 64
+cycles for 64 pairs per stream, or those of two sources more than 72.

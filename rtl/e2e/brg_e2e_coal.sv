@@ -126,15 +126,13 @@ module brg_e2e_coal
       hit_any[i] = slot_hit[i] != '0;
       hit_idx[i] = '0;
       for (int s = 0; s < SLOTS; s++) begin
-        if (slot_hit[i][s]) begin
-          hit_idx[i] = SLOT_W'(s);
-        end
+        hit_idx[i] = hit_idx[i] | (slot_hit[i][s] ? SLOT_W'(s) : '0);
       end
       target[i] = hit_any[i] ? hit_idx[i] : free_any ? free_idx : victim_r;
       target_full[i] = (slot_hit[i] & slot_seven) != '0;
       opens[i] = dlv_valid[i] && !hit_any[i];
       needs_push[i] = target_full[i] || (opens[i] && !free_any);
-      victim_hit[i] = hit_any[i] && hit_idx[i] == victim_r;
+      victim_hit[i] = slot_hit[i][victim_r];
     end
   end
 
