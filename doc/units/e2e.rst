@@ -286,14 +286,17 @@ paths failed by up to 191 ps, with 9 cells between ``i_id_take`` and the read
 enable of the recycled queue's macros. The take now only shifts the offer
 queue and is registered before it counts a fresh ID (see Allocation).
 
-``make synth UNIT=brg_e2e`` gives 24,799 cells, 30,631 um2 and 100
-fakeregfile_128x64 macros. The worst slack after fanout repair is 169 ps, on
-the path from ``i_dlv_valid`` through the coalescing slot choice to
-``o_dlv_ready``. The worst path ending at a register runs from the same input
-to the record queue and has 201 ps. On the same netlist after fanout repair,
-read with ``report_checks -from i_id_take``, the worst path from
-``i_id_take`` ends at the offered ID register, 6 cells and 243 ps after the
-input, fanout buffers included.
+``make synth UNIT=brg_e2e`` gives 33,552 cells, 31,615 um2 and 100
+fakeregfile_128x64 macros with the coalescer taking two deliveries per cycle.
+The worst slack after fanout repair is 317 ps, on the path from the source
+NID of ``i_dlv`` through the two slot lookups and the choice of the taken
+deliveries to ``o_dlv_ready``. The worst path in the coalescer that ends at
+a register runs from the same input to the slot valid bits and has 456 ps.
+Before that change, with one delivery per cycle, the design had 24,799 cells
+and 169 ps on the same input to output path. On that earlier netlist after
+fanout repair, read with ``report_checks -from i_id_take``, the worst path
+from ``i_id_take`` ends at the offered ID register, 6 cells and 243 ps after
+the input, fanout buffers included. That reading was not repeated.
 
 Murphi models
 -------------
