@@ -139,12 +139,19 @@ Weaknesses
 - The specification gives no time bound for HANDOFF_DONE; the top-level
   testbench waits up to 10,000 cycles for an expected matching event.
 - The ejection idle assertion exempts a last beat held for want of room in
-  the delivery record queue. brg_e2e takes one delivery per cycle for both
-  streams together, so one-beat packets on both streams leave at one packet
-  per cycle in all, about half a beat per cycle on each stream, against the
-  ejection stream target. The unit tests, whose host model takes each
-  stream's records in every cycle, measure one beat per cycle on each stream
-  (brg_eject: host ejection, Verification).
+  the delivery record queue, and a stall at link pace on the port at the head
+  of the packet order. The second exemption is matched by port, so a stall of
+  a later packet of the same port is exempt as well. The ack coalescer takes
+  a delivery from each stream per cycle, but makes the second one wait a cycle
+  when both would push a record, both need a new slot, or one would take the
+  slot the other uses (brg_e2e: end-to-end tracking, Coalescing). The top
+  rate tests saw no such wait with one-beat packets.
+- A packet that an ejection engine starts before its tail keeps the stream
+  until its tail, so a complete packet of another port behind it waits while
+  the started one waits for its next flit. In an earlier integration, top
+  ``eject_acks`` at seed 2 showed three idle cycles of this kind after the
+  backlogs had drained. It passes on the current design, which does not
+  remove the cause.
 - The late result select of the ejection engines lengthens the path from the
   ingress queue heads to the ejection read request. The block keeps 201 ps
   of slack with its port budgets, but the whole path across both units is
@@ -219,69 +226,33 @@ Weaknesses
   target's five minutes at a load average of about 22, where it took 559
   seconds on its own.
 - Mutants (``make mutants``, deliberate one-line test bugs in
-  ``dv/mutants/mutants.tsv``): rows 16, 18, 43 and 68 survive and are
-  listed with the reasons for their equivalence in
-  ``dv/mutants/equivalent.tsv``. Rows 16, 43 and 68 were proved by Yosys in
-  the last run of the matching rows (``dv/mutants/run.py rtl/match/``). Row 43
-  ran out of its 900 seconds in one earlier run on a loaded machine, because
-  the wider operation record of the tag ignore masks lengthens the proof of
-  brg_mctl. Rows 69 and 71 survive as known survivors (reasons in
-  ``dv/mutants/known_survivors.tsv``). Row 69 changes a register of the
-  unexpected walker only in cycles in which nothing reads it, which the
-  name-matched proof cannot show. Row 71 widens a compare that is true in
-  every cycle of the init sweep at the full size, and its proof on brg_munexp
-  did not finish in 900 seconds. Rows 61 to 72 were drawn with the script
-  from the four matching files that carry most of the mask logic; none of
-  them fell on a line added for masks. Row 42 survives and is waived without a
-  proof (reason in ``dv/mutants/waivers.tsv``), because the flow table it
-  touches is a separate unit whose read data it changes. Rows 73 to 80 were
-  drawn with the script from the host injection dispatch and queue files, and
-  rows 81 to 85 were written by hand for the head flags, the next-head view,
-  the pin table and the behind rule of dispatch. In
-  ``python3 dv/mutants/run.py rtl/host_tx/`` rows 77, 78, 79, 80 and 84
-  survive and have neither a test that kills them nor a proof. They are
-  listed in ``dv/mutants/known_survivors.tsv``. Rows 77 to 79
-  set reset values of the flow update register, whose valid bit is reset.
-  Row 80 inverts the port compare of the other engine's hold in the S2 port
-  check, which S3 checks again, so only the rate falls. Row 84 stops the pin
-  table from counting further sends of a flow, which only weakens the
-  prediction. Every other row of that run is killed, except row 42, which is
-  waived. Row 95 (the load
-  enable of the ack record queue's write register) survives the ack record
-  queue tests and is waived without a proof, because the Yosys equivalence of
-  brg_ingress_ack did not finish in 900 seconds. Every other row is
-  killed. Rows 95 to 98 were drawn with the script for the ack record queue
-  and run with ``dv/mutants/run.py`` on their own, with rows 17, 30, 48 and
-  60, which moved with their lines. Rows 34 to 41 and 44 to 60 were written by hand for logic added
-  after the rows were drawn with the script, so they test what their writers
-  chose to test. Row 58 was removed with the dispatch logic it pointed at.
-  Rows 86 to 94 were drawn with the script from the flow table and the
-  tracker after their writes were registered. Rows 86, 87, 89 and 92 survive
-  and have neither a test that kills them nor a proof, and are listed in
-  ``dv/mutants/known_survivors.tsv``: 86 and 92 set a stage valid in reset,
-  which only the init sweep sees, 87 widens a slice beyond the flow index,
-  which the simulator reads as zero and the equivalence frontend rejects, and
-  89 clears the frozen bit that a timeout also sets.
+  ``dv/mutants/mutants.tsv``). Rows 16, 18, 43, 68, 102 and 104 survive and
+  are proved equivalent to the design by Yosys in every mutant run (reasons in
+  ``dv/mutants/equivalent.tsv``). The proof of row 43 ran out of its 900
+  seconds once on a loaded machine, because the wider operation record of the
+  tag ignore masks lengthens the proof of brg_mctl. Rows 42 and 95 are waived
+  without a proof (``dv/mutants/waivers.tsv``). Rows 69, 71, 77 to 80, 84,
+  86, 87, 89, 92, 108 and 119 survive with neither a test that kills them nor
+  a finished proof, and are listed with their reasons in
+  ``dv/mutants/known_survivors.tsv``. Rows 77 to 79, 86 and 92 set the reset
+  value of a register whose valid bit is reset or whose effect only the init
+  sweep sees, rows 69, 71, 87, 89 and 119 change a value in cycles or cases in
+  which it cannot differ but their Yosys proofs did not finish or do not apply,
+  row 108 changes ``o_tlast`` only while ``o_tvalid`` is low, and rows 80 and 84
+  only lower the dispatch rate by less than the rate tests resolve.
+- Of the rows added with the tag ignore masks and the rate work, rows 61 to
+  72, 73 to 80, 86 to 94, 95 to 98, 99 to 110 and 117 to 119 were drawn with
+  the script from the changed files of the matching engine, dispatch, flow
+  table and tracker, ack record queue, ejection engine and coalescer. The
+  script draws from whole files, so few of them fell on new lines. Rows 81 to
+  85 (dispatch) and 111 to 116 (the mask lines of the matching engine) were
+  written by hand for the new logic, as were rows 34 to 41 and 44 to 60
+  before them, so they test what their writers chose to test. Row 58 was
+  removed with the dispatch logic it pointed at.
 
 Failing tests
 -------------
 
-- The ejection stream does not take a beat in every cycle in which a packet
-  for it waits when the packets are one beat long (Ejection stream rate in
-  the verification document). Each stream then takes a beat about every other
-  cycle (0.49 to 0.55 beats per cycle) in top ``eject_drain_one_port``,
-  ``eject_drain_one_all``, ``eject_drain_pending`` and ``eject_stream_one``,
-  from one port or from four. In the drain tests the two streams together
-  start exactly one packet per cycle. In every idle cycle of
-  ``eject_drain_one_port`` the stream held a last beat because its delivery
-  record queue was full: brg_e2e takes one delivery per cycle for both
-  streams together. Two-beat packets drain at one beat per cycle, also with
-  ack flits arriving on every port (``eject_drain_two_port``,
-  ``eject_drain_two_all``, ``eject_acks``).
-- In top ``eject_acks`` at seed 2, after both backlogs had drained at one beat
-  per cycle, with B still sending, stream 1 of A was idle for three
-  cycles while a two-beat response of B, whose last flit had reached port 1
-  ten cycles before, waited. Seeds 1 and 3 pass. A trace shows the engine of
-  that stream inside a response of port 2 that it had started before its
-  tail and whose next flit had not yet arrived. A packet cut through keeps its stream until its tail, so the
-  complete response of port 1 waited behind it.
+- ``unit/match mask_overflow`` and ``top mask_overflow`` miss the match rate
+  with the ANY_TAG bank overflowed (Missed targets). Both are listed in
+  ``dv/known_failing.txt``.

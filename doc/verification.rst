@@ -881,43 +881,37 @@ eject_acks             A holds its streams low while B sends two-beat packets
                        and every payload must match.
 =====================  ======================================================
 
-The figures below were measured by ``make build/sim/top/<test>.<seed>.result``
-on the design with the ingress ack record queue and the ejection request
-choice that reads a queue of messages at one packet per cycle. A drain figure
-is the beats per cycle of the drain window of stream 0 and stream 1. The
-streaming tests give the beats per cycle each stream took in the window,
-which has no target, because A offers less than the two streams can take
-(one-beat packets) or exactly what they take (two-beat packets). Misses are
-counted over the whole run.
+The figures below are from one run of ``.ci/run`` on a clean clone of the
+design with the ingress ack record queue, the ejection request choice that
+reads a queue of messages at one packet per cycle, and the ack coalescer that
+takes a delivery from each stream per cycle. A drain figure is the beats per
+cycle of the drain window of stream 0 and stream 1. The streaming tests give
+the beats per cycle each stream took in the window, which has no target,
+because A offers less than the two streams can take (one-beat packets) or
+exactly what they take (two-beat packets). Misses are counted over the whole
+run.
 
 =====================  ====  ================  ======  ======
 Test                   Seed  Figure            Misses  Result
 =====================  ====  ================  ======  ======
-eject_drain_one_port   1     0.5467, 0.5075    134     fail
-eject_drain_one_all    1     0.5350, 0.5018    556     fail
+eject_drain_one_port   1     1.0000, 1.0000    0       pass
+eject_drain_one_all    1     1.0000, 1.0000    0       pass
 eject_drain_two_port   1     1.0000, 1.0000    0       pass
-eject_drain_two_all    1     1.0000, 1.0000    0       pass
-eject_drain_pending    1     0.5032, 0.5042    469     fail
-eject_stream_one       1     0.4896, 0.5099    6,223   fail
-eject_stream_two       1     0.9884, 0.9960    0       pass
-eject_stream_two       2     0.9966, 0.9931    0       pass
-eject_acks             1     1.0000, 1.0000    0       pass
-eject_acks             2     1.0000, 1.0000    3       fail
 eject_drain_two_port   2     1.0000, 1.0000    0       pass
+eject_drain_two_all    1     1.0000, 1.0000    0       pass
+eject_drain_pending    1     1.0000, 1.0000    0       pass
+eject_stream_one       1     0.4994, 0.5001    0       pass
+eject_stream_two       1     0.9719, 1.0000    0       pass
+eject_stream_two       2     0.9993, 0.9786    0       pass
+eject_acks             1     1.0000, 1.0000    0       pass
+eject_acks             2     1.0000, 1.0000    0       pass
 =====================  ====  ================  ======  ======
 
-With one-beat packets each stream takes a beat in about every other cycle,
-from one port or from four, and with or without slow matching beside it.
-The two streams together start exactly one packet per cycle (600 in 600
-cycles in ``eject_drain_one_all``), and their idle cycles alternate. In
-``eject_drain_pending`` 69 of the 96 slow messages were still undelivered
-when both backlogs had drained. In ``eject_acks`` 240 cycles of the drain
-window brought an ack flit on every port, every ack was applied once, and
-ID_STATUS read 2,896 before the release and 4,096 at rest. At seed 2 both
-drain windows were full, but afterwards, with B still sending, stream 1 of A
-was idle for three cycles while a complete two-beat response waited.
-``eject_drain_two_all`` and ``eject_acks`` at seed 3 and ``eject_stream_two``
-at seed 3 also passed, and are not in the test list.
+Before the coalescer took two deliveries per cycle, each stream took a beat
+in about every other cycle with one-beat packets (0.49 to 0.55 beats per
+cycle in the four one-beat tests), because brg_e2e took one delivery record
+per cycle for both streams, and ``eject_acks`` at seed 2 showed three idle
+cycles while a started response waited for its next flit (Known issues).
 
 On the design of release 1.0 with the 256-bit receive command, before those
 two changes, the drain tests gave the same one-beat figures,
@@ -956,7 +950,7 @@ the induction proof. Reset is applied in the first cycle and RAM contents and
 unreset registers start from any value.
 
 ``make -j2 formal`` runs the proofs two at a time, each with a time limit of
-300 seconds (``FORMAL_TIMEOUT``), and prints one line per proof with its name,
+600 seconds (``FORMAL_TIMEOUT``), and prints one line per proof with its name,
 engine, depth (or ``unbounded``), result and seconds. It fails unless every
 proof reports PASS. A proof without a folder is reported MISSING, and a
 counterexample, an error or the time limit fails it as well. The work folders
@@ -1293,16 +1287,18 @@ points not hit per file.
 =============  ==========  ======  ======  ======
 Measure        Hit         Total   Figure  Target
 =============  ==========  ======  ======  ======
-line points    1,830       1,830   100%    90%
-branch points  1,192       1,192   100%    90%
-cover points   56          56      all     all
+line points    2,025       2,025   100%    90%
+branch points  1,301       1,302   99.9%   90%
+cover points   98          98      all     all
 =============  ==========  ======  ======  ======
 
-All 191 test runs of the two lists wrote their data, and all but the one
-known failure passed. The hand-off reason and receive command mask points of
-the top bind file were added later and are not in these figures. A line point
-is a source line of a block that Verilator counts. Five points on the four
-lines listed below are excluded.
+The figures are from one run of ``.ci/run`` on a clean clone. Of the 268 test
+runs of the two lists, 266 passed and wrote their data, and the two known
+failures (``mask_overflow`` of the matching unit and of the top) wrote none.
+A line point is a source line of a block that Verilator counts. Three points
+are excluded, on the lines listed below. The one branch point not hit is the
+``if`` on line 58 of ``brg_eject_engine.sv``, in the round-robin pick
+function, which the report names without telling which arm was missed.
 
 The tests below were written for points that the other tests missed. Their
 expected values come from the unit documents and the testbench models.
@@ -1343,9 +1339,6 @@ brg_host_tx_front    The padding after an early tlast never waits for a slot,
                      because the whole packet's space is reserved when its
                      first beat is admitted. The assertion that a reserved
                      flit always has a free slot held in every test.
-brg_eject_engine     The starvation counter of the idle-stream assertion
-                     (simulation only) saturates only in a cycle where that
-                     assertion fails.
 brg_mctl_purge       The default arm of the state case. The case lists all 13
                      states, and the state register is reset and only takes
                      enum values.

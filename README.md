@@ -8,14 +8,14 @@ packets with coalesced acks and timeouts, and an MPI tag-matching engine with
 8,192 posted receives and 8,192 unexpected headers. It is designed for one
 575 MHz clock.
 
-This is release 1.0 of the RTL. Its VERSION register reads 0x00010000, given
-as `BRG_VERSION_VALUE` in the register header. Every unit is instantiated in
-`brg_top` and has its own unit tests, and the two-instance top-level testbench
-carries traffic end to end through a fabric model with sixteen remote nodes,
-with acks back to the sender. The full design meets 575 MHz after synthesis,
-and its netlist passes the gate-level check. No data corruption or hang is
-known. The open points, among them the layout and a dispatch rate below full
-host rate with ordered packets, are under Known issues.
+This is version 1.1 of the RTL, which adds tag ignore masks to the matching
+engine. Its VERSION register reads 0x00010001, given as `BRG_VERSION_VALUE`
+in the register header. It is not a release: a release needs every unit to
+pass `make pnr`, and only brg_adapt does (Known issues). Every unit is
+instantiated in `brg_top` and has its own unit tests, and the two-instance
+top-level testbench carries traffic end to end through a fabric model with
+sixteen remote nodes, with acks back to the sender. No data corruption or
+hang is known. The open points are under Known issues.
 
 ## Block diagram
 
@@ -68,6 +68,10 @@ they are messages, and ejected to the host stream of their source.
 - MPI tag matching over 256 contexts with exact and wildcard posts, cancel,
   context enable and disable with purge, hand-off to software at a chain of 16
   or a full store, and resume.
+- Tag ignore masks on posted receives: a 32-bit mask per post over the tag,
+  on the 256-bit receive command, with oldest-eligible matching in both
+  directions and an age-list walk of at most 16 headers for masked
+  ANY_SOURCE posts.
 - AXI4-Lite registers with per-port and per-context counters, error logging,
   an event stream and a level interrupt.
 
@@ -84,10 +88,16 @@ stated).
 | matching engine share at chains of 16 | 29 of the 36 cycles | 19 from the handshake, 23 from the offer | `make test` (unit/match latency_long, unit/match_smoke latency) |
 | match rate over 64 contexts, chains of at most 2 | one decision per 4 cycles | one per 4.0 cycles | `make test` (unit/match match_rate) |
 | dispatch, two-flit packets at full host rate | one packet per cycle | 6,000 packets in 6,000 cycles | `make test` (top dispatch_rate) |
+| ordered dispatch at full host rate, unit rate tests | 996 of 1,000 packets | 996 to 999 over the five seeded tests | `make test` (unit/host_tx throughput_ordered, throughput_ordered_ack4, throughput_ordered_ack16) |
+| match rate with masked posts and masked ANY_SOURCE posts over age lists of at most 2 | one decision per 4 cycles | one per 4.0 cycles | `make test` (unit/match mask_rate, top mask_rate) |
+| match rate with the ANY_TAG bank overflowed by masked posts | one decision per 4 cycles | 0.2493 per cycle in the unit, 0.248 at the top (missed) | `make test` (unit/match mask_overflow, top mask_overflow) |
+| matched ejection latency with masked ANY_SOURCE posts, chains and age lists of 2 | 16 cycles | 16 | `make test` (top mask_lat) |
 | matched ejection latency, fabric flit to host header beat, chains of at most 2 | 16 cycles | 16 | `make test` (top lat_match_short) |
 | matched ejection latency at chains of 16 | 36 cycles | 30 | `make test` (top lat_match_long) |
-| adaptive injection, uniform destinations, one port's credit return at a quarter | 95% of 588.8 Gb/s | 99.8% (ports 30.6, 8.5, 30.5 and 30.5% of flits, port 1 slow) | `make test` (top adaptive) |
-| ejection efficiency, all traffic of both host streams to one node | none | 96.2% | `make test` (top eject_rate) |
+| adaptive injection, uniform destinations, one port's credit return at a quarter | 95% of 588.8 Gb/s | 100.0%, 40,011 flits delivered against 40,000 offered (ports 30.4, 8.5, 30.4 and 30.7% of flits, port 1 slow) | `make test` (top adaptive) |
+| ejection efficiency, all traffic of both host streams to one node | none | 97.2% | `make test` (top eject_rate) |
+| ejection stream, backlog of one-beat packets from one port and from four, and with slow matches pending | a beat in every cycle with a complete packet waiting | 1.0000 beats per cycle on each stream, no idle cycle | `make test` (top eject_drain_one_port, eject_drain_one_all, eject_drain_pending) |
+| ejection stream, two-beat packets, and with ack flits on every port | a beat in every cycle with a complete packet waiting | 1.0000 beats per cycle on each stream, no idle cycle | `make test` (top eject_drain_two_port, eject_drain_two_all, eject_acks) |
 | line coverage of the RTL (source lines of procedural blocks) | 90% | 100% of 1,852 | `make coverage` |
 | branch coverage of the RTL | 90% | 100% of 1,202, with 5 line and branch points excluded with reasons | `make coverage` |
 | cover points of the test plan | all hit | 56 of 56 | `make coverage` |
