@@ -658,6 +658,40 @@ Timing sections of the unit documents describe how each was cut.
      - 675
      - -20
 
+Units changed in version 1.1
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The units changed by the tag ignore masks, the ordered dispatch, the ejection
+choice, the ingress ack record queue, the coalescer and the registered table
+writes were each synthesized alone with ``make synth UNIT=<unit>`` on their
+own RTL before integration. A unit synthesized alone is mapped flat, and its
+port budgets stand for its neighbors, so a path that crosses units is timed
+only in the full design. The full-design run on the integrated RTL of
+version 1.1 had not finished when these figures were written.
+
+================  =========  ===============  ================================
+Unit              Cells      Slack after      Worst path after repair
+                             repair (ps)
+================  =========  ===============  ================================
+brg_match         131,643    327              stage 2 record to the write data
+                                              of a posted bin macro
+brg_host_tx       122,182    305              engine remaining count to the
+                                              flit buffer read row register
+brg_eject         78,697     201              ``i_q_meta`` to ``o_rd_vc``
+brg_ingress       79,524     655              ``i_ej_rd_vc`` to the buffer's
+                                              head register
+brg_e2e           33,552     317              ``i_dlv`` source NID to
+                                              ``o_dlv_ready``
+brg_ord_tbl       11,126     719              flag word register to the
+                                              stage 2 write data
+================  =========  ===============  ================================
+
+The ejection engines now select between two request choices late, on the
+result valid bit of a message that has just reached its queue head. Their
+own slack is 201 ps against the port budgets, but the path from an ingress
+queue head through that select to the read request has not been timed as one
+path.
+
 What was run and what was not
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -98,13 +98,13 @@ stated).
 | ejection efficiency, all traffic of both host streams to one node | none | 97.2% | `make test` (top eject_rate) |
 | ejection stream, backlog of one-beat packets from one port and from four, and with slow matches pending | a beat in every cycle with a complete packet waiting | 1.0000 beats per cycle on each stream, no idle cycle | `make test` (top eject_drain_one_port, eject_drain_one_all, eject_drain_pending) |
 | ejection stream, two-beat packets, and with ack flits on every port | a beat in every cycle with a complete packet waiting | 1.0000 beats per cycle on each stream, no idle cycle | `make test` (top eject_drain_two_port, eject_drain_two_all, eject_acks) |
-| line coverage of the RTL (source lines of procedural blocks) | 90% | 100% of 1,852 | `make coverage` |
-| branch coverage of the RTL | 90% | 100% of 1,202, with 5 line and branch points excluded with reasons | `make coverage` |
-| cover points of the test plan | all hit | 56 of 56 | `make coverage` |
-| mutants, deliberate one-line test bugs | every row killed, at most two waived | 53 rows: 49 killed, 3 proved equivalent, 1 waived | `make mutants` |
-| worst setup slack of the full design at 575 MHz, slow corner, after synthesis | 0 ps or more | 19 ps, no failing endpoint | `make synth` |
-| layout, routed, no DRC violation, setup and hold met at both corners | each unit | brg_adapt passes; brg_csr misses fast-corner hold by 20 ps; brg_ord_tbl meets setup after global routing but its detailed routing ran out of memory; the others not laid out (missed) | `make pnr UNIT=<unit>` |
-| gate-level check of the synthesized top | passes | `smoke` and `data_random` pass on the netlist against an RTL peer; from X every control output is known from reset through 6,000 idle cycles | `make gate` |
+| line coverage of the RTL (source lines of procedural blocks) | 90% | 100% of 2,025 | `make coverage` |
+| branch coverage of the RTL | 90% | 99.9%, 1,301 of 1,302, with 3 points excluded with reasons | `make coverage` |
+| cover points of the test plan | all hit | 98 of 98 | `make coverage` |
+| mutants, deliberate one-line test bugs | every row killed, at most two waived | 112 rows: 91 killed, 6 proved equivalent, 2 waived, 13 known survivors without a killing test or proof (missed) | `make mutants` |
+| worst setup slack of the full design at 575 MHz, slow corner, after synthesis | 0 ps or more | not measured on version 1.1, whose full-design run did not finish in time; 19 ps on release 1.0; each changed unit synthesized alone keeps positive slack (synthesis document) | `make synth` |
+| layout, routed, no DRC violation, setup and hold met at both corners | each unit | brg_adapt passes; brg_csr misses fast-corner hold by 20 ps; brg_ord_tbl meets setup after global routing (112 ps, estimated parasitics) but its detailed routing ran out of memory; the others not laid out (missed) | `make pnr UNIT=<unit>` |
+| gate-level check of the synthesized top | passes | not run on version 1.1; on the netlist of release 1.0, `smoke` and `data_random` passed against an RTL peer, and from X every control output was known from reset through 6,000 idle cycles | `make gate` |
 | proofs at the formal configuration | each passes at its stated depth | 6 of 6 pass, the ingress buffer by induction (unbounded) and the others bounded (depths in the verification document) | `make formal` |
 
 ## Known issues
@@ -113,22 +113,27 @@ The main open points of this release are below. The full list, with the
 limits of each proof, the weaknesses found in review and the failing tests, is
 in [doc/known_issues.rst](doc/known_issues.rst).
 
-- Layout: brg_adapt passes; brg_csr misses fast-corner hold by 20 ps;
-  brg_ord_tbl, which now writes its tables from registers, meets setup after
+- Not a release: of the units, only brg_adapt passes `make pnr`. brg_csr
+  misses fast-corner hold by 20 ps. brg_ord_tbl, which now writes its tables
+  from registers with four flows to a word (44 macros), meets setup after
   global routing (112 ps at the slow corner with estimated parasitics), but
-  its detailed routing ran out of memory; brg_e2e has not been laid out, and the other units and the top
-  are above what the layout target takes. The synthesis figure of the full
-  design has no wire delay in it.
-- With ordered packets, host injection dispatches 946 to 981 of 1,000 packets
-  in its unit rate tests, where 996 are needed (five tests of
-  `unit/host_tx` fail and are listed as known failures). At the top level
-  the dispatch rate with two-flit packets is one per cycle.
+  its detailed routing ran out of memory in its one attempt. brg_e2e has not
+  been laid out, and the units above 40,000 cells have not been laid out by
+  their sub-modules. The synthesis figure of the full design has no wire
+  delay in it.
+- The match rate misses one decision per 4 cycles when masked posts overflow
+  the ANY_TAG bank: 0.2493 per cycle in the unit and 0.248 at the top, whose
+  two `mask_overflow` tests are known failures. Walks of two indexes then
+  meet in one single-port bank.
 - A held host stream whose responses fill a port's response reserve, while
   its stalled requests hold the shared credits, makes a longer response for
   the other stream on that port wait until it has fully arrived (interface
   specification, Host stream).
-- Five of the six proofs are bounded; the ingress buffer is proved by
-  induction.
+- Five of the six proofs of `make formal` are bounded; the ingress buffer is
+  proved by induction. The age walk hand-off of masked posts is proved in
+  `make formal_long`, outside CI.
+- Thirteen mutant rows survive with neither a killing test nor a finished
+  equivalence proof and are listed as known survivors.
 
 ## Build and test
 
