@@ -149,24 +149,23 @@ always runs, the script prints the wall time and the processor time (user and
 system) of each, and it fails if any of them fails.
 
 The proofs are not run beside the mutants. When they were, on two cores of a
-loaded machine, the ingress and matching proofs ran past their 300 s limit.
+loaded machine, the ingress and matching proofs ran past their limit, which
+was then 300 s.
 
-One run on a clean clone of the current design with an empty home folder,
-pinned to two cores with ``taskset -c 6,7`` while a full-design synthesis
-shared the machine, gave the times below with two jobs. The aim is about half
-an hour on two cores.
+One run on a clean clone of the current design with an empty home folder, on
+all 8 cores while a full-design synthesis shared the machine, gave the times
+below with 8 jobs. The aim is about half an hour on two cores. The run was
+not repeated on two cores. Its processor time of 7,260 s suggests about
+an hour there, which misses the aim (known issues). Release 1.0 took 1,033 s
+on two cores, with 2,018 s of processor time.
 
 =================  =========  ==============
 Step               Wall time  Processor time
 =================  =========  ==============
-lint               4 s        3 s
-test and coverage  407 s      812 s
-elab               9 s        9 s
-mutants            373 s      722 s
-formal             240 s      472 s
-whole script       1,033 s    2,018 s
+lint               10 s       10 s
+test and coverage  409 s      2,451 s
+elab               35 s       35 s
+mutants            936 s      3,556 s
+formal             378 s      1,208 s
+whole script       1,768 s    7,260 s
 =================  =========  ==============
-
-A run of the same script on a clean clone of the current design, on all 8
-cores while a full-design synthesis shared the machine, took 555 s with 8 jobs:
-158 s for test and coverage, 257 s for the mutants and 125 s for the proofs.

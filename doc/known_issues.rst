@@ -15,8 +15,13 @@ Features not yet built
   design (Missed targets). brg_e2e (100 macros) has not been laid out.
   The units above 40,000 cells (brg_host_tx, brg_egress, brg_ingress,
   brg_eject, brg_match) cannot be laid out by the target.
-- The full design meets 575 MHz after synthesis (19 ps in ``make synth``),
-  with ideal clocks and no wires. Without a layout of the top, wire delay is
+- Release 1.0 met 575 MHz after synthesis of the full design (19 ps in
+  ``make synth``). The full-design run of version 1.1 had not finished when
+  this list was written, so the paths that cross units of version 1.1 are
+  untimed, among them the path from an ingress queue head through the late
+  request select of the ejection engines (synthesis document, Units changed
+  in version 1.1). Each changed unit meets timing alone. The synthesis figures
+  have ideal clocks and no wires. Without a layout of the top, wire delay is
   not in that figure, and the earlier layout of brg_ord_tbl showed that wires
   can decide a path (Missed targets). That run predates the registered
   write ports of brg_ord_tbl and brg_e2e. Paths from ``i_rst_n`` are timed apart
@@ -25,6 +30,12 @@ Features not yet built
 
 Missed targets
 --------------
+
+- ``.ci/run`` aims at about half an hour on two cores. Its last run took
+  1,768 s on 8 cores with a synthesis sharing the machine, with 7,260 s of
+  processor time, which suggests about an hour on two cores (build document,
+  CI). It was not run on two cores. The mutants (3,556 s of processor time for
+  112 rows) and the tests (2,451 s) take most of it.
 
 - The layout of brg_ord_tbl has no routed result. With the registered write ports and 44 macros, ``make pnr
   UNIT=brg_ord_tbl NUM_CORES=2`` found no setup violation after clock tree
@@ -78,13 +89,11 @@ proof of the matching engine. ``abc pdr`` ran 5 to
 converging, and the credit, order, matching and ejection proofs have no
 strengthening invariants.
 
-- With the ack record queue, the credit and ingress proofs timed out at the
-  300-second limit of ``make formal`` on a machine shared with other jobs and
-  passed with the limit raised (Formal proofs in the verification document).
-  The ingress proof took 252 seconds of processor time against 205 for the
-  buffer before the ack record queue, so on an idle machine it is expected
-  to pass with less margin than before; this was not measured on an idle
-  machine.
+- The time limit of each proof is 600 s. In the last run of ``.ci/run`` on 8
+  cores, with a synthesis sharing the machine, the matching proof took 378 s,
+  credit 265 s, ingress 234 s, eject 150 s, order 82 s and ingress_induction
+  79 s. On two cores, or on a more loaded machine, the matching proof may
+  reach the limit.
 - The credit proof covers brg_ingress alone against a harness sender that
   keeps the egress counters, not the egress RTL, for 26 cycles with
   single-flit packets. Packets cut by an INIT, the 1,024-cycle INIT repeat
@@ -117,10 +126,8 @@ strengthening invariants.
   product, with tags of two bits and masks whose bits above bit 1 are all
   equal. Walks longer than two headers, tags with high bits set and masks
   with mixed high bits are not proved.
-- The match proof passed at depth 40 in 733 seconds on a machine running
-  other jobs, where ``make formal`` stopped it at its limit of 300 seconds,
-  so whether it fits that limit in CI is not known. The age walk proof took
-  1,288 seconds there, within the 1,800 seconds of ``make formal_long``.
+- The age walk proof took 1,288 seconds on a machine running other jobs,
+  within the 1,800 seconds of ``make formal_long``.
 - The ejection proof runs 16 steps with packets of at most two flits, too
   short to reach its 24-cycle delivery bound. It checks that at most four
   responses start while a complete request of the stream waits, but the
@@ -136,6 +143,11 @@ Weaknesses
   post of every context for up to three frames until it takes the lock. The
   purge bound of the specification is counted in frames, and a frame can run
   past 18 cycles when walks collide in one bank after overflow placement.
+- The top-level scoreboard fails a test at its end for an expected matching
+  event that never came only for the event kinds it pairs, which leave out
+  MATCH. A MATCH event that the model expects and the design never raises
+  therefore passes the older top tests unless the test checks it. The tag
+  mask tests check it themselves.
 - The specification gives no time bound for HANDOFF_DONE; the top-level
   testbench waits up to 10,000 cycles for an expected matching event.
 - The ejection idle assertion exempts a last beat held for want of room in
