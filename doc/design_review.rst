@@ -309,7 +309,9 @@ specification. The last column names the tests by their folder below ``dv`` and 
        left in the rate.
      - minor
      - The targets stand. The rate and the matched latency are measured with
-       the ANY_TAG bank overflowed, and a miss is listed as a known issue.
+       the ANY_TAG bank overflowed, and a miss is listed as a known issue. The
+       rate misses (0.2493 and 0.248 decisions per cycle), and the latency
+       holds.
      - unit/match mask_overflow; top mask_overflow
    * - 31
      - At the formal size no age list is longer than 4 entries, so a walk
@@ -319,4 +321,6 @@ specification. The last column names the tests by their folder below ``dv`` and 
      - The walk limit is a parameter (AGE_WALK_LIMIT), set low in the formal
        configuration, and the oldest-eligible proof covers the walk-limit
        hand-off.
-     - formal match (make formal); unit/match age_limit; top mask_age_walk
+     - formal match_walk (make formal_long, bounded to 47 cycles, walk limit
+       2); formal match (make formal, bounded to 40 cycles); unit/match
+       age_limit; top mask_age_walk
