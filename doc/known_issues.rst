@@ -15,13 +15,7 @@ Features not yet built
   design (Missed targets). brg_e2e (100 macros) has not been laid out.
   The units above 40,000 cells (brg_host_tx, brg_egress, brg_ingress,
   brg_eject, brg_match) cannot be laid out by the target.
-- Release 1.0 met 575 MHz after synthesis of the full design (19 ps in
-  ``make synth``). The full-design run of version 1.1 had not finished when
-  this list was written, so the paths that cross units of version 1.1 are
-  untimed, among them the path from an ingress queue head through the late
-  request select of the ejection engines (synthesis document, Units changed
-  in version 1.1). Each changed unit meets timing alone. The synthesis figures
-  have ideal clocks and no wires. Without a layout of the top, wire delay is
+- The synthesis figures have ideal clocks and no wires. Without a layout of the top, wire delay is
   not in that figure, and the earlier layout of brg_ord_tbl showed that wires
   can decide a path (Missed targets). That run predates the registered
   write ports of brg_ord_tbl and brg_e2e. Paths from ``i_rst_n`` are timed apart
@@ -30,6 +24,17 @@ Features not yet built
 
 Missed targets
 --------------
+
+- The full design misses 575 MHz after synthesis: ``make synth`` gives
+  -56.95 ps after fanout repair (release 1.0 gave 19 ps). The worst path
+  runs from a queue head register of the ingress buffer of port 0
+  (``o_q_meta``) through the ejection engine's request choice, which now
+  selects late on the result bit of a message that has just reached its
+  queue head, and the read request back into the queue head registers of the
+  ingress buffer of port 3. Each unit meets timing alone (synthesis document,
+  Units changed in version 1.1). Registering the result bit a cycle ahead, or
+  taking the read request of the late choice into the ingress a cycle later,
+  would cut the loop; neither has been built.
 
 - ``.ci/run`` aims at about half an hour on two cores. Its last run took
   1,768 s on 8 cores with a synthesis sharing the machine, with 7,260 s of

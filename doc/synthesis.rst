@@ -666,8 +666,10 @@ choice, the ingress ack record queue, the coalescer and the registered table
 writes were each synthesized alone with ``make synth UNIT=<unit>`` on their
 own RTL before integration. A unit synthesized alone is mapped flat, and its
 port budgets stand for its neighbors, so a path that crosses units is timed
-only in the full design. The full-design run on the integrated RTL of
-version 1.1 had not finished when these figures were written.
+only in the full design. ``make synth`` on the integrated RTL of version 1.1
+gives -56.95 ps after fanout repair, on the loop from an ingress queue head
+register through the late request select of an ejection engine and its read
+request into the queue head registers of another port's ingress buffer.
 
 ================  =========  ===============  ================================
 Unit              Cells      Slack after      Worst path after repair
@@ -688,9 +690,8 @@ brg_ord_tbl       11,126     719              flag word register to the
 
 The ejection engines now select between two request choices late, on the
 result valid bit of a message that has just reached its queue head. Their
-own slack is 201 ps against the port budgets, but the path from an ingress
-queue head through that select to the read request has not been timed as one
-path.
+own slack is 201 ps against the port budgets, and the loop across the
+ingress and the engines is the one that fails in the full design.
 
 What was run and what was not
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
