@@ -669,7 +669,14 @@ port budgets stand for its neighbors, so a path that crosses units is timed
 only in the full design. ``make synth`` on the integrated RTL of version 1.1
 gives -56.95 ps after fanout repair, on the loop from an ingress queue head
 register through the late request select of an ejection engine and its read
-request into the queue head registers of another port's ingress buffer.
+request into the queue head registers of another port's ingress buffer. In
+that run the worst register-to-register slack per instance was 221 ps for
+``u_match`` (with the wider posted key word and the masked compares), 60 ps
+for ``u_host_tx``, 188 ps for ``u_e2e``, 535 ps for ``u_ord_tbl``, 92 ps for
+``u_eject``, 170 ps for ``u_csr`` and 174 to 178 ps for the egress ports. The
+ingress instances, whose queue head registers end the failing loop, gave
+-57 ps (port 0), -27 ps (port 1) and -29 ps (port 2); the table for port 3
+was still being written when these figures were taken.
 
 ================  =========  ===============  ================================
 Unit              Cells      Slack after      Worst path after repair
