@@ -18,6 +18,9 @@ module brg_eject
     input  logic     [  NUM_PORTS-1:0][NUM_DATA_VCS-1:0][NUM_STREAMS-1:0] i_q_done,
     input  rx_meta_t [  NUM_PORTS-1:0][NUM_DATA_VCS-1:0][NUM_STREAMS-1:0] i_q_meta,
     input  logic     [  NUM_PORTS-1:0][ NUM_STREAMS-1:0]                  i_q_below_reserve,
+    input  logic     [  NUM_PORTS-1:0][ NUM_STREAMS-1:0][   TICKET_W-1:0] i_q_succ_ticket,
+    input  logic     [  NUM_PORTS-1:0][ NUM_STREAMS-1:0]                  i_q_head_succ,
+    input  logic     [  NUM_PORTS-1:0][ NUM_STREAMS-1:0]                  i_q_head_app,
     output logic     [  NUM_PORTS-1:0][ NUM_STREAMS-1:0]                  o_rd_req,
     output logic     [  NUM_PORTS-1:0][ NUM_STREAMS-1:0][      DVC_W-1:0] o_rd_vc,
     input  logic     [  NUM_PORTS-1:0][ NUM_STREAMS-1:0]                  i_rd_grant,
@@ -53,11 +56,10 @@ module brg_eject
   // per-port result tables, one copy per stream
   logic [NUM_PORTS-1:0][NUM_TICKETS-1:0] res_valid_r;
   logic [NUM_PORTS-1:0][NUM_STREAMS-1:0] res_arriving;
+  logic [NUM_PORTS-1:0][NUM_STREAMS-1:0] res_succ_arriving;
   logic [NUM_PORTS-1:0][NUM_STREAMS-1:0] res_present;
   logic [NUM_PORTS-1:0][NUM_STREAMS-1:0] res_present_r;
-  logic [NUM_PORTS-1:0][NUM_STREAMS-1:0] res_fresh;
-  logic [NUM_PORTS-1:0][NUM_STREAMS-1:0] res_direct;
-  logic [NUM_PORTS-1:0][NUM_STREAMS-1:0][TICKET_W-1:0] res_head_ticket_r;
+  logic [NUM_PORTS-1:0][NUM_STREAMS-1:0] res_succ_r;
   logic [NUM_PORTS-1:0][NUM_STREAMS-1:0] res_rd;
   logic [NUM_PORTS-1:0][NUM_STREAMS-1:0] res_take;
   logic [NUM_PORTS-1:0][NUM_STREAMS-1:0][TICKET_W-1:0] res_ticket;
@@ -77,32 +79,39 @@ module brg_eject
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream
-      // Result presence for the request queue head of the stream. The 256:1
-      // select of the valid bit takes a cycle of its own, so the bit is used
-      // only while the head still has the ticket it was looked up for. A result
-      // arriving for the head's ticket is compared directly, so that the head
-      // is a candidate in the next cycle, when its table entry can be read.
+      // Result presence for the request queue head of the stream, looked up
+      // (a 256:1 select on the ticket) one cycle ahead from registers only.
+      // The lookup for the head serves while the head stays. For the flit
+      // behind the head the ticket comes from the ingress link registers, so
+      // a head that the last read replaced by its successor has its lookup
+      // ready in its first cycle. A head that an append placed in an empty
+      // queue waits for its own lookup in the next cycle. A result arriving
+      // for either ticket is compared directly in the lookup stage.
       assign res_arriving[p][s] = i_mres_valid && (32'(i_mres.port) == p) &&
           (i_mres.ticket == i_q_meta[p][DVC_REQ][s].ticket);
+      assign res_succ_arriving[p][s] = i_mres_valid && (32'(i_mres.port) == p) &&
+          (i_mres.ticket == i_q_succ_ticket[p][s]);
 
       always_ff @(posedge i_clk) begin
         if (!i_rst_n) begin
           res_present_r[p][s] <= 1'b0;
-          res_head_ticket_r[p][s] <= '0;
+          res_succ_r[p][s] <= 1'b0;
         end else begin
           res_present_r[p][s] <= res_valid_r[p][i_q_meta[p][DVC_REQ][s].ticket] ||
               res_arriving[p][s];
-          res_head_ticket_r[p][s] <= i_q_meta[p][DVC_REQ][s].ticket;
+          res_succ_r[p][s] <= res_valid_r[p][i_q_succ_ticket[p][s]] || res_succ_arriving[p][s];
         end
       end
 
-      assign res_present[p][s] = res_present_r[p][s] && !res_fresh[p][s];
-
-      // A head new in this cycle has no registered lookup yet. Its valid bit is
-      // also read directly, late in the cycle, so the engine can start it as a
-      // late correction of its choice and read one message per cycle from a queue.
-      assign res_fresh[p][s] = (res_head_ticket_r[p][s] != i_q_meta[p][DVC_REQ][s].ticket);
-      assign res_direct[p][s] = res_valid_r[p][i_q_meta[p][DVC_REQ][s].ticket];
+      always_comb begin
+        if (i_q_head_succ[p][s]) begin
+          res_present[p][s] = res_succ_r[p][s];
+        end else if (i_q_head_app[p][s]) begin
+          res_present[p][s] = 1'b0;
+        end else begin
+          res_present[p][s] = res_present_r[p][s];
+        end
+      end
 
       // a read of a message header takes its result
       assign res_rd[p][s] = o_rd_req[p][s] && i_rd_grant[p][s];
@@ -172,8 +181,6 @@ module brg_eject
     logic [NUM_PORTS-1:0][NUM_DATA_VCS-1:0] q_other;
     logic [NUM_PORTS-1:0] other_below_reserve;
     logic [NUM_PORTS-1:0] present;
-    logic [NUM_PORTS-1:0] fresh;
-    logic [NUM_PORTS-1:0] direct;
     logic [NUM_PORTS-1:0] rd_grant;
 
     always_comb begin
@@ -196,8 +203,6 @@ module brg_eject
           end
         end
         present[p]  = res_present[p][s];
-        fresh[p]    = res_fresh[p][s];
-        direct[p]   = res_direct[p][s];
         rd_grant[p] = i_rd_grant[p][s];
       end
     end
@@ -215,8 +220,6 @@ module brg_eject
         .i_q_other            (q_other),
         .i_other_below_reserve(other_below_reserve),
         .i_res_present        (present),
-        .i_res_fresh          (fresh),
-        .i_res_direct         (direct),
         .o_rd_req             (engine_rd_req[s]),
         .o_rd_vc              (engine_rd_vc[s]),
         .i_rd_grant           (rd_grant),

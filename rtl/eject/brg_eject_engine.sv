@@ -16,11 +16,8 @@ module brg_eject_engine
     input  rx_meta_t [NUM_PORTS-1:0][NUM_DATA_VCS-1:0] i_q_meta,
     input  logic     [NUM_PORTS-1:0][NUM_DATA_VCS-1:0] i_q_other,
     input  logic     [NUM_PORTS-1:0]                   i_other_below_reserve,
-    // result of each request queue head: the registered lookup, whether the
-    // head is too new for it, and the valid bit read directly, late in the cycle
+    // result of each request queue head, from registers
     input  logic     [NUM_PORTS-1:0]                   i_res_present,
-    input  logic     [NUM_PORTS-1:0]                   i_res_fresh,
-    input  logic     [NUM_PORTS-1:0]                   i_res_direct,
     // reads from the ingress ports; a grant is known before the request
     output logic     [NUM_PORTS-1:0]                   o_rd_req,
     output logic     [NUM_PORTS-1:0][       DVC_W-1:0] o_rd_vc,
@@ -85,32 +82,21 @@ module brg_eject_engine
   logic [NUM_PORTS-1:0][NUM_DATA_VCS-1:0] ready;
   logic [NUM_PORTS-1:0][NUM_DATA_VCS-1:0] cand;
   logic [NUM_PORTS-1:0][NUM_DATA_VCS-1:0] complete;
-  logic [NUM_PORTS-1:0] req_cand_guess;
-  logic [NUM_PORTS-1:0] req_complete_guess;
-  logic [NUM_PORTS-1:0] res_absent;
-  logic [NUM_PORTS-1:0] res_known;
   logic [NUM_PORTS-1:0] rsp_req;
   logic [NUM_PORTS-1:0] req_req;
-  logic [NUM_PORTS-1:0] req_req_guess;
   logic rsp_complete;
   logic req_complete;
-  logic req_complete_any_guess;
   // the response arbiter index is used, its one-hot grant is not
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_PORTS-1:0] rsp_grant;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_PORTS-1:0] req_mask_r;
   logic [NUM_PORTS-1:0] req_mask_nxt;
-  logic [NUM_PORTS-1:0] req_grant_sure;
-  logic [NUM_PORTS-1:0] req_grant_guess;
   logic [NUM_PORTS-1:0] req_grant;
   logic [PORT_IDX_W-1:0] rsp_idx;
   logic [PORT_IDX_W-1:0] req_idx;
   logic rsp_any;
   logic req_any;
-  logic pick_rsp_sure;
-  logic pick_rsp_guess;
-  logic guess_bad;
   logic pick_rsp;
   logic pick_valid;
   logic [PORT_IDX_W-1:0] pick_port;
@@ -219,25 +205,17 @@ module brg_eject_engine
             ((DVC_W'(v) != DVC_REQ) || !i_q_meta[p][v].msg || i_res_present[p]);
         complete[p][v] = cand[p][v] && i_q_done[p][v];
       end
-      req_cand_guess[p] = ready[p][DVC_REQ] &&
-          (!i_q_meta[p][DVC_REQ].msg || i_res_present[p] || i_res_fresh[p]);
-      req_complete_guess[p] = req_cand_guess[p] && i_q_done[p][DVC_REQ];
-      res_absent[p] = i_q_meta[p][DVC_REQ].msg && i_res_fresh[p] && !i_res_direct[p];
-      res_known[p] = i_res_present[p] || (i_res_fresh[p] && i_res_direct[p]);
     end
     rsp_complete = 1'b0;
     req_complete = 1'b0;
-    req_complete_any_guess = 1'b0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       rsp_complete = rsp_complete || complete[p][DVC_RSP];
       req_complete = req_complete || complete[p][DVC_REQ];
-      req_complete_any_guess = req_complete_any_guess || req_complete_guess[p];
     end
     // a packet still arriving is read at link pace, so a complete one goes first
     for (int p = 0; p < NUM_PORTS; p++) begin
       rsp_req[p] = rsp_complete ? complete[p][DVC_RSP] : cand[p][DVC_RSP];
       req_req[p] = req_complete ? complete[p][DVC_REQ] : cand[p][DVC_REQ];
-      req_req_guess[p] = req_complete_any_guess ? req_complete_guess[p] : req_cand_guess[p];
     end
   end
 
@@ -253,18 +231,9 @@ module brg_eject_engine
       .o_valid    (rsp_any)
   );
 
-  // Requests are chosen twice from one pointer. The guess takes a message head
-  // new in this cycle as if its result were present, the sure choice leaves it
-  // out. The directly read valid bit then selects between them, so the late
-  // lookup passes only one AND-OR and a select.
-  assign req_grant_guess = rr_first(req_req_guess, req_mask_r);
-  assign req_grant_sure = rr_first(req_req, req_mask_r);
-  assign pick_rsp_guess = rsp_complete || (rsp_any && !req_complete_any_guess);
-  assign pick_rsp_sure = rsp_complete || (rsp_any && !req_complete);
-  assign guess_bad = !pick_rsp_guess && ((req_grant_guess & res_absent) != '0);
-  assign req_grant = guess_bad ? req_grant_sure : req_grant_guess;
+  assign req_grant = rr_first(req_req, req_mask_r);
   assign req_any = (req_grant != '0);
-  assign pick_rsp = guess_bad ? pick_rsp_sure : pick_rsp_guess;
+  assign pick_rsp = rsp_complete || (rsp_any && !req_complete);
 
   always_comb begin
     req_idx = '0;
@@ -296,7 +265,7 @@ module brg_eject_engine
     req_waiting = 1'b0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (i_q_valid[p][DVC_REQ] && i_q_meta[p][DVC_REQ].head && i_q_done[p][DVC_REQ] &&
-          (!i_q_meta[p][DVC_REQ].msg || res_known[p])) begin
+          (!i_q_meta[p][DVC_REQ].msg || i_res_present[p])) begin
         req_waiting = 1'b1;
       end
     end
@@ -551,7 +520,7 @@ module brg_eject_engine
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int v = 0; v < NUM_DATA_VCS; v++) begin
         if (i_q_valid[p][v] && i_q_meta[p][v].head && i_q_done[p][v] && i_rd_grant[p] &&
-            ((DVC_W'(v) != DVC_REQ) || !i_q_meta[p][v].msg || i_res_direct[p]) &&
+            ((DVC_W'(v) != DVC_REQ) || !i_q_meta[p][v].msg || i_res_present[p]) &&
             !((DVC_W'(v) == DVC_RSP) && req_first_r)) begin
           waiting = 1'b1;
         end

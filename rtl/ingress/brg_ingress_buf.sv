@@ -26,6 +26,12 @@ module brg_ingress_buf
     output logic     [NUM_DATA_VCS-1:0][NUM_STREAMS-1:0] o_q_done,
     output rx_meta_t [NUM_DATA_VCS-1:0][NUM_STREAMS-1:0] o_q_meta,
     output logic     [ NUM_STREAMS-1:0]                  o_q_below_reserve,
+    // request queue heads of each stream: the ticket of the flit behind the
+    // head, and whether the head was replaced by that flit or by an append at
+    // the last clock edge
+    output logic     [ NUM_STREAMS-1:0][    TICKET_W-1:0] o_q_succ_ticket,
+    output logic     [ NUM_STREAMS-1:0]                  o_q_head_succ,
+    output logic     [ NUM_STREAMS-1:0]                  o_q_head_app,
     // read ports, one per stream
     input  logic     [ NUM_STREAMS-1:0]                  i_rd_req,
     input  logic     [ NUM_STREAMS-1:0][      DVC_W-1:0] i_rd_vc,
@@ -55,6 +61,7 @@ module brg_ingress_buf
   localparam int NUM_LISTS = NUM_DATA_VCS * NUM_STREAMS;
   localparam int LIST_W = $clog2(NUM_LISTS);
   localparam int RSP_QUEUE_BASE = 32'(DVC_RSP) * NUM_STREAMS;
+  localparam int REQ_QUEUE_BASE = 32'(DVC_REQ) * NUM_STREAMS;
   localparam logic [SLOT_W-1:0] FIRST_PHANTOM = SLOT_W'(BUF_FLITS);
 
   typedef struct packed {
@@ -76,6 +83,10 @@ module brg_ingress_buf
   logic [NUM_LISTS-1:0][SLOT_W-1:0] head_nxt;
   info_t [NUM_LISTS-1:0] head_info_r;
   info_t [NUM_LISTS-1:0] head_info_nxt;
+  logic [NUM_LISTS-1:0] head_succ_nxt;
+  logic [NUM_LISTS-1:0] head_app_nxt;
+  logic [NUM_STREAMS-1:0] head_succ_r;
+  logic [NUM_STREAMS-1:0] head_app_r;
   logic [NUM_LISTS-1:0][SLOT_W-1:0] tail_r;
   logic [NUM_LISTS-1:0][SLOT_W-1:0] tail_nxt;
   logic [NUM_LISTS-1:0][SLOT_W-1:0] succ_slot;
@@ -246,6 +257,8 @@ module brg_ingress_buf
     tails_nxt = tails_r;
     head_nxt = head_r;
     head_info_nxt = head_info_r;
+    head_succ_nxt = '0;
+    head_app_nxt = '0;
     tail_nxt = tail_r;
     for (int q = 0; q < NUM_LISTS; q++) begin
       logic app_close;
@@ -264,9 +277,11 @@ module brg_ingress_buf
       if (rd && (count_r[q] != COUNT_W'(1))) begin
         head_nxt[q] = succ_slot[q];
         head_info_nxt[q] = succ_info[q];
+        head_succ_nxt[q] = 1'b1;
       end else if ((rd || (count_r[q] == '0)) && (app_close || app_flit)) begin
         head_nxt[q] = first_slot;
         head_info_nxt[q] = first_info;
+        head_app_nxt[q] = 1'b1;
       end
       if (app_flit) begin
         tail_nxt[q] = app_slot;
@@ -300,6 +315,8 @@ module brg_ingress_buf
       tails_r <= '0;
       head_r <= '0;
       head_info_r <= '0;
+      head_succ_r <= '0;
+      head_app_r <= '0;
       tail_r <= '0;
       phantom_free_r <= '1;
       rd_valid_r <= '0;
@@ -309,6 +326,10 @@ module brg_ingress_buf
       tails_r <= tails_nxt;
       head_r <= head_nxt;
       head_info_r <= head_info_nxt;
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        head_succ_r[s] <= head_succ_nxt[REQ_QUEUE_BASE+s];
+        head_app_r[s]  <= head_app_nxt[REQ_QUEUE_BASE+s];
+      end
       tail_r <= tail_nxt;
       phantom_free_r <= phantom_free_nxt;
       rd_valid_r <= rd_fire;
@@ -326,6 +347,16 @@ module brg_ingress_buf
         o_q_done[v][s]  = (tails_r[v*NUM_STREAMS+s] != '0);
         o_q_meta[v][s]  = head_info_r[v*NUM_STREAMS+s].meta;
       end
+    end
+  end
+
+  // Request queue heads. The successor's ticket comes from registers, so
+  // brg_eject can look its result up a cycle before the successor is the head.
+  always_comb begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      o_q_succ_ticket[s] = succ_info[REQ_QUEUE_BASE+s].meta.ticket;
+      o_q_head_succ[s] = head_succ_r[s];
+      o_q_head_app[s] = head_app_r[s];
     end
   end
 

@@ -152,6 +152,9 @@ module brg_top
   logic [NUM_PORTS-1:0][NUM_DATA_VCS-1:0][NUM_STREAMS-1:0]     ej_q_done;
   rx_meta_t [NUM_PORTS-1:0][NUM_DATA_VCS-1:0][NUM_STREAMS-1:0] ej_q_meta;
   logic [NUM_PORTS-1:0][NUM_STREAMS-1:0]                       ej_q_below_reserve;
+  logic [NUM_PORTS-1:0][NUM_STREAMS-1:0][TICKET_W-1:0]         ej_q_succ_ticket;
+  logic [NUM_PORTS-1:0][NUM_STREAMS-1:0]                       ej_q_head_succ;
+  logic [NUM_PORTS-1:0][NUM_STREAMS-1:0]                       ej_q_head_app;
   logic [NUM_PORTS-1:0][NUM_STREAMS-1:0]                       ej_rd_req;
   logic [NUM_PORTS-1:0][NUM_STREAMS-1:0][DVC_W-1:0]            ej_rd_vc;
   logic [NUM_PORTS-1:0][NUM_STREAMS-1:0]                       ej_rd_grant;
@@ -369,6 +372,9 @@ module brg_top
         .o_ej_q_done    (ej_q_done[p]),
         .o_ej_q_meta    (ej_q_meta[p]),
         .o_ej_q_below_reserve(ej_q_below_reserve[p]),
+        .o_ej_q_succ_ticket(ej_q_succ_ticket[p]),
+        .o_ej_q_head_succ(ej_q_head_succ[p]),
+        .o_ej_q_head_app(ej_q_head_app[p]),
         .i_ej_rd_req    (ej_rd_req[p]),
         .i_ej_rd_vc     (ej_rd_vc[p]),
         .o_ej_rd_grant  (ej_rd_grant[p]),
@@ -392,6 +398,9 @@ module brg_top
       .i_q_done    (ej_q_done),
       .i_q_meta    (ej_q_meta),
       .i_q_below_reserve(ej_q_below_reserve),
+      .i_q_succ_ticket(ej_q_succ_ticket),
+      .i_q_head_succ(ej_q_head_succ),
+      .i_q_head_app(ej_q_head_app),
       .o_rd_req    (ej_rd_req),
       .o_rd_vc     (ej_rd_vc),
       .i_rd_grant  (ej_rd_grant),

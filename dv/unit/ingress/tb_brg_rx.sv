@@ -47,6 +47,9 @@ module tb_brg_rx;
   logic [P-1:0][NUM_DATA_VCS-1:0][S-1:0] q_done;
   rx_meta_t [P-1:0][NUM_DATA_VCS-1:0][S-1:0] q_meta;
   logic [P-1:0][S-1:0] q_below_reserve;
+  logic [P-1:0][S-1:0][TICKET_W-1:0] q_succ_ticket;
+  logic [P-1:0][S-1:0] q_head_succ;
+  logic [P-1:0][S-1:0] q_head_app;
   logic [P-1:0][S-1:0] rd_req;
   logic [P-1:0][S-1:0][DVC_W-1:0] rd_vc;
   logic [P-1:0][S-1:0] rd_grant;
@@ -106,6 +109,9 @@ module tb_brg_rx;
         .o_ej_q_done         (q_done[p]),
         .o_ej_q_meta         (q_meta[p]),
         .o_ej_q_below_reserve(q_below_reserve[p]),
+        .o_ej_q_succ_ticket  (q_succ_ticket[p]),
+        .o_ej_q_head_succ    (q_head_succ[p]),
+        .o_ej_q_head_app     (q_head_app[p]),
         .i_ej_rd_req         (rd_req[p]),
         .i_ej_rd_vc          (rd_vc[p]),
         .o_ej_rd_grant       (rd_grant[p]),
@@ -128,6 +134,9 @@ module tb_brg_rx;
       .i_q_done         (q_done),
       .i_q_meta         (q_meta),
       .i_q_below_reserve(q_below_reserve),
+      .i_q_succ_ticket  (q_succ_ticket),
+      .i_q_head_succ    (q_head_succ),
+      .i_q_head_app     (q_head_app),
       .o_rd_req         (rd_req),
       .o_rd_vc          (rd_vc),
       .i_rd_grant       (rd_grant),
