@@ -265,7 +265,8 @@ Weaknesses
   85 (dispatch) and 111 to 116 (the mask lines of the matching engine) were
   written by hand for the new logic, as were rows 34 to 41 and 44 to 60
   before them, so they test what their writers chose to test. Row 58 was
-  removed with the dispatch logic it pointed at.
+  removed with the dispatch logic it pointed at, and row 110 with the late
+  request select of the ejection engines.
 
 Failing tests
 -------------
