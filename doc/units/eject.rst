@@ -77,13 +77,12 @@ every other port would wait for the held stream. Such a response waits until
 it is complete, as a request does whenever the other stream has flits queued
 on its port and VC.
 
-A message that is new at its queue head in this cycle has no registered
-result lookup yet (see Timing). The engine then forms the request choice twice
-from one round-robin pointer, once taking the new message as a candidate and
-once leaving it out, and the valid bit of its ticket, read directly, selects
-between the two choices late in the cycle. A queue of messages whose results
-are present is therefore read at one packet per cycle, and a new message
-without its result never costs a read.
+The result of a request queue head is looked up one cycle ahead (see Timing).
+The ingress also gives the ticket of the flit behind each request queue head,
+and its result is looked up in the same cycle. When a read replaces the head
+by that flit, the new head's lookup is ready in its first cycle, so a queue of
+messages whose results are present is read at one packet per cycle. A head
+that an append placed in an empty queue waits one cycle for its own lookup.
 
 The tiers alone would let a steady supply of complete responses hold a
 complete request back without limit, so each engine bounds the wait. It
@@ -227,15 +226,17 @@ read request and its VC, and continues in the ingress through the queue
 select into the queue state. Two changes keep it within one cycle:
 
 - The result valid bit of each request queue head is looked up (a 256:1
-  select on the ticket) one cycle ahead and registered with the ticket it was
-  looked up for. A head is a sure candidate only while its ticket equals the
-  registered one. A result on ``i_mres`` whose port and ticket equal those of
-  a waiting head is compared directly in the same lookup stage and sets the
-  registered bit too, so that head is a candidate in the cycle after its
-  result, the first cycle in which its table entry can be read. For a message
-  new at its queue head the same select is made without the register. It runs
-  beside the tiers and the round-robin choice and selects between the two
-  request choices with one AND-OR and a multiplexer at their end.
+  select on the ticket) one cycle ahead and registered, and so is the valid
+  bit of the flit behind the head, whose ticket the ingress reads from its
+  link registers (``o_ej_q_succ_ticket``). A result on ``i_mres`` whose port
+  and ticket equal either ticket is compared directly in the same lookup
+  stage and sets the registered bit too, so that message is a candidate in
+  the cycle after its result, the first cycle in which its table entry can
+  be read. Two registered flags of the ingress (``o_ej_q_head_succ``,
+  ``o_ej_q_head_app``) tell whether the head changed at the last clock edge
+  and how, and select between the two registered bits, or give no result
+  for an appended head. No ticket compare and no table select lies on the
+  path from the queue heads to the read request.
 - The ingress grant comes from registers, so the request no longer waits for
   a grant that depends on it.
 
@@ -311,15 +312,13 @@ to output time of about 100 ps at the queue registers, the whole path comes
 to about 1,620 ps of the 1,739 ps period before placement. It has not been
 timed as one path, because no synthesis run holds both units.
 
-The late result select (last column, same flow) puts the request choice on
+The late result select (last column, same flow) put the request choice on
 the path to ``o_rd_vc``, because the choice between the two request choices
-decides whether a response or a request starts. The path now takes about
-840 ps inside the block, from a ticket bit of ``i_q_meta`` through the
-compare with the registered ticket, the tiers, the request choice and the
-select, and about 290 ps of it are buffers for the fanout of the chosen VC.
-With the ingress side as measured before, the whole path would come to about
-1,760 ps before placement, over the period, so the full-design synthesis has
-to decide it.
+decided whether a response or a request starts. It took about 840 ps inside
+the block, and the full-design synthesis of version 1.1 failed by 57 ps on
+the loop from an ingress queue head register through that select into the
+queue head registers of the ingress buffers. The late select was replaced
+by the registered lookup of the flit behind the head described above.
 
 Reset
 -----

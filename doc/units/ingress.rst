@@ -105,6 +105,15 @@ without reading the buffer. ``o_ej_q_below_reserve`` compares the count of
 each stream's response queue with VC_RESERVE straight from the count
 register. The count includes synthetic tails.
 
+For the request queue of each stream the buffer also gives the ticket of the
+flit behind the head (``o_ej_q_succ_ticket``), read from the link registers
+of the head slot, and two flags registered with the head:
+``o_ej_q_head_succ`` is high for one cycle after a read replaced the head by
+that flit, and ``o_ej_q_head_app`` after an append or a synthetic tail became
+the head. brg_eject uses them to look up a match result a cycle before the
+message reaches the head. The ticket has no meaning while the queue holds
+fewer than two flits.
+
 Read ports
 ----------
 
@@ -159,6 +168,14 @@ o_ej_q_meta           out  2 VCs x 2 streams x 12    head flit descriptor
                                                      (``rx_meta_t``)
 o_ej_q_below_reserve  out  2 streams                 response queue holds fewer
                                                      flits than VC_RESERVE
+o_ej_q_succ_ticket    out  2 streams x 8             ticket of the flit behind
+                                                     the request queue head
+o_ej_q_head_succ      out  2 streams                 request queue head was
+                                                     replaced by that flit at
+                                                     the last clock edge
+o_ej_q_head_app       out  2 streams                 request queue head was set
+                                                     by an append at the last
+                                                     clock edge
 i_ej_rd_req           in   2 streams                 engine of this stream reads
 i_ej_rd_vc            in   2 streams x 1             0 request, 1 response
 o_ej_rd_grant         out  2 streams                 read port free this cycle
