@@ -76,6 +76,7 @@ class brg_top_env;
       evt[i].sample(cycle);
       axil[i].sample(cycle);
       fab.sample(i, cycle);
+      sb.on_link(i, vif[i].link_up);
     end
     fab.advance(cycle);
     for (int i = 0; i < 2; i++) begin

@@ -218,11 +218,16 @@ class brg_evt_host;
   bit [127:0] held_value;
   int taken;
 
+  // +lose_event=<type> hides the first event of that type from the scoreboard, to show that
+  // the scoreboard fails a test with an expected event missing
+  int lose_type;
+
   function new(virtual brg_top_if bus, brg_top_sb board, int index);
     vif = bus;
     sb = board;
     inst = index;
     ready_pct = 70;
+    if (!$value$plusargs("lose_event=%d", lose_type)) lose_type = -1;
   endfunction
 
   function void reset();
@@ -239,7 +244,13 @@ class brg_evt_host;
     held_value = vif.evt_tdata;
     if (vif.evt_tvalid && ready) begin
       taken++;
-      sb.on_event(inst, vif.evt_tdata, cycle);
+      if (lose_type == int'(vif.evt_tdata[127:124])) begin
+        $display("inst %0d: %s event %h hidden from the scoreboard", inst,
+                 ev_name(vif.evt_tdata[127:124]), vif.evt_tdata);
+        lose_type = -1;
+      end else begin
+        sb.on_event(inst, vif.evt_tdata, cycle);
+      end
     end
   endfunction
 
@@ -323,6 +334,7 @@ class brg_axil_host;
       if (b_ready && vif.axil_bvalid) begin
         if (!wr.addr_done || !wr.data_done)
           sb.fail($sformatf("inst %0d AXI write response before address and data", inst));
+        if (vif.axil_bresp == 2'b00) sb.on_write(inst, wr.addr, wr.data, wr.strb);
         wr.resp   = vif.axil_bresp;
         wr.done   = 1;
         wr.t_done = cycle;

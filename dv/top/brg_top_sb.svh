@@ -37,6 +37,21 @@ class brg_top_sb;
   // +ack_trace prints every delivery and every ack flit
   bit ack_trace;
 
+  // what each instance must raise beside the matching events, counted since its last reset:
+  // a PORT_UP or PORT_DOWN for every edge of a link as the enabled instance sees it, and an
+  // ERROR for every port error its counters hold, less those counted in EVT_LOST
+  bit control_enable[2];
+  bit [15:0] event_enable[2];
+  bit [15:0] event_masked[2];
+  bit link_seen[2][M_PORTS];
+  int link_rises[2][M_PORTS];
+  int link_falls[2][M_PORTS];
+  int port_up_events[2][M_PORTS];
+  int port_down_events[2][M_PORTS];
+  int port_err_events[2];
+  int framing_events[2];
+  int framing_delivered[2];
+
   typedef struct {
     int       inst;
     bit [7:0] code;
@@ -77,6 +92,7 @@ class brg_top_sb;
     for (int i = 0; i < 2; i++) begin
       matcher[i]  = new();
       class_vc[i] = 8'hF0;
+      event_enable[i] = 16'h1FFF;
     end
     ack_trace = $test$plusargs("ack_trace");
   endfunction
@@ -545,6 +561,7 @@ class brg_top_sb;
     while (matcher[inst].errors.size() > 0)
     fail($sformatf("%s: %s", who, matcher[inst].errors.pop_front()));
 
+    if (framing) framing_delivered[inst]++;
     check_order(p);
     p.delivered = 1;
     p.framing   = framing;
@@ -691,6 +708,8 @@ class brg_top_sb;
     ev_cycle[inst].push_back(cycle);
     who = $sformatf("inst %0d %s event", inst, ev_name(kind));
     checks++;
+    if ((rec[123:0] & ~named_bits(kind)) != '0)
+      fail($sformatf("%s: bits the record does not name are set (%h)", who, rec));
     case (kind)
       EV_ACK: begin
         int n;
@@ -771,11 +790,55 @@ class brg_top_sb;
         early_events[inst].push_back(rec);
         match_early(inst);
       end
-      EV_PORT_DOWN: port_down[inst][rec[1:0]]++;
-      EV_PORT_UP: port_up[inst][rec[1:0]]++;
+      EV_PORT_DOWN: begin
+        port_down[inst][rec[1:0]]++;
+        port_down_events[inst][rec[1:0]]++;
+      end
+      EV_PORT_UP: begin
+        port_up[inst][rec[1:0]]++;
+        port_up_events[inst][rec[1:0]]++;
+      end
       EV_ERROR: on_error(inst, rec, cycle);
-      default: ;
+      default: fail($sformatf("%s: no such event type (%h)", who, rec));
     endcase
+  endfunction
+
+  // body bits of a record; those of the matching engine's events outside them are zero
+  function bit [123:0] named_bits(bit [3:0] kind);
+    case (kind)
+      EV_MATCH: return {44'h0, {80{1'b1}}};
+      EV_HANDOFF: return {104'h0, {20{1'b1}}};
+      EV_HANDOFF_DONE, EV_DISABLE_DONE, EV_RESUME_DONE: return {108'h0, {16{1'b1}}};
+      EV_POST_REJECTED, EV_CANCEL_DONE, EV_CANCEL_MISS: return {76'h0, {48{1'b1}}};
+      default: return '1;
+    endcase
+  endfunction
+
+  // kinds the reference model raises and each instance must raise once each
+  function bit expected_kind(int inst, bit [3:0] kind);
+    if (kind == EV_MATCH) return !event_masked[inst][EV_MATCH];
+    return brg_match_adapter::paired(kind);
+  endfunction
+
+  // link state of an enabled instance out of reset, sampled every cycle
+  function void on_link(int inst, bit [M_PORTS-1:0] link_up);
+    for (int p = 0; p < M_PORTS; p++) begin
+      bit up;
+      up = link_up[p] && control_enable[inst];
+      if (up && !link_seen[inst][p]) link_rises[inst][p]++;
+      if (!up && link_seen[inst][p]) link_falls[inst][p]++;
+      link_seen[inst][p] = up;
+    end
+  endfunction
+
+  // register writes that change what an instance raises
+  function void on_write(int inst, bit [15:0] addr, bit [31:0] data, bit [3:0] strb);
+    if (addr == R_CONTROL && strb[0]) control_enable[inst] = data[0];
+    if (addr == R_EVENT_ENABLE) begin
+      if (strb[0]) event_enable[inst][7:0] = data[7:0];
+      if (strb[1]) event_enable[inst][12:8] = data[12:8];
+      event_masked[inst] |= ~event_enable[inst] & 16'h1FFF;
+    end
   endfunction
 
   // pair raised POST_REJECTED and HANDOFF events with those the matcher expects
@@ -891,6 +954,8 @@ class brg_top_sb;
       end
       ERR_HDR_CRC, ERR_DST_NID, ERR_OVERRUN, ERR_FRAMING: begin
         int hit;
+        port_err_events[inst]++;
+        if (code == ERR_FRAMING) framing_events[inst]++;
         hit = -1;
         foreach (rx_expect[i])
         if (rx_expect[i].inst == inst && rx_expect[i].code == code && rx_expect[i].port == int'(source)) begin
@@ -914,6 +979,19 @@ class brg_top_sb;
     if (all[i].src == inst && all[i].outcome == OUT_NONE) all[i].outcome = OUT_VOID;
     unsent[inst].delete();
     matcher[inst].reset();
+    control_enable[inst] = 0;
+    event_enable[inst] = 16'h1FFF;
+    event_masked[inst] = '0;
+    port_err_events[inst] = 0;
+    framing_events[inst] = 0;
+    framing_delivered[inst] = 0;
+    for (int p = 0; p < M_PORTS; p++) begin
+      link_seen[inst][p] = 0;
+      link_rises[inst][p] = 0;
+      link_falls[inst][p] = 0;
+      port_up_events[inst][p] = 0;
+      port_down_events[inst][p] = 0;
+    end
     early_events[inst].delete();
     for (int i = rx_expect.size() - 1; i >= 0; i--)
     if (rx_expect[i].inst == inst) rx_expect.delete(i);
@@ -1003,7 +1081,7 @@ class brg_top_sb;
          ));
     for (int i = 0; i < 2; i++)
     foreach (matcher[i].ref_model.events[k])
-    if (brg_match_adapter::paired(matcher[i].ref_model.events[k].kind))
+    if (expected_kind(i, matcher[i].ref_model.events[k].kind))
       fail($sformatf(
            "inst %0d: expected %s event never raised: ctx %0d cookie %h reason %0d code %0d",
            i,
@@ -1017,7 +1095,7 @@ class brg_top_sb;
            ));
     for (int i = 0; i < 2; i++)
     foreach (matcher[i].ref_model.events[k])
-    if (brg_match_adapter::paired(matcher[i].ref_model.events[k].kind))
+    if (expected_kind(i, matcher[i].ref_model.events[k].kind))
       list_events(i, int'(matcher[i].ref_model.events[k].ctx));
     foreach (rx_expect[i])
     fail($sformatf(
@@ -1034,7 +1112,7 @@ class brg_top_sb;
     n = 0;
     for (int i = 0; i < 2; i++)
     foreach (matcher[i].ref_model.events[k])
-    if (brg_match_adapter::paired(matcher[i].ref_model.events[k].kind)) n++;
+    if (expected_kind(i, matcher[i].ref_model.events[k].kind)) n++;
     return n;
   endfunction
 

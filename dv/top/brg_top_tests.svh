@@ -5,6 +5,7 @@ class brg_top_tests;
   int required;
   int satisfied;
   bit [15:0] unlisted[6] = '{16'h0044, 16'h00FC, 16'h012C, 16'h0204, 16'h0220, 16'hFFFC};
+  bit [15:0] port_err_counters[4] = '{PC_CRC_ERR, PC_NID_ERR, PC_OVERRUN, PC_FRAMING};
 
   function new(brg_top_env top_env);
     env = top_env;
@@ -38,6 +39,25 @@ class brg_top_tests;
   extern task eject_stream(bit two_beats);
   extern task eject_acks();
 
+  // queues of messages at the ejection engines
+  localparam int MSGQ_CTX = 90;
+  localparam int MSGQ_CTXS = 4;
+  localparam int MSGQ_CTX_OFF = 94;
+  localparam int MSGQ_BATCH = 64;
+  bit rate_requests_only;
+  brg_msgq_item msgq_batch[$];
+  brg_msgq_item msgq_all[$];
+  bit msgq_bins[int];
+  int msgq_posts;
+  bit msgq_two_beats;
+  extern function void msgq_prepare(int count, bit two_beats);
+  extern task msgq_settle_commands();
+  extern task msgq_send(int gap_max);
+  extern task msgq_wait_delivered(string phase);
+  extern task msgq_taken(output int taken);
+  extern task eject_msg(bit two_beats, int nports);
+  extern task eject_msg_rate(int nports);
+
   // a claim of the test that must have been exercised
   function void need(bit ok, string what);
     required++;
@@ -54,6 +74,7 @@ class brg_top_tests;
       waited += 50;
     end
     if (waited > 0) $display("%s: waited %0d cycles for completion events", name, waited);
+    check_port_events();
     sb.final_check();
     if (credits_at_rest) begin
       env.wait_cycles(2000);
@@ -68,6 +89,59 @@ class brg_top_tests;
     end else begin
       $display("FAIL %s: %0d failures, %0d checks", name, sb.fails, sb.checks);
       $fatal(1, "test %s failed", name);
+    end
+  endtask
+
+  // PORT_UP and PORT_DOWN once per link edge, and an ERROR for every port error counted, or
+  // a count in EVT_LOST for it, since the last reset of each instance
+  task check_port_events();
+    int counted[2];
+    int lost[2];
+    bit [31:0] data;
+    env.wait_cycles(300);
+    for (int i = 0; i < 2; i++) begin
+      counted[i] = 0;
+      lost[i] = 0;
+      for (int p = 0; p < M_PORTS; p++) begin
+        foreach (port_err_counters[c]) begin
+          env.read_ok(i, port_reg(p, int'(port_err_counters[c])), data);
+          counted[i] += int'(data);
+        end
+        env.read_ok(i, port_reg(p, int'(PC_EVT_LOST)), data);
+        lost[i] += int'(data);
+      end
+    end
+    env.wait_cycles(300);
+    for (int i = 0; i < 2; i++) begin
+      for (int p = 0; p < M_PORTS; p++) begin
+        if (sb.event_masked[i][EV_PORT_UP] || sb.event_masked[i][EV_PORT_DOWN]) continue;
+        need(sb.port_up_events[i][p] == sb.link_rises[i][p] &&
+                 sb.port_down_events[i][p] == sb.link_falls[i][p],
+             $sformatf(
+             "inst %0d port %0d: %0d PORT_UP and %0d PORT_DOWN events for %0d rises and %0d falls",
+             i,
+             p,
+             sb.port_up_events[i][p],
+             sb.port_down_events[i][p],
+             sb.link_rises[i][p],
+             sb.link_falls[i][p]
+             ));
+      end
+      if (sb.event_masked[i][EV_ERROR]) continue;
+      need(sb.port_err_events[i] + lost[i] == counted[i], $sformatf(
+           "inst %0d: %0d port ERROR events and %0d lost for %0d port errors counted",
+           i,
+           sb.port_err_events[i],
+           lost[i],
+           counted[i]
+           ));
+      need(sb.framing_delivered[i] <= sb.framing_events[i] + lost[i], $sformatf(
+           "inst %0d: %0d packets delivered with a framing error, %0d FRAMING events and %0d lost",
+           i,
+           sb.framing_delivered[i],
+           sb.framing_events[i],
+           lost[i]
+           ));
     end
   endtask
 
@@ -139,6 +213,12 @@ class brg_top_tests;
       "eject_stream_one": eject_stream(0);
       "eject_stream_two": eject_stream(1);
       "eject_acks": eject_acks();
+      "eject_msg_one_port": eject_msg(0, 1);
+      "eject_msg_one_all": eject_msg(0, 4);
+      "eject_msg_two_port": eject_msg(1, 1);
+      "eject_msg_two_all": eject_msg(1, 4);
+      "eject_msg_rate_port": eject_msg_rate(1);
+      "eject_msg_rate_all": eject_msg_rate(4);
       default: begin
         $display("FAIL unknown test %s", test);
         $fatal(1, "unknown test");

@@ -60,6 +60,9 @@ class brg_rate_monitor;
   longint window_idle[M_STREAMS];
   longint window_ack_all;
 
+  // a packet that starts before the one ahead of it from its port, VC and stream has left
+  longint order_errors;
+
   function new(virtual brg_top_if bus, brg_top_sb board, int index, string test_name);
     vif = bus;
     sb = board;
@@ -171,6 +174,19 @@ class brg_rate_monitor;
       end
     end
     if (r.message) messages_waiting--;
+    if (r.ahead != null && !r.ahead.done) begin
+      order_errors++;
+      sb.fail($sformatf(
+              "%s: inst %0d stream %0d started id %0d/%0d from port %0d VC %0d before the packet ahead of it",
+              name,
+              inst,
+              s,
+              h.pkt_id,
+              h.gen,
+              r.port,
+              r.vc
+              ));
+    end
     r.started = 1;
     r.ahead = null;
     current[s] = r;
@@ -259,6 +275,15 @@ class brg_rate_monitor;
     foreach (queued[s][i]) if (messages || !queued[s][i].message) queued[s][i].t_ready = now;
   endfunction
 
+  // every queued packet counts as waiting from now, messages of slow contexts included
+  function void results_present();
+    for (int s = 0; s < M_STREAMS; s++)
+    foreach (queued[s][i]) begin
+      queued[s][i].t_ready = now;
+      queued[s][i].exempt  = 0;
+    end
+  endfunction
+
   // the packets queued now form the backlog of the drain window
   function void arm();
     for (int s = 0; s < M_STREAMS; s++) begin
@@ -319,7 +344,7 @@ endfunction
 function brg_pkt brg_top_tests::rate_packet(int src, int stream, int len, int msg_pct);
   int cls;
   send_t c;
-  cls = $urandom_range(7);
+  cls = rate_requests_only ? $urandom_range(3) : $urandom_range(7);
   if (cls >= 4 || $urandom_range(99) >= msg_pct) return env.send(src, stream, 1 - src, cls, 0, len);
   c = env.cmd_of(1 - src, cls, 0, len, OPC_MSG, rate_ctx, 24'($urandom), $urandom);
   if (rate_keys.size() > 0 && $urandom_range(1) == 0) begin
