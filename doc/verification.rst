@@ -246,15 +246,34 @@ errors                   LEN_MISMATCH, BAD_OPCODE, BAD_LENGTH, FROZEN_DROP and
                          packet. HDR_CRC, DST_NID and OVERRUN must match a fault
                          the fabric injected, on the right port. Any other
                          error fails unless the test allows it.
-matching events          HANDOFF, HANDOFF_DONE, DISABLE_DONE, RESUME_DONE,
-                         POST_REJECTED, CANCEL_DONE, CANCEL_MISS and the
-                         ERROR events of the receive command channel are paired
-                         one to one with those the reference raises, by type
-                         and context, and must carry its cookie, reason, code
-                         and command op. Their order against deliveries is not
-                         checked here. At the end of a test the testbench
-                         waits up to 10,000 cycles for events still expected,
-                         and one never raised then fails.
+matching events          MATCH, HANDOFF, HANDOFF_DONE, DISABLE_DONE,
+                         RESUME_DONE, POST_REJECTED, CANCEL_DONE, CANCEL_MISS
+                         and the ERROR events of the receive command channel
+                         are paired one to one with those the reference
+                         raises. MATCH events are paired in the order the
+                         reference raises them, the others by type and
+                         context, and each must carry the reference's
+                         cookie, stamp, reason, code and command op. Their
+                         order against deliveries is not checked here. At the
+                         end of a test the testbench waits up to 10,000
+                         cycles for events still expected, and one never
+                         raised then fails, as does one the reference does
+                         not expect.
+link events              Each rising and falling edge of a link, as seen by
+                         an instance out of reset with CONTROL.ENABLE set,
+                         must raise one PORT_UP or PORT_DOWN for its port.
+                         At the end of a test the events of each port since
+                         the last reset of the instance must equal its edges.
+port errors              At the end of a test the port ERROR events (HDR_CRC,
+                         DST_NID, OVERRUN and FRAMING) taken since the last
+                         reset of an instance, plus the EVT_LOST counters of
+                         its ports, must equal the sum of its CRC_ERR,
+                         NID_ERR, OVERRUN and FRAMING counters. The packets
+                         it delivered with a framing error must not exceed
+                         its FRAMING events plus the EVT_LOST counts.
+event records            In the events of the matching engine every body bit
+                         that the Events table does not name is zero, and a
+                         record of an unlisted type fails.
 outcome                  At the end every packet offered is acked, timed out
                          or dropped with an error (or lost with a reset of its
                          sender), and without allowed losses every valid packet
@@ -263,6 +282,13 @@ reset                    While ``i_rst_n`` is low, every tready, AXI4-Lite
                          ready, event and ejection valid and ``o_tx_valid``
                          stays low.
 =======================  ======================================================
+
+The MATCH, link and port error checks of a type are left out for an instance
+whose EVENT_ENABLE bit of that type has been clear since its last reset. With
+``+lose_event=<type>`` the event sink hides the first event of that type from
+the scoreboard. Run with a hidden MATCH (``match_exact``), PORT_UP
+(``smoke``) and ERROR (``errors``), each of these checks failed its test, as
+it should.
 
 A test passes only when the scoreboard has no failure, has made at least one
 check, and every claim of the test was met (for example, that every port
@@ -931,6 +957,97 @@ of the drain window the stream held a last beat whose delivery record found
 the record queue full, because brg_e2e takes one delivery per cycle for both
 streams together.
 
+The monitor also fails a packet whose header beat is taken before the last
+beat of the packet ahead of it from the same port, VC and stream.
+
+Message queues
+~~~~~~~~~~~~~~
+
+The tests below fill the request queues of B with messages, so that the
+ejection engines find a message behind nearly every queue head. A match
+result may reach the engine before, in the same cycle as, or after its header
+reaches the head of its queue. B enables contexts 90 to 93 and leaves context
+94 disabled. Each message has a key of its own, and no other message has a key
+in its bin of the exact index. Before a message is sent, B posts 0 to 15
+receives on that bin that the message does not match (their tags differ from
+the message's in bits b and b + 11, so the fold gives the same bin), and for a
+MATCHED message its own post after them. The number is drawn for each message,
+so the time to its result varies with the chain it walks. Of the packets, 40%
+are messages that take a post (MATCHED), 30% messages that are stored
+(UNEXPECTED) and 10% messages to the disabled context (NOT_MATCHED). The other
+20% have no result (status NONE). Half of those are DATA requests, which share
+the request queues with the messages, and half are MSG packets of the response
+classes. Half of all packets are ordered. They come from both streams of A, one
+beat (len 0) or two beats (1 to 64 bytes), over links of one flit per cycle.
+
+Each test sends three batches of 64 packets. During the first, tready of B
+is held high, so most results come after their header is at its queue head.
+During the second, both streams are held low until the MSG counters of the
+contexts have counted every message and 200 more cycles have passed, so every
+result is present, and they are then raised in one cycle. This drain must show
+a beat in every cycle. Outside it the messages count as slow in the monitor of
+the ejection stream tests, and any other packet that waits while its stream is
+idle with tready high fails the test. During the third, tready is random (60%) and A sends in
+bursts with random gaps, so results and queue heads meet in either order. The
+ports do not show when a result arrives, so these cases are made by the
+stimulus and are not observed.
+
+At the end every packet must have been delivered once, without a framing
+error, with MATCHED and the cookie of its own post, UNEXPECTED with a stamp that
+no other message carries, NOT_MATCHED with a zero handle, or NONE with a zero
+handle. The scoreboard
+checks payload, ordered flows and every result against the reference as in
+every test. B then posts a receive for each stored message, and each must raise
+a MATCH event with that message's stamp.
+
+The rate tests repeat ``eject_drain_one_port`` and ``eject_drain_one_all`` with
+every packet a one-beat message of classes 0 to 3 to context 80, half of them
+taking one of the 96 posted keys while any is left. The figure of a stream is
+the number of beats the scoreboard's packet records give for its backlog (one
+per message) divided by the cycles from the release to its last beat. The
+monitor must count the same beats, and the target is 1.
+
+=====================  ======================================================
+Test                   Stimulus
+=====================  ======================================================
+eject_msg_one_port     One-beat messages, all on one port drawn by the seed.
+                       PORT_ENABLE of A holds only that port, and the fabric
+                       takes every packet to it at B.
+eject_msg_one_all      One-beat messages on the four ports. The fabric draws
+                       the port of an unordered message, and an ordered one
+                       keeps the port its flow is pinned to.
+eject_msg_two_port     Two-beat messages on one port.
+eject_msg_two_all      Two-beat messages on the four ports.
+eject_msg_rate_port    A backlog of 150 one-beat messages on one port.
+eject_msg_rate_all     150 one-beat messages on each of the four ports, in
+                       rounds of 16.
+=====================  ======================================================
+
+The figures below are from ``make build/sim/top/<test>.<seed>.result`` on the
+design with the result lookup for the successor of each request queue head. For
+the ``eject_msg`` tests the figure is the drain of the held batch, and for the
+rate tests the drain of the whole backlog, as beats per cycle of stream 0 and
+stream 1. Misses are counted over the whole run.
+
+=====================  ====  ================  ======  ======
+Test                   Seed  Figure            Misses  Result
+=====================  ====  ================  ======  ======
+eject_msg_one_port     1     1.0000, 1.0000    0       pass
+eject_msg_one_port     2     1.0000, 1.0000    0       pass
+eject_msg_one_all      1     1.0000, 1.0000    0       pass
+eject_msg_two_port     1     1.0000, 1.0000    0       pass
+eject_msg_two_all      1     1.0000, 1.0000    0       pass
+eject_msg_two_all      2     1.0000, 1.0000    0       pass
+eject_msg_rate_port    1     1.0000, 1.0000    0       pass
+eject_msg_rate_port    2     1.0000, 1.0000    0       pass
+eject_msg_rate_all     1     1.0000, 1.0000    0       pass
+=====================  ====  ================  ======  ======
+
+The rate tests drained 71 and 79 beats (seed 1), 67 and 83 beats (seed 2) and
+274 and 326 beats (four ports) in as many cycles. Each ``eject_msg`` run
+delivered 192 packets, 71 to 76 of them MATCHED and 57 to 70 UNEXPECTED, with
+912 to 1,127 non-matching posts on the bins of the messages.
+
 
 
 Formal proofs
@@ -1356,10 +1473,9 @@ The following are not checked by the top-level tests yet:
 * an overrun on the shared pool, and an overrun head flit,
 * the match-rate target at the top level for posts without masks
   (``mask_rate`` and ``mask_overflow`` measure it with masked posts),
-* a MATCH event that the reference expects and an instance never raises,
-  except in the mask tests, which check for it at their end (the scoreboard
-  pairs the MATCH events that are raised, and its final check leaves MATCH
-  out),
+* the cycle in which a match result reaches the ejection engine, which the
+  ports do not show, so the message queue tests vary it by their stimulus
+  only,
 * the order of HANDOFF, HANDOFF_DONE, DISABLE_DONE and RESUME_DONE against
   the deliveries of their context, except in handoff_inflight,
 * a repeated INIT (no INIT_ACK within 1,024 cycles),

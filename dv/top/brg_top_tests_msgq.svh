@@ -1,8 +1,4 @@
-// queues of messages at B whose match results come before, with or after their header reaches
-// its queue head. each message has its own exact bin, holding up to 15 older posts that it does
-// not match, so the time to its result varies with the posts it walks
-
-// one message of a batch, its key and the result it must be delivered with
+// one packet of a batch, its key and the result it must be delivered with
 class brg_msgq_item;
   bit [15:0] ctx;
   bit [23:0] rank;
@@ -11,10 +7,14 @@ class brg_msgq_item;
   bit [2:0] status;
   bit [31:0] cookie;
   bit ordered;
+  bit data;
+  bit response;
   brg_pkt pkt;
 endclass
 
-// keys and posts of a batch; the posts are taken before any of its messages is sent
+// keys and posts of a batch, taken before any of its packets is sent. each message has an exact
+// bin of its own with up to 15 older posts that it does not match, so the time to its result
+// varies with the posts it walks
 function void brg_top_tests::msgq_prepare(int count, bit two_beats);
   msgq_batch.delete();
   for (int n = 0; n < count; n++) begin
@@ -22,9 +22,16 @@ function void brg_top_tests::msgq_prepare(int count, bit two_beats);
     int draw;
     m = new();
     draw = $urandom_range(99);
-    m.status = (draw < 50) ? ST_MATCHED : (draw < 90) ? ST_UNEXPECTED : ST_NOT_MATCHED;
+    m.status = (draw < 40) ? ST_MATCHED : (draw < 70) ? ST_UNEXPECTED :
+        (draw < 80) ? ST_NOT_MATCHED : ST_NONE;
+    m.data = (draw >= 80 && draw < 90);
+    m.response = (draw >= 90);
     m.ordered = 1'($urandom_range(1));
-    if (m.status == ST_NOT_MATCHED) begin
+    if (m.status == ST_NONE) begin
+      m.ctx = 16'(MSGQ_CTX + $urandom_range(MSGQ_CTXS - 1));
+      m.rank = 24'($urandom);
+      m.tag = $urandom;
+    end else if (m.status == ST_NOT_MATCHED) begin
       m.ctx = 16'(MSGQ_CTX_OFF);
       m.rank = 24'($urandom);
       m.tag = $urandom;
@@ -66,14 +73,16 @@ task brg_top_tests::msgq_settle_commands();
   env.wait_cycles(400);
 endtask
 
-// the messages of the batch from both streams of A, back to back on request classes
+// the packets of the batch from both streams of A, back to back
 task brg_top_tests::msgq_send(int gap_max);
   foreach (msgq_batch[n]) begin
     send_t c;
     int len;
+    int cls;
     len = msgq_two_beats ? $urandom_range(64, 1) : 0;
-    c = env.cmd_of(1, $urandom_range(3), msgq_batch[n].ordered, len, OPC_MSG, msgq_batch[n].ctx,
-                   msgq_batch[n].rank, msgq_batch[n].tag);
+    cls = msgq_batch[n].response ? $urandom_range(7, 4) : $urandom_range(3);
+    c = env.cmd_of(1, cls, msgq_batch[n].ordered, len, msgq_batch[n].data ? OPC_DATA : OPC_MSG,
+                   msgq_batch[n].ctx, msgq_batch[n].rank, msgq_batch[n].tag);
     msgq_batch[n].pkt = env.send_cmd(0, n % 2, c);
     msgq_all.push_back(msgq_batch[n]);
     if (gap_max > 0 && $urandom_range(3) == 0) env.wait_cycles($urandom_range(gap_max));
@@ -157,7 +166,7 @@ task brg_top_tests::eject_msg(bit two_beats, int nports);
   msgq_send(0);
   waited = 0;
   enabled = 0;
-  foreach (msgq_all[n]) if (msgq_all[n].status != ST_NOT_MATCHED) enabled++;
+  foreach (msgq_all[n]) if (msgq_all[n].status inside {ST_MATCHED, ST_UNEXPECTED}) enabled++;
   taken = 0;
   while (waited < 40000) begin
     msgq_taken(taken);
@@ -167,7 +176,7 @@ task brg_top_tests::eject_msg(bit two_beats, int nports);
   end
   need(taken == enabled, $sformatf("%0d of %0d messages taken by matching", taken, enabled));
   need(mon.open_packets() == MSGQ_BATCH, $sformatf(
-       "%0d of %0d held messages complete at B", mon.open_packets(), MSGQ_BATCH));
+       "%0d of %0d held packets complete at B", mon.open_packets(), MSGQ_BATCH));
   env.wait_cycles(200);
   mon.results_present();
   mon.arm();
@@ -218,9 +227,16 @@ task brg_top_tests::eject_msg(bit two_beats, int nports);
              ));
         stamps[m.pkt.seen_handle] = 1;
       end
-      default:
+      ST_NOT_MATCHED:
       need(m.pkt.seen_status == ST_NOT_MATCHED && m.pkt.seen_handle == 0, $sformatf(
            "%s: status %0d handle %h, expected NOT_MATCHED",
+           m.pkt.describe(),
+           m.pkt.seen_status,
+           m.pkt.seen_handle
+           ));
+      default:
+      need(m.pkt.seen_status == ST_NONE && m.pkt.seen_handle == 0, $sformatf(
+           "%s: status %0d handle %h, expected NONE",
            m.pkt.describe(),
            m.pkt.seen_status,
            m.pkt.seen_handle
@@ -248,14 +264,17 @@ task brg_top_tests::eject_msg(bit two_beats, int nports);
          $sformatf("MATCH event %h names no stored message of its post", rec));
   end
   $display(
-      "%s: %0d messages, %0d MATCHED, %0d UNEXPECTED, %0d NOT_MATCHED, %0d posts walked past, %0d MATCH events for the stored ones",
+      "%s: %0d packets, %0d MATCHED, %0d UNEXPECTED, %0d NOT_MATCHED, %0d NONE, %0d posts walked past, %0d MATCH events for the stored ones",
       name, msgq_all.size(), counts[ST_MATCHED], counts[ST_UNEXPECTED], counts[ST_NOT_MATCHED],
-      msgq_posts - counts[ST_MATCHED], match_events);
+      counts[ST_NONE], msgq_posts - counts[ST_MATCHED], match_events);
   need(match_events == counts[ST_UNEXPECTED], $sformatf(
        "%0d MATCH events for %0d stored messages", match_events, counts[ST_UNEXPECTED]));
-  need(counts[ST_MATCHED] > 0 && counts[ST_UNEXPECTED] > 0 && counts[ST_NOT_MATCHED] > 0,
-       "a kind of result was never drawn");
-  $display("%s: %0d packets started out of order", name, mon.order_errors);
+  need(counts[ST_MATCHED] > 0 && counts[ST_UNEXPECTED] > 0 && counts[ST_NOT_MATCHED] > 0 &&
+           counts[ST_NONE] > 0, "a kind of result was never drawn");
+  $display("%s: %0d packets started out of order, %0d idle cycles with tready high while a complete packet waited",
+           name, mon.order_errors, mon.total_misses());
+  need(mon.total_misses() == 0, $sformatf(
+       "%0d idle cycles with tready high while a complete packet waited", mon.total_misses()));
   need(sb.delivered == longint'(sb.all.size()) && sb.acked == longint'(sb.all.size()),
        "not every packet delivered and acked");
   finish();
