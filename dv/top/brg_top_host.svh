@@ -245,8 +245,8 @@ class brg_evt_host;
     if (vif.evt_tvalid && ready) begin
       taken++;
       if (lose_type == int'(vif.evt_tdata[127:124])) begin
-        $display("inst %0d: %s event %h hidden from the scoreboard", inst,
-                 ev_name(vif.evt_tdata[127:124]), vif.evt_tdata);
+        $display("inst %0d: %s event %h hidden from the scoreboard", inst, ev_name(
+                 vif.evt_tdata[127:124]), vif.evt_tdata);
         lose_type = -1;
       end else begin
         sb.on_event(inst, vif.evt_tdata, cycle);

@@ -90,7 +90,7 @@ class brg_top_sb;
 
   function new();
     for (int i = 0; i < 2; i++) begin
-      matcher[i]  = new();
+      matcher[i] = new();
       class_vc[i] = 8'hF0;
       event_enable[i] = 16'h1FFF;
     end
@@ -799,7 +799,7 @@ class brg_top_sb;
         port_up_events[inst][rec[1:0]]++;
       end
       EV_ERROR: on_error(inst, rec, cycle);
-      default: fail($sformatf("%s: no such event type (%h)", who, rec));
+      default:  fail($sformatf("%s: no such event type (%h)", who, rec));
     endcase
   endfunction
 

@@ -115,17 +115,18 @@ class brg_top_tests;
     for (int i = 0; i < 2; i++) begin
       for (int p = 0; p < M_PORTS; p++) begin
         if (sb.event_masked[i][EV_PORT_UP] || sb.event_masked[i][EV_PORT_DOWN]) continue;
-        need(sb.port_up_events[i][p] == sb.link_rises[i][p] &&
+        need(
+            sb.port_up_events[i][p] == sb.link_rises[i][p] &&
                  sb.port_down_events[i][p] == sb.link_falls[i][p],
-             $sformatf(
-             "inst %0d port %0d: %0d PORT_UP and %0d PORT_DOWN events for %0d rises and %0d falls",
-             i,
-             p,
-             sb.port_up_events[i][p],
-             sb.port_down_events[i][p],
-             sb.link_rises[i][p],
-             sb.link_falls[i][p]
-             ));
+            $sformatf(
+            "inst %0d port %0d: %0d PORT_UP and %0d PORT_DOWN events for %0d rises and %0d falls",
+            i,
+            p,
+            sb.port_up_events[i][p],
+            sb.port_down_events[i][p],
+            sb.link_rises[i][p],
+            sb.link_falls[i][p]
+            ));
       end
       if (sb.event_masked[i][EV_ERROR]) continue;
       need(sb.port_err_events[i] + lost[i] == counted[i], $sformatf(

@@ -28,13 +28,13 @@ function void brg_top_tests::msgq_prepare(int count, bit two_beats);
     m.response = (draw >= 90);
     m.ordered = 1'($urandom_range(1));
     if (m.status == ST_NONE) begin
-      m.ctx = 16'(MSGQ_CTX + $urandom_range(MSGQ_CTXS - 1));
+      m.ctx  = 16'(MSGQ_CTX + $urandom_range(MSGQ_CTXS - 1));
       m.rank = 24'($urandom);
-      m.tag = $urandom;
+      m.tag  = $urandom;
     end else if (m.status == ST_NOT_MATCHED) begin
-      m.ctx = 16'(MSGQ_CTX_OFF);
+      m.ctx  = 16'(MSGQ_CTX_OFF);
       m.rank = 24'($urandom);
-      m.tag = $urandom;
+      m.tag  = $urandom;
     end else begin
       bit [10:0] bin;
       m.ctx = 16'(MSGQ_CTX + $urandom_range(MSGQ_CTXS - 1));
@@ -42,7 +42,9 @@ function void brg_top_tests::msgq_prepare(int count, bit two_beats);
         m.rank = 24'($urandom);
         m.tag = $urandom;
         bin = match_model::bin_exact(m.ctx, m.rank, m.tag);
-      end while (msgq_bins.exists(int'(bin)));
+      end while (msgq_bins.exists(
+          int'(bin)
+      ));
       msgq_bins[int'(bin)] = 1;
       m.decoys = $urandom_range(m.status == ST_MATCHED ? 14 : 15);
       for (int k = 1; k <= m.decoys; k++) begin
@@ -81,8 +83,16 @@ task brg_top_tests::msgq_send(int gap_max);
     int cls;
     len = msgq_two_beats ? $urandom_range(64, 1) : 0;
     cls = msgq_batch[n].response ? $urandom_range(7, 4) : $urandom_range(3);
-    c = env.cmd_of(1, cls, msgq_batch[n].ordered, len, msgq_batch[n].data ? OPC_DATA : OPC_MSG,
-                   msgq_batch[n].ctx, msgq_batch[n].rank, msgq_batch[n].tag);
+    c = env.cmd_of(
+        1,
+        cls,
+        msgq_batch[n].ordered,
+        len,
+        msgq_batch[n].data ? OPC_DATA : OPC_MSG,
+        msgq_batch[n].ctx,
+        msgq_batch[n].rank,
+        msgq_batch[n].tag
+    );
     msgq_batch[n].pkt = env.send_cmd(0, n % 2, c);
     msgq_all.push_back(msgq_batch[n]);
     if (gap_max > 0 && $urandom_range(3) == 0) env.wait_cycles($urandom_range(gap_max));
@@ -93,7 +103,7 @@ task brg_top_tests::msgq_wait_delivered(string phase);
   int waited;
   bit done;
   waited = 0;
-  done = 0;
+  done   = 0;
   while (!done && waited < 40000) begin
     env.wait_cycles(20);
     waited += 20;
@@ -164,7 +174,7 @@ task brg_top_tests::eject_msg(bit two_beats, int nports);
   msgq_settle_commands();
   env.ej[1].mode = '{1, 1};
   msgq_send(0);
-  waited = 0;
+  waited  = 0;
   enabled = 0;
   foreach (msgq_all[n]) if (msgq_all[n].status inside {ST_MATCHED, ST_UNEXPECTED}) enabled++;
   taken = 0;
@@ -246,9 +256,9 @@ task brg_top_tests::eject_msg(bit two_beats, int nports);
 
   // a post for every stored message takes it, and its MATCH event names that header
   foreach (msgq_all[n])
-  if (msgq_all[n].status == ST_UNEXPECTED)
-    env.post_cmd(1, RC_POST, msgq_all[n].ctx, msgq_all[n].rank, msgq_all[n].tag,
-                 32'hF000_0000 + 32'(n));
+    if (msgq_all[n].status == ST_UNEXPECTED)
+      env.post_cmd(1, RC_POST, msgq_all[n].ctx, msgq_all[n].rank, msgq_all[n].tag,
+                   32'hF000_0000 + 32'(n));
   msgq_settle_commands();
   env.wait_cycles(1000);
   match_events = 0;
@@ -259,9 +269,10 @@ task brg_top_tests::eject_msg(bit two_beats, int nports);
     if (rec[127:124] != EV_MATCH || rec[47:44] != 4'hF) continue;
     match_events++;
     n = int'(rec[43:16]);
-    need(n < msgq_all.size() && msgq_all[n].status == ST_UNEXPECTED &&
+    need(
+        n < msgq_all.size() && msgq_all[n].status == ST_UNEXPECTED &&
              msgq_all[n].pkt.seen_handle == rec[79:48] && rec[15:0] == msgq_all[n].ctx,
-         $sformatf("MATCH event %h names no stored message of its post", rec));
+        $sformatf("MATCH event %h names no stored message of its post", rec));
   end
   $display(
       "%s: %0d packets, %0d MATCHED, %0d UNEXPECTED, %0d NOT_MATCHED, %0d NONE, %0d posts walked past, %0d MATCH events for the stored ones",
@@ -269,10 +280,13 @@ task brg_top_tests::eject_msg(bit two_beats, int nports);
       counts[ST_NONE], msgq_posts - counts[ST_MATCHED], match_events);
   need(match_events == counts[ST_UNEXPECTED], $sformatf(
        "%0d MATCH events for %0d stored messages", match_events, counts[ST_UNEXPECTED]));
-  need(counts[ST_MATCHED] > 0 && counts[ST_UNEXPECTED] > 0 && counts[ST_NOT_MATCHED] > 0 &&
-           counts[ST_NONE] > 0, "a kind of result was never drawn");
-  $display("%s: %0d packets started out of order, %0d idle cycles with tready high while a complete packet waited",
-           name, mon.order_errors, mon.total_misses());
+  need(
+      counts[ST_MATCHED] > 0 && counts[ST_UNEXPECTED] > 0 && counts[ST_NOT_MATCHED] > 0 &&
+           counts[ST_NONE] > 0,
+      "a kind of result was never drawn");
+  $display(
+      "%s: %0d packets started out of order, %0d idle cycles with tready high while a complete packet waited",
+      name, mon.order_errors, mon.total_misses());
   need(mon.total_misses() == 0, $sformatf(
        "%0d idle cycles with tready high while a complete packet waited", mon.total_misses()));
   need(sb.delivered == longint'(sb.all.size()) && sb.acked == longint'(sb.all.size()),
@@ -312,20 +326,24 @@ task brg_top_tests::eject_msg_rate(int nports);
        "%0d of %0d packets are messages", rate_messages, expect_packets));
   rate_settle(mon, 1, expect_packets);
   $display("%s: %0d one-beat messages held at B from %s", name, mon.complete,
-           nports > 1 ? $sformatf("ports %0d to %0d in rotation", ports[0], ports[nports-1]) :
-           $sformatf("port %0d", ports[0]));
+           nports > 1 ? $sformatf("ports %0d to %0d in rotation", ports[0], ports[nports-1])
+           : $sformatf("port %0d", ports[0]));
   mon.arm();
   env.ej[1].mode = '{2, 2};
   env.drain(40000);
   for (int s = 0; s < M_STREAMS; s++) begin
     longint cycles;
     cycles = mon.t_close[s] - mon.t_open[s] + 1;
-    $display("%s: stream %0d, %0d beats by the model in %0d cycles, %0.4f beats per cycle (target 1)",
-             name, s, model_beats[s], cycles,
-             cycles > 0 ? real'(model_beats[s]) / real'(cycles) : 0.0);
-    need(mon.backlog_beats[s] == model_beats[s] && mon.window_beats[s] == model_beats[s],
-         $sformatf("stream %0d: %0d beats in the backlog and %0d taken in the window, model %0d",
-                   s, mon.backlog_beats[s], mon.window_beats[s], model_beats[s]));
+    $display(
+        "%s: stream %0d, %0d beats by the model in %0d cycles, %0.4f beats per cycle (target 1)",
+        name, s, model_beats[s], cycles, cycles > 0 ? real'(model_beats[s]) / real'(cycles) : 0.0);
+    need(mon.backlog_beats[s] == model_beats[s] && mon.window_beats[s] == model_beats[s], $sformatf(
+         "stream %0d: %0d beats in the backlog and %0d taken in the window, model %0d",
+         s,
+         mon.backlog_beats[s],
+         mon.window_beats[s],
+         model_beats[s]
+         ));
     need(cycles == model_beats[s], $sformatf(
          "stream %0d drained %0d beats in %0d cycles", s, model_beats[s], cycles));
   end
