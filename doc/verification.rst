@@ -964,13 +964,13 @@ Message queues
 ~~~~~~~~~~~~~~
 
 The tests below fill the request queues of B with messages, so that the
-ejection engines find a message behind nearly every queue head. A match
-result may reach the engine before, in the same cycle as, or after its header
-reaches the head of its queue. B enables contexts 90 to 93 and leaves context
-94 disabled. Each message has a key of its own, and no other message has a key
-in its bin of the exact index. Before a message is sent, B posts 0 to 15
-receives on that bin that the message does not match (their tags differ from
-the message's in bits b and b + 11, so the fold gives the same bin), and for a
+ejection engines find a message behind nearly every queue head. A match result
+may reach the engine before, in the same cycle as, or after its header reaches
+the head of its queue. B enables contexts 90 to 93 and leaves context 94
+disabled. Each message has a key of its own, and no other message has a key in
+its bin of the exact index. Before a message is sent, B posts up to 15 receives
+on that bin that the message does not match (their tags differ from the
+message's in bits b and b + 11, so the fold gives the same bin), and for a
 MATCHED message its own post after them. The number is drawn for each message,
 so the time to its result varies with the chain it walks. Of the packets, 40%
 are messages that take a post (MATCHED), 30% messages that are stored
@@ -980,25 +980,25 @@ the request queues with the messages, and half are MSG packets of the response
 classes. Half of all packets are ordered. They come from both streams of A, one
 beat (len 0) or two beats (1 to 64 bytes), over links of one flit per cycle.
 
-Each test sends three batches of 64 packets. During the first, tready of B
-is held high, so most results come after their header is at its queue head.
-During the second, both streams are held low until the MSG counters of the
-contexts have counted every message and 200 more cycles have passed, so every
-result is present, and they are then raised in one cycle. This drain must show
-a beat in every cycle. Outside it the messages count as slow in the monitor of
-the ejection stream tests, and any other packet that waits while its stream is
-idle with tready high fails the test. During the third, tready is random (60%) and A sends in
+Each test sends three batches of 64 packets. During the first, tready of B is
+held high and the messages arrive faster than the match rate, so their results
+tend to come after their header is at its queue head. During the second, both
+streams are held low until the MSG counters of the contexts have counted every
+message and 200 more cycles have passed, so every result is present, and they
+are then raised in one cycle. This drain must show a beat in every cycle.
+Outside it the messages count as slow in the monitor of the ejection stream
+tests, and any other packet that waits while its stream is idle with tready
+high fails the test. During the third, tready is random (60%) and A sends in
 bursts with random gaps, so results and queue heads meet in either order. The
 ports do not show when a result arrives, so these cases are made by the
 stimulus and are not observed.
 
-At the end every packet must have been delivered once, without a framing
-error, with MATCHED and the cookie of its own post, UNEXPECTED with a stamp that
-no other message carries, NOT_MATCHED with a zero handle, or NONE with a zero
-handle. The scoreboard
-checks payload, ordered flows and every result against the reference as in
-every test. B then posts a receive for each stored message, and each must raise
-a MATCH event with that message's stamp.
+At the end every packet must have been delivered once, without a framing error,
+with MATCHED and the cookie of its own post, UNEXPECTED with a stamp that no
+other message carries, NOT_MATCHED with a zero handle, or NONE with a zero
+handle. The scoreboard checks payload, ordered flows and every result against
+the reference as in every test. B then posts a receive for each stored message,
+and each must raise a MATCH event with that message's stamp.
 
 The rate tests repeat ``eject_drain_one_port`` and ``eject_drain_one_all`` with
 every packet a one-beat message of classes 0 to 3 to context 80, half of them
