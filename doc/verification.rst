@@ -289,6 +289,8 @@ whose EVENT_ENABLE bit of that type has been clear since its last reset. With
 the scoreboard. Run with a hidden MATCH (``match_exact``), PORT_UP
 (``smoke``) and ERROR (``errors``), each of these checks failed its test, as
 it should.
+With them every top-level test of the list passes except ``mask_overflow``,
+which is listed as known failing for its match rate.
 
 A test passes only when the scoreboard has no failure, has made at least one
 check, and every claim of the test was met (for example, that every port
