@@ -54,6 +54,7 @@ unexpected next (per list, 4)     8,192      13      1p
 unexpected bins (3 hashed lists)  2,048      31      2p: head, tail, length
 age list heads (per context)      256        40      2p: head, tail, length
 post sequence (per context)       256        32      1p
+context counts (per context)      256        26      2p: entries, results
 ================================  =========  ======  ========================
 
 A posted entry is named by a 13-bit pointer, bank in the upper two bits. A
@@ -69,9 +70,26 @@ therefore one write to the old tail's next word and one to the new entry's
 prev word, and an unlink decides head and tail by comparing the entry with the
 bin's head and tail.
 
-Context state, the purge kind, the count of entries held by each context and
-the count of results not yet delivered are flip-flops (256 entries of at most
-15 bits each). The post sequence is a RAM.
+The context state and the purge kind are flip-flops (256 entries of 4 bits),
+because every queue head and the purge read them in every cycle. The count of
+entries held by a context and the count of results raised for it share one
+word of the context count table, a RAM. Each update of a word reads it, adds
+in the next cycle and writes it from a register in the cycle after that, and
+the two words written after the read are forwarded into the add. A
+flip-flop per context, updated with the add, tells whether the context holds
+entries. The count of deliveries of each context stays in flip-flops (256
+entries of 12 bits), because the delivery streams can each name a different
+context in one cycle. The undelivered count of a context is its result count
+less its delivery count, both wrapping at 12 bits. The post sequence is a RAM.
+
+=============================  ======  =============================
+Context count access           Slot    Source
+=============================  ======  =============================
+entry count, operation         3       append or unlink of stage 2
+entry count, purge             0       unlink of the purge
+result count                   2       result of slot 1, registered
+end-of-purge scanner read      1       context the scanner looks at
+=============================  ======  =============================
 
 Bank frame
 ----------
@@ -350,6 +368,11 @@ Event queue full.                              An operation is issued only
                                                operations in flight, the new
                                                one and one being written, so
                                                no event is ever refused.
+A context count word is read while an earlier  The word in the write register
+update of it has not reached the table (slot   and the word written in the
+3 and slot 0 updates come in consecutive       cycle before are forwarded into
+cycles).                                       the add and into the scanner's
+                                               read.
 =============================================  ===============================
 
 A late lock never meets a purge lock, because
@@ -361,16 +384,20 @@ Results, deliveries and events
 
 A message gets exactly one result on ``o_mres`` (port, ticket, status,
 handle), a one-cycle pulse that brg_eject always takes. Each result of an
-in-range context raises that context's count of undelivered results, and each
-``i_mdlv`` of an in-range context lowers it. DISABLE_DONE and HANDOFF_DONE
-wait for the count to reach zero. Events leave through an eight-entry queue in
+in-range context raises that context's result count, and each ``i_mdlv`` of
+an in-range context raises its delivery count. DISABLE_DONE and HANDOFF_DONE
+wait for the two counts to be equal. A result of slot 1 reaches the count
+table in slot 2, where the scanner checks, so the scanner takes a result on
+its way for the context it looks at as undelivered. Events leave through an eight-entry queue in
 the order they are raised.
 
 Init and reset
 --------------
 
 After reset the bin tables and age list heads are cleared by a sweep of 2,048
-cycles, and ``o_init_done`` rises two cycles later. Until then, and while
+cycles, and ``o_init_done`` rises two cycles later. The context count table
+is cleared by a sweep of 256 cycles at the same time, which ends first at the
+full size. Until then, and while
 ``i_run`` is low, no request or command is taken. Control state, including the
 free lists (which count fresh entries instead of sweeping), is reset; RAM
 contents are not.

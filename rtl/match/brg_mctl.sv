@@ -221,13 +221,14 @@ module brg_mctl
 
   // init
   logic init_done_r;
+  logic count_init_done;
   logic run_ok;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       init_done_r <= 1'b0;
     end else begin
-      init_done_r <= i_post_init_done && i_unexp_init_done;
+      init_done_r <= i_post_init_done && i_unexp_init_done && count_init_done;
     end
   end
 
@@ -801,6 +802,7 @@ module brg_mctl
   ) u_ctx (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
+      .o_init_done(count_init_done),
       .o_state(ctx_state),
       .o_kind(ctx_kind),
       .i_state_wr_en(state_wr_en),
@@ -821,6 +823,7 @@ module brg_mctl
       .i_seq_wr_en(seq_wr_en),
       .i_seq_wr_ctx(CTX_IDX_W'(s2_r.op.ctx)),
       .i_seq_wr_data(seq_wr_data),
+      .i_scan_read(at_walk),
       .i_scan_allow(scan_allow),
       .i_busy_valid({purge_busy, restart_valid, s2_valid_r, s1_valid_r}),
       .i_busy_ctx({purge_ctx, restart_ctx, CTX_IDX_W'(s2_r.op.ctx), CTX_IDX_W'(s1_r.op.ctx)}),

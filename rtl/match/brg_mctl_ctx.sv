@@ -8,10 +8,12 @@ module brg_mctl_ctx
     parameter  int PENDING_W      = 12,
     parameter  int NUM_BUSY       = 3,
     localparam int CTX_IDX_W      = (NUM_CTX > 1) ? $clog2(NUM_CTX) : 1,
-    localparam int ENTRY_W        = $clog2(POSTED_ENTRIES + UNEXP_ENTRIES + 1)
+    localparam int ENTRY_W        = $clog2(POSTED_ENTRIES + UNEXP_ENTRIES + 1),
+    localparam int STEP_W         = $clog2(NUM_STREAMS + 1)
 ) (
     input  logic                                         i_clk,
     input  logic                                         i_rst_n,
+    output logic                                         o_init_done,
     // state of every context, for the issue lookups
     output ctx_state_e  [    NUM_CTX-1:0]                o_state,
     output purge_kind_e [    NUM_CTX-1:0]                o_kind,
@@ -35,7 +37,9 @@ module brg_mctl_ctx
     input  logic                                         i_seq_wr_en,
     input  logic        [  CTX_IDX_W-1:0]                i_seq_wr_ctx,
     input  logic        [      SEQ_W-1:0]                i_seq_wr_data,
-    // end of a purge, one context checked per allowed cycle
+    // end of a purge, counts read in the cycle before the check, one context
+    // checked per allowed cycle
+    input  logic                                         i_scan_read,
     input  logic                                         i_scan_allow,
     input  logic        [   NUM_BUSY-1:0]                i_busy_valid,
     input  logic        [   NUM_BUSY-1:0][CTX_IDX_W-1:0] i_busy_ctx,
@@ -52,8 +56,6 @@ module brg_mctl_ctx
 
   ctx_state_e [NUM_CTX-1:0] state_r;
   purge_kind_e [NUM_CTX-1:0] kind_r;
-  logic [NUM_CTX-1:0][ENTRY_W-1:0] entries_r;
-  logic [NUM_CTX-1:0][PENDING_W-1:0] pending_r;
 
   // delivery decode
   logic [NUM_STREAMS-1:0] mdlv_hit;
@@ -64,10 +66,202 @@ module brg_mctl_ctx
     assign mdlv_ctx[s] = CTX_IDX_W'(i_mdlv[s].ctx);
   end
 
-  // scanner for purges that have nothing left
+  // deliveries per context
+  // Up to NUM_STREAMS deliveries of different contexts arrive in one cycle, so
+  // this count stays in flops. The pending count is the result count of the
+  // count table less this one, both wrapping at PENDING_W bits.
+  logic [NUM_CTX-1:0][PENDING_W-1:0] delivered_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      delivered_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        logic [STEP_W-1:0] step;
+        step = '0;
+        for (int s = 0; s < NUM_STREAMS; s++) begin
+          if (mdlv_hit[s] && (32'(mdlv_ctx[s]) == c)) begin
+            step = step + 1'b1;
+          end
+        end
+        delivered_r[c] <= delivered_r[c] + PENDING_W'(step);
+      end
+    end
+  end
+
+  // context looked at by the end-of-purge scanner
   logic [CTX_IDX_W-1:0] scan_ctx_r;
+
+  // count table: entries held and results raised, one word per context
+  typedef struct packed {
+    logic [ENTRY_W-1:0]   entries;
+    logic [PENDING_W-1:0] results;
+  } count_t;
+
+  // init sweep of the count table
+  logic init_busy_r;
+  logic [CTX_IDX_W-1:0] init_ctx_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_busy_r <= 1'b1;
+      init_ctx_r  <= '0;
+    end else if (init_busy_r) begin
+      init_ctx_r <= init_ctx_r + 1'b1;
+      if (32'(init_ctx_r) == NUM_CTX - 1) begin
+        init_busy_r <= 1'b0;
+      end
+    end
+  end
+
+  assign o_init_done = !init_busy_r;
+
+  // count updates
+  // An entry update comes in slot 3 or slot 0 and a result in slot 1. The
+  // result is delayed to slot 2, so that the end-of-purge scanner reads the
+  // table alone in slot 1. Each update reads its word, adds in the next cycle
+  // and writes from a register one cycle later; the two words not yet in the
+  // table when it was read are forwarded.
+  logic result_r;
+  logic [CTX_IDX_W-1:0] result_ctx_r;
+  logic upd_req;
+  logic [CTX_IDX_W-1:0] upd_req_ctx;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      result_r <= 1'b0;
+    end else begin
+      result_r <= i_result_en;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    result_ctx_r <= i_result_ctx;
+  end
+
+  assign upd_req = i_entry_inc || i_entry_dec || result_r;
+  assign upd_req_ctx = (i_entry_inc || i_entry_dec) ? i_entry_ctx : result_ctx_r;
+
+  logic upd_r;
+  logic upd_inc_r;
+  logic upd_dec_r;
+  logic upd_result_r;
+  logic [CTX_IDX_W-1:0] upd_ctx_r;
+  logic wr_r;
+  logic [CTX_IDX_W-1:0] wr_ctx_r;
+  count_t wr_count_r;
+  logic last_r;
+  logic [CTX_IDX_W-1:0] last_ctx_r;
+  count_t last_count_r;
+  count_t rd_count;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      upd_r  <= 1'b0;
+      wr_r   <= 1'b0;
+      last_r <= 1'b0;
+    end else begin
+      upd_r  <= upd_req;
+      wr_r   <= upd_r || init_busy_r;
+      last_r <= wr_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    upd_inc_r    <= i_entry_inc;
+    upd_dec_r    <= i_entry_dec;
+    upd_result_r <= result_r && !(i_entry_inc || i_entry_dec);
+    upd_ctx_r    <= upd_req_ctx;
+    last_ctx_r   <= wr_ctx_r;
+    last_count_r <= wr_count_r;
+  end
+
+  function automatic count_t forward(input logic [CTX_IDX_W-1:0] ctx, input count_t stored,
+                                     input logic wr_valid, input logic [CTX_IDX_W-1:0] wr_ctx,
+                                     input count_t wr_count, input logic last_valid,
+                                     input logic [CTX_IDX_W-1:0] last_ctx,
+                                     input count_t last_count);
+    if (wr_valid && (wr_ctx == ctx)) begin
+      return wr_count;
+    end
+    if (last_valid && (last_ctx == ctx)) begin
+      return last_count;
+    end
+    return stored;
+  endfunction
+
+  count_t upd_count;
+  count_t upd_count_nxt;
+  logic upd_nonzero;
+
+  always_comb begin
+    upd_count = forward(upd_ctx_r, rd_count, wr_r, wr_ctx_r, wr_count_r, last_r, last_ctx_r,
+                        last_count_r);
+    upd_count_nxt = upd_count;
+    if (upd_inc_r) begin
+      upd_count_nxt.entries = upd_count.entries + 1'b1;
+    end
+    if (upd_dec_r) begin
+      upd_count_nxt.entries = upd_count.entries - 1'b1;
+    end
+    if (upd_result_r) begin
+      upd_count_nxt.results = upd_count.results + 1'b1;
+    end
+    upd_nonzero = upd_inc_r || (upd_count.entries != ENTRY_W'(1));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (init_busy_r) begin
+      wr_ctx_r   <= init_ctx_r;
+      wr_count_r <= '0;
+    end else begin
+      wr_ctx_r   <= upd_ctx_r;
+      wr_count_r <= upd_count_nxt;
+    end
+  end
+
+  // a context holds entries, exact in the cycle after its update
+  logic [NUM_CTX-1:0] nonzero_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      nonzero_r <= '0;
+    end else if (upd_r && (upd_inc_r || upd_dec_r)) begin
+      nonzero_r[upd_ctx_r] <= upd_nonzero;
+    end
+  end
+
+  always_comb begin
+    o_has_entries = nonzero_r;
+    if (upd_r && (upd_inc_r || upd_dec_r)) begin
+      o_has_entries[upd_ctx_r] = upd_nonzero;
+    end
+  end
+
+  brg_ram_2p #(
+      .DEPTH(NUM_CTX),
+      .WIDTH($bits(count_t))
+  ) u_count (
+      .i_clk    (i_clk),
+      .i_wr_en  (wr_r),
+      .i_wr_addr(wr_ctx_r),
+      .i_wr_data(wr_count_r),
+      .i_rd_en  (upd_req || i_scan_read),
+      .i_rd_addr(upd_req ? upd_req_ctx : scan_ctx_r),
+      .o_rd_data(rd_count)
+  );
+
+  // scanner for purges that have nothing left
+  // A result raised in slot 1 is still on its way to the table at the check,
+  // and its delivery cannot have come yet, so the context is not done.
   logic scan_busy;
   logic scan_hit;
+  // the scanner takes only the result count, entries are tested on the flags
+  /* verilator lint_off UNUSEDSIGNAL */
+  count_t scan_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [PENDING_W-1:0] scan_undelivered;
+  logic scan_pending;
 
   always_comb begin
     scan_busy = 1'b0;
@@ -78,10 +272,16 @@ module brg_mctl_ctx
     end
   end
 
+  assign scan_count = forward(scan_ctx_r, rd_count, wr_r, wr_ctx_r, wr_count_r, last_r, last_ctx_r,
+                              last_count_r);
+  assign scan_undelivered = scan_count.results - delivered_r[scan_ctx_r];
+  assign scan_pending = (scan_undelivered != '0) ||
+      (result_r && (result_ctx_r == scan_ctx_r));
+
   // a hand-off keeps its entries until resume or disable, so it waits for deliveries only
   assign scan_hit = (state_r[scan_ctx_r] == CTX_PURGING) &&
-      ((entries_r[scan_ctx_r] == '0) || (kind_r[scan_ctx_r] == PURGE_HANDOFF)) &&
-      (pending_r[scan_ctx_r] == '0) && !scan_busy;
+      (!o_has_entries[scan_ctx_r] || (kind_r[scan_ctx_r] == PURGE_HANDOFF)) &&
+      !scan_pending && !scan_busy;
   assign o_done_valid = scan_hit && i_scan_allow;
   assign o_done_ctx = scan_ctx_r;
   assign o_done_kind = kind_r[scan_ctx_r];
@@ -94,32 +294,12 @@ module brg_mctl_ctx
     end
   end
 
-  // state, entry and pending counts
+  // state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r   <= '{default: CTX_DISABLED};
-      kind_r    <= '{default: PURGE_DISABLE};
-      entries_r <= '0;
-      pending_r <= '0;
+      state_r <= '{default: CTX_DISABLED};
+      kind_r  <= '{default: PURGE_DISABLE};
     end else begin
-      for (int c = 0; c < NUM_CTX; c++) begin
-        logic [PENDING_W-1:0] pending;
-        pending = pending_r[c];
-        if (i_result_en && (32'(i_result_ctx) == c)) begin
-          pending = pending + 1'b1;
-        end
-        for (int s = 0; s < NUM_STREAMS; s++) begin
-          if (mdlv_hit[s] && (32'(mdlv_ctx[s]) == c)) begin
-            pending = pending - 1'b1;
-          end
-        end
-        pending_r[c] <= pending;
-      end
-      if (i_entry_inc) begin
-        entries_r[i_entry_ctx] <= entries_r[i_entry_ctx] + 1'b1;
-      end else if (i_entry_dec) begin
-        entries_r[i_entry_ctx] <= entries_r[i_entry_ctx] - 1'b1;
-      end
       if (o_done_valid) begin
         unique case (kind_r[scan_ctx_r])
           PURGE_DISABLE: state_r[scan_ctx_r] <= CTX_DISABLED;
@@ -136,12 +316,6 @@ module brg_mctl_ctx
 
   assign o_state = state_r;
   assign o_kind  = kind_r;
-
-  always_comb begin
-    for (int c = 0; c < NUM_CTX; c++) begin
-      o_has_entries[c] = (entries_r[c] != '0);
-    end
-  end
 
   // context read
   // The state is taken in the cycle of the sequence read, so that an enable,
@@ -221,18 +395,25 @@ module brg_mctl_ctx
   else $error("brg_mctl_ctx: entry count raised and lowered in one cycle");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_entry_dec |-> entries_r[i_entry_ctx] != '0)
-  else $error("brg_mctl_ctx: entry count of context %0d below zero", i_entry_ctx);
+      !((i_entry_inc || i_entry_dec) && result_r) && !(upd_req && i_scan_read))
+  else $error("brg_mctl_ctx: two reads of the count table in one cycle");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) init_busy_r |-> !upd_req && !i_result_en)
+  else $error("brg_mctl_ctx: count update during the init sweep");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_entry_inc |-> entries_r[i_entry_ctx] != '1)
-  else $error("brg_mctl_ctx: entry count of context %0d overflows", i_entry_ctx);
+      upd_r && upd_dec_r |-> upd_count.entries != '0)
+  else $error("brg_mctl_ctx: entry count of context %0d below zero", upd_ctx_r);
 
-  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_mdlv_check
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        mdlv_hit[s] |-> pending_r[mdlv_ctx[s]] != '0 || (i_result_en && i_result_ctx == mdlv_ctx[s]))
-    else $error("brg_mctl_ctx: delivery for context %0d without a result", mdlv_ctx[s]);
-  end
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      upd_r && upd_inc_r |-> upd_count.entries != '1)
+  else $error("brg_mctl_ctx: entry count of context %0d overflows", upd_ctx_r);
+
+  // a delivery without its result wraps the pending count to the top of its range
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_scan_allow && !init_busy_r |->
+      !scan_undelivered[PENDING_W-1])
+  else $error("brg_mctl_ctx: more deliveries than results for context %0d", scan_ctx_r);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_peek_valid |-> !peek_pend_r)
   else $error("brg_mctl_ctx: context read requested while one is pending");
