@@ -700,6 +700,47 @@ result valid bit of a message that has just reached its queue head. Their
 own slack is 201 ps against the port budgets, and the loop across the
 ingress and the engines is the one that fails in the full design.
 
+Cells of the matching control
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+brg_mctl takes 120,222 cells of ``u_match`` in the full design, with one
+macro. ``make synth UNIT=brg_mctl NUM_CORES=2`` on the RTL that kept the
+context counts in flip-flops gave 110,133 cells (14,171 um2) with one
+fakeram7_256x32 (the post sequence), and +547 ps after fanout repair, on a
+path from ``i_run`` to ``o_unexp_bin_rd_bin``. A unit synthesized alone is
+mapped flat, and only its flops keep the name of their instance, so the table
+per instance of that run gives 15,427 cells to ``u_ctx``, 1,336 to
+``u_decide``, 1,126 to ``u_issue`` and 562 to ``u_purge``, and the 91,682
+cells of logic to brg_mctl itself. The flow's own report of that run was not
+taken, because the run was stopped after the timing after repair.
+
+The context tables of brg_mctl_ctx take most of the unit. They held 7,680
+bits of flip-flops per 256 contexts: state and purge kind (1,024 bits), the
+entry count (3,584 bits) and the undelivered count (3,072 bits). Every
+context had its own update of the undelivered count, which added the result
+of slot 1 and subtracted each of the two delivery streams in one cycle, and
+the entry count was read and written through a 256-way select and decode.
+
+The entry count and a count of results now share one word of a 256 by 26
+``brg_ram_2p``, which maps to two fakeregfile_128x64. Its write port is
+driven from registers, the update adds between the read data and the write
+register, and the two words not yet in the table at the read are forwarded
+(brg_mctl_ctx in Matching engine, Stores). The count of deliveries stays in
+flip-flops, one add per context of the deliveries of the cycle, because the
+two streams can each name another context in one cycle and a RAM gives one
+read-modify-write per cycle. State and purge kind stay in flip-flops, because
+the five queue heads, the restart register, the purge and the end-of-purge
+scanner read them in every cycle. ``make synth UNIT=brg_mctl_ctx
+NUM_CORES=2`` on the current RTL gives 31,771 cells with three macros (two
+fakeregfile_128x64 and the fakeram7_256x32), and +309 ps after fanout
+repair, on the path from the scanner's context register to ``o_done_valid``,
+which takes the output budget. The worst path from the count macros runs
+through the scanner's compare into the context state (+566 ps). The same
+target was not run on the RTL before the change, and ``make synth
+UNIT=brg_mctl`` was not run on the current RTL, so neither the context
+tables alone before the change nor the whole unit after it has been
+measured.
+
 What was run and what was not
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -619,6 +619,21 @@ into the free lists of the stores (for the posted store also into its bank
 choice), read from the same netlists. After the change no path runs from the
 purge into a free list.
 
+The context counts follow the rule that the address, data and enable of a
+macro come from registers. An update's read address is the context of the
+stage 2 operation, the purge or the registered result, selected by the slot.
+The add sits between the read data and the write register, and the write one
+cycle later is driven from that register. Because of that cycle, the word in
+the write register and the word written before it are forwarded into the add
+and into the scanner's read, and the flip-flop that tells whether a context
+holds entries is taken from the add in the cycle of the update, so the purge
+and the scanner see the count exactly as when it was a flip-flop. The
+scanner's compare of the result and delivery counts runs from the count
+macros to the context state and to the end-of-purge event, which are
+flip-flops. ``make synth UNIT=brg_mctl_ctx NUM_CORES=2`` gives 31,771 cells
+and +309 ps after fanout repair (Synthesis and layout, Cells of the matching
+control).
+
 Design decisions
 ----------------
 
