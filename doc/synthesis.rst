@@ -714,6 +714,11 @@ per instance of that run gives 15,427 cells to ``u_ctx``, 1,336 to
 cells of logic to brg_mctl itself. The flow's own report of that run was not
 taken, because the run was stopped after the timing after repair.
 
+Of the rest, ``make synth UNIT=brg_mctl_issue NUM_CORES=2`` gives 16,505
+cells (+758 ps after fanout repair), for the decode of the five queue heads
+and the restart register in every cycle, each with a 256-way select of state
+and purge kind, the bin folds of its key and its lock compares.
+
 The context tables of brg_mctl_ctx take most of the unit. They held 7,680
 bits of flip-flops per 256 contexts: state and purge kind (1,024 bits), the
 entry count (3,584 bits) and the undelivered count (3,072 bits). Every
