@@ -117,11 +117,9 @@ module brg_mctl_ctx
   assign o_init_done = !init_busy_r;
 
   // count updates
-  // An entry update comes in slot 3 or slot 0 and a result in slot 1. The
-  // result is delayed to slot 2, so that the end-of-purge scanner reads the
-  // table alone in slot 1. Each update reads its word, adds in the next cycle
-  // and writes from a register one cycle later; the two words not yet in the
-  // table when it was read are forwarded.
+  // A result is moved from slot 1 to slot 2, so that the scanner has the read
+  // port alone in slot 1. The write comes two cycles after the read, so the
+  // two words still on their way to the table are forwarded.
   logic result_r;
   logic [CTX_IDX_W-1:0] result_ctx_r;
   logic upd_req;
