@@ -153,6 +153,12 @@ Weaknesses
   MATCH. A MATCH event that the model expects and the design never raises
   therefore passes the older top tests unless the test checks it. The tag
   mask tests check it themselves.
+- brg_mctl_ctx checks that no delivery comes without its result only when
+  the end-of-purge scanner looks at the context, once in 256 frames, by the
+  difference of the result and delivery counts falling in the upper half of
+  its 12-bit range. A context with more than 2,047 undelivered results would
+  fail that check as well. While the undelivered count was a flip-flop per
+  context, every delivery was checked against it.
 - The specification gives no time bound for HANDOFF_DONE; the top-level
   testbench waits up to 10,000 cycles for an expected matching event.
 - The ejection idle assertion exempts a last beat held for want of room in

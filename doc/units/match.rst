@@ -16,8 +16,8 @@ brg_mctl_decide    oldest pick, late locks, the outcome of every operation,
 brg_mctl_write     the store writes of the write slot
 brg_mctl_purge     purge of a disabled or resumed context, in slot 0 of the
                    entry arrays
-brg_mctl_ctx       context state, entry and delivery counts, post sequence
-                   table, end-of-purge scanner, context read
+brg_mctl_ctx       context state, context count table, delivery counts,
+                   post sequence table, end-of-purge scanner, context read
 brg_mpost          posted store: four banks, four bin tables, four walkers
                    with per-bank arbitration, free lists
 brg_mpost_walk     one posted chain walker
