@@ -75,7 +75,8 @@ because every queue head and the purge read them in every cycle. The count of
 entries held by a context and the count of results raised for it share one
 word of the context count table, a RAM. Each update of a word reads it, adds
 in the next cycle and writes it from a register in the cycle after that, and
-the two words written after the read are forwarded into the add. A
+the two words that reach the table only after the read are forwarded into
+the add. A
 flip-flop per context, updated with the add, tells whether the context holds
 entries. The count of deliveries of each context stays in flip-flops (256
 entries of 12 bits), because the delivery streams can each name a different
