@@ -716,20 +716,21 @@ taken. Its step began a new synthesis, because the RTL had changed in the
 meantime, and the run was stopped after the timing after repair.
 
 The sub-modules were synthesized alone to split the logic.
-``make synth UNIT=brg_mctl_issue NUM_CORES=2`` gives 16,505
-cells (+758 ps after fanout repair), for the decode of the five queue heads
+``make synth UNIT=brg_mctl_issue NUM_CORES=2`` gives 16,505 cells (+758 ps
+after fanout repair), for the decode of the five queue heads
 and the restart register in every cycle, each with a 256-way select of state
 and purge kind, the bin folds of its key and its lock compares.
 ``make synth UNIT=brg_mctl_decide NUM_CORES=2`` gives 7,316 cells (+627 ps)
 and ``make synth UNIT=brg_mctl_purge NUM_CORES=2`` 6,494 cells (+688 ps),
-both on RTL that the change below leaves as it was. The three together take
+all three on RTL that the change below leaves as it was. The three together take
 30,315 cells, which leaves about 80,000 cells of the flat run of brg_mctl to
 brg_mctl_ctx, brg_mctl_write and the stage registers and port selects of
 brg_mctl itself. This is a difference between separate runs, not a
 measurement of brg_mctl_ctx.
 
-brg_mctl_ctx held 7,680 bits of flip-flops for the 256 contexts: state and purge kind (1,024 bits), the
-entry count (3,584 bits) and the undelivered count (3,072 bits). Every
+brg_mctl_ctx held 7,680 bits of flip-flops for the 256 contexts, 1,024 for
+state and purge kind, 3,584 for the entry count and 3,072 for the
+undelivered count. Every
 context had its own update of the undelivered count, which added the result
 of slot 1 and subtracted each of the two delivery streams in one cycle, and
 the entry count was read and written through a 256-way select and decode.
