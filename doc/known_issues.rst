@@ -153,6 +153,12 @@ Weaknesses
   MATCH. A MATCH event that the model expects and the design never raises
   therefore passes the older top tests unless the test checks it. The tag
   mask tests check it themselves.
+- brg_mctl_ctx checks that no delivery comes without its result only when
+  the end-of-purge scanner looks at the context, once in 256 frames, by the
+  difference of the result and delivery counts falling in the upper half of
+  its 12-bit range. A context with more than 2,047 undelivered results would
+  fail that check as well. While the undelivered count was a flip-flop per
+  context, every delivery was checked against it.
 - The specification gives no time bound for HANDOFF_DONE; the top-level
   testbench waits up to 10,000 cycles for an expected matching event.
 - The ejection idle assertion exempts a last beat held for want of room in
@@ -249,11 +255,11 @@ Weaknesses
   seconds once on a loaded machine, because the wider operation record of the
   tag ignore masks lengthens the proof of brg_mctl. Rows 42 and 95 are waived
   without a proof (``dv/mutants/waivers.tsv``). Rows 69, 71, 77 to 80, 84,
-  86, 87, 89, 92, 108 and 119 survive with neither a test that kills them nor
+  86, 87, 89, 92, 108, 119 and 123 survive with neither a test that kills them nor
   a finished proof, and are listed with their reasons in
   ``dv/mutants/known_survivors.tsv``. Rows 77 to 79, 86 and 92 set the reset
   value of a register whose valid bit is reset or whose effect only the init
-  sweep sees, rows 69, 71, 87, 89 and 119 change a value in cycles or cases in
+  sweep sees, rows 69, 71, 87, 89, 119 and 123 change a value in cycles or cases in
   which it cannot differ but their Yosys proofs did not finish or do not apply,
   row 108 changes ``o_tlast`` only while ``o_tvalid`` is low, and rows 80 and 84
   only lower the dispatch rate by less than the rate tests resolve.
@@ -267,6 +273,9 @@ Weaknesses
   before them, so they test what their writers chose to test. Row 58 was
   removed with the dispatch logic it pointed at, and row 110 with the late
   request select of the ejection engines.
+- Rows 120 to 125 were drawn with the script from brg_mctl_ctx when the
+  context counts moved into a RAM. Five of them are killed by unit/match
+  tests, and row 123 survives (above).
 
 Failing tests
 -------------
