@@ -1153,6 +1153,7 @@ module tb_host_tx;
   endtask
 
   `include "tests_cov.svh"
+  `include "tests_mutants.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
@@ -1222,6 +1223,7 @@ module tb_host_tx;
       "room_pending": test_room_pending();
       "pad_stall": test_pad_stall();
       "event_stall": test_event_stall();
+      "pin_table": test_pin_table();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     final_checks();
