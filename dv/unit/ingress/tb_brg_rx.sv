@@ -1220,6 +1220,7 @@ module tb_brg_rx;
   `include "tb_brg_rx_tests.svh"
   `include "tests_cov.svh"
   `include "tests_ack.svh"
+  `include "tests_mutants.svh"
 
   initial begin
     string test;

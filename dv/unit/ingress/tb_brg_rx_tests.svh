@@ -1115,6 +1115,7 @@ task automatic run_test(string name);
     "ack_fill": test_ack_fill();
     "ack_link_down": test_ack_link_down();
     "ack_reset": test_ack_reset();
+    "result_wait": test_result_wait();
     default: begin
       bit found;
       run_rate_test(name, found);

@@ -1,0 +1,57 @@
+// A request-VC message that waits at its queue head for its result is picked
+// in the cycle after the result arrives, so its header beat follows the result
+// by 4 cycles (ejection unit document, Latency).
+localparam int RESULT_TO_BEAT = 4;
+
+longint unsigned res_seen_at[P][int];
+
+always @(posedge clk) begin
+  if (rst_n && mres_valid) res_seen_at[32'(mres.port)][32'(mres.ticket)] = cycle;
+end
+
+task automatic test_result_wait();
+  int worst;
+  start();
+  worst = 0;
+  for (int round = 0; round < 2 * P * S; round++) begin
+    int p;
+    int s;
+    int idx;
+    int guard;
+    longint unsigned lag;
+    p = round % P;
+    s = (round / P) % S;
+
+    // one-beat message, complete at its queue head, result held back
+    m.mres_delay_max = 1000;
+    idx = m.new_pkt(p, VC_REQ, s, 1, 0);
+    m.push_flits(idx);
+    guard = 0;
+    while ((!m.sender_idle() || m.exp_mreq[p].size() != 0) && guard < 5000) begin
+      @(negedge clk);
+      guard++;
+      foreach (mres_at[i]) mres_at[i] = cycle + 1000000;
+    end
+    wait_cycles(20 + $urandom % 8);
+    if (m.pk[idx].delivered) m.fail($sformatf("result_wait: packet %0d left without its result", idx));
+
+    // release the result and wait for the header beat
+    @(negedge clk);
+    foreach (mres_at[i]) mres_at[i] = cycle;
+    drain();
+    if (!res_seen_at[p].exists(32'(m.pk[idx].ticket))) begin
+      m.fail($sformatf("result_wait: no result seen for packet %0d", idx));
+    end else begin
+      lag = m.pk[idx].t_hdr_beat - res_seen_at[p][32'(m.pk[idx].ticket)];
+      if (int'(lag) > worst) worst = int'(lag);
+      if (lag != longint'(RESULT_TO_BEAT))
+        m.fail($sformatf(
+               "result_wait: port %0d stream %0d, header beat %0d cycles after the result, expected %0d",
+               p, s, lag, RESULT_TO_BEAT));
+    end
+    res_seen_at[p].delete();
+  end
+  $display("result_wait: %0d messages, at most %0d cycles from result to header beat", 2 * P * S,
+           worst);
+  m.final_checks(link_up);
+endtask
