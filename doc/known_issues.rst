@@ -247,16 +247,22 @@ Weaknesses
   are proved equivalent to the design by Yosys in every mutant run (reasons in
   ``dv/mutants/equivalent.tsv``). The proof of row 43 ran out of its 900
   seconds once on a loaded machine, because the wider operation record of the
-  tag ignore masks lengthens the proof of brg_mctl. Rows 42 and 95 are waived
-  without a proof (``dv/mutants/waivers.tsv``). Rows 69, 71, 77 to 80, 84,
-  86, 87, 89, 92, 108 and 119 survive with neither a test that kills them nor
-  a finished proof, and are listed with their reasons in
-  ``dv/mutants/known_survivors.tsv``. Rows 77 to 79, 86 and 92 set the reset
-  value of a register whose valid bit is reset or whose effect only the init
-  sweep sees, rows 69, 71, 87, 89 and 119 change a value in cycles or cases in
-  which it cannot differ but their Yosys proofs did not finish or do not apply,
-  row 108 changes ``o_tlast`` only while ``o_tvalid`` is low, and rows 80 and 84
-  only lower the dispatch rate by less than the rate tests resolve.
+  tag ignore masks lengthens the proof of brg_mctl, and the proof of row 102
+  did the same once at a load average of about 25, while the proof of row 104
+  on the same module finished. Rows 42 and 95 are waived without a proof
+  (``dv/mutants/waivers.tsv``). Rows 69, 71, 77 to 79, 86, 87, 89, 92, 108
+  and 119 survive with neither a test that kills them nor a finished proof,
+  and are listed with their reasons in ``dv/mutants/known_survivors.tsv``.
+  Rows 77 to 79, 86 and 92 set the reset value of a register whose valid bit
+  is reset or whose effect only the init sweep sees, rows 69, 71, 87, 89 and
+  119 change a value in cycles or cases in which it cannot differ but their
+  Yosys proofs did not finish or do not apply, and row 108 changes
+  ``o_tlast`` and ``o_tuser`` only while ``o_tvalid`` is low. None of them
+  changes a port value that the specification defines, so no test can kill
+  them, and the proof of ``run.py`` pairs registers by name, so it cannot
+  close where a register itself differs. Rows 80 and 84, listed with them
+  before, are killed by ``unit/host_tx stream_rate`` and by
+  ``unit/host_tx pin_table``.
 - Of the rows added with the tag ignore masks and the rate work, rows 61 to
   72, 73 to 80, 86 to 94, 95 to 98, 99 to 110 and 117 to 119 were drawn with
   the script from the changed files of the matching engine, dispatch, flow
@@ -264,8 +270,11 @@ Weaknesses
   script draws from whole files, so few of them fell on new lines. Rows 81 to
   85 (dispatch) and 111 to 116 (the mask lines of the matching engine) were
   written by hand for the new logic, as were rows 34 to 41 and 44 to 60
-  before them, so they test what their writers chose to test. Row 58 was
-  removed with the dispatch logic it pointed at.
+  before them, and rows 120 to 136 for the result lookup of the flit behind
+  each request queue head in brg_eject and the head flags of brg_ingress_buf,
+  so they test what their writers chose to test. Row 58 was removed with the
+  dispatch logic it pointed at, and row 110 with the second request choice of
+  the ejection engine.
 
 Failing tests
 -------------

@@ -1348,6 +1348,63 @@ brg_mctl_purge       The arm that ends the posted sweep at the last row with
                      the arm ahead of it always takes that cycle.
 ===================  ==========================================================
 
+Mutants
+-------
+
+``make mutants`` plants the rows of the mutant table one at a time in copies
+of the design, as the Matching engine verification document describes
+(section Mutants). The tests below were written for rows that no test
+killed. Their expected values come from the unit documents.
+
+========================  ====================================================
+Test                      Stimulus and checks
+========================  ====================================================
+unit/host_tx pin_table    Ordered packets of eight flows from both streams,
+                          acked from 16 cycles after each send. In every cycle
+                          the pin prediction table of dispatch must hold the
+                          flows, counts and ports of a model of the table as
+                          the host injection document gives it, and some flow
+                          must reach two packets out. It kills row 84.
+unit/ingress result_wait  A one-beat message on each port and stream waits
+                          complete at its queue head while its result is held
+                          back. Its header beat must follow the result by 4
+                          cycles, as the host ejection document gives it. It
+                          kills row 123.
+========================  ====================================================
+
+Rows 120 to 136 were written by hand for the result lookup of the flit behind
+each request queue head in brg_eject and for the head flags of
+brg_ingress_buf. Their catching tests are those of the ejection and ingress
+rows with ``rate_msg_port1`` and ``rate_msg_port4_pending`` added, which need
+a beat in every cycle from a queue of messages. The verdicts below come from
+``make mutants`` with ``MUTANT_SELECT`` set to ``rtl/eject/``, to
+``rtl/ingress/brg_ingress_buf`` and to row 123 alone, at seed 1.
+
+====  ===================  ===============================================  ==============
+Row   Unit                 Fault                                            Killed by
+====  ===================  ===============================================  ==============
+120   brg_eject            arriving result compared unequal for the head    framing
+121   brg_eject            arriving result compared unequal for the flit    rate_msg_port1
+                           behind the head
+122   brg_eject            head lookup made on the ticket behind the head   chaos
+123   brg_eject            no arriving result compare for the head          result_wait
+124   brg_eject            lookup behind the head made on the head ticket   rate_msg_port1
+125   brg_eject            a head that follows a read uses the lookup of    rate_msg_port1
+                           the head before it
+126   brg_eject            a head that follows a read has no result         rate_msg_port1
+127   brg_eject            a head placed by an append uses the old lookup   chaos
+128   brg_eject            a head placed by an append counts its result     chaos
+                           as present
+129   brg_eject            a head that stays uses the lookup behind it      chaos
+130   brg_ingress_buf      every queue marks its head as following a read   chaos
+131   brg_ingress_buf      every queue marks its head as placed by append   chaos
+132   brg_ingress_buf      a read never marks the head as following it      init_repeat
+133   brg_ingress_buf      an append never marks the head as placed by it   chaos
+134   brg_ingress_buf      read flag taken from the response queue          init_repeat
+135   brg_ingress_buf      append flag taken from the response queue        chaos
+136   brg_ingress_buf      ticket behind the head taken from the head       init_repeat
+====  ===================  ===============================================  ==============
+
 Not covered
 -----------
 
