@@ -1370,15 +1370,23 @@ unit/ingress result_wait  A one-beat message on each port and stream waits
                           back. Its header beat must follow the result by 4
                           cycles, as the host ejection document gives it. It
                           kills row 123.
+unit/ingress result_hold  A one-beat message waits at the request queue head
+                          of port 3 while its result is held back, and 36
+                          responses of the same stream arrive on ports 0 to 2.
+                          Every response must leave before the result is
+                          released, because a message without its result is
+                          no candidate and holds no response back. Each
+                          stream is run in turn. It kills row 137.
 ========================  ====================================================
 
-Rows 120 to 136 were written by hand for the result lookup of the flit behind
-each request queue head in brg_eject and for the head flags of
-brg_ingress_buf. Their catching tests are those of the ejection and ingress
+Rows 120 to 137 were written by hand for the result lookup of the flit behind
+each request queue head in brg_eject, for the head flags of brg_ingress_buf
+and for the request wait bound of the ejection engine, which now takes the
+registered result presence. Their catching tests are those of the ejection and ingress
 rows with ``rate_msg_port1`` and ``rate_msg_port4_pending`` added, which need
 a beat in every cycle from a queue of messages. The verdicts below come from
 ``make mutants`` with ``MUTANT_SELECT`` set to ``rtl/eject/``, to
-``rtl/ingress/brg_ingress_buf`` and to row 123 alone, at seed 1.
+``rtl/ingress/brg_ingress_buf`` and to rows 123 and 137 alone, at seed 1.
 
 ====  ===================  ===============================================  ==============
 Row   Unit                 Fault                                            Killed by
@@ -1403,6 +1411,8 @@ Row   Unit                 Fault                                            Kill
 134   brg_ingress_buf      read flag taken from the response queue          init_repeat
 135   brg_ingress_buf      append flag taken from the response queue        chaos
 136   brg_ingress_buf      ticket behind the head taken from the head       init_repeat
+137   brg_eject_engine     a message without its result counts as a         result_hold
+                           waiting request
 ====  ===================  ===============================================  ==============
 
 Not covered

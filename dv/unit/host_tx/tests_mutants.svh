@@ -8,9 +8,9 @@
   int pin_compares = 0;
   int pin_most = 0;
 
-  // The table sees an ordered send in the cycle its update is presented and
-  // an ack or timeout a cycle after brg_e2e gives it. A flow it does not hold
-  // takes no decrement.
+  // the table sees an ordered send in the cycle its update is presented and an
+  // ack or timeout a cycle after brg_e2e gives it; a flow it does not hold takes
+  // no decrement
   task automatic pin_table_step();
     int seen[int];
     int valid_count;
@@ -49,8 +49,8 @@
       end
       pin_port[f] = int'(flow_upd_port);
       if (pin_count[f] > pin_most) pin_most = pin_count[f];
-      if (pin_count[f] > 14) fail($sformatf("flow %0d has %0d packets out, past the test's range", f,
-                                             pin_count[f]));
+      if (pin_count[f] > 14)
+        fail($sformatf("flow %0d has %0d packets out, past the test's range", f, pin_count[f]));
     end
     if (pin_dec_valid && pin_count.exists(pin_dec_flow)) begin
       pin_count[pin_dec_flow]--;
@@ -71,8 +71,8 @@
     end
   end
 
-  // Ordered packets of eight flows from both streams, acks from 16 cycles after
-  // each send, so that flows hold several packets out and leave the table.
+  // ordered packets of eight flows, acked late enough that flows hold several
+  // packets out
   task automatic test_pin_table();
     p_gap = 40;
     p_id = 100;

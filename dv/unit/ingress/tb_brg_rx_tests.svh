@@ -1116,6 +1116,7 @@ task automatic run_test(string name);
     "ack_link_down": test_ack_link_down();
     "ack_reset": test_ack_reset();
     "result_wait": test_result_wait();
+    "result_hold": test_result_hold();
     default: begin
       bit found;
       run_rate_test(name, found);
