@@ -1363,8 +1363,10 @@ unit/host_tx pin_table    Ordered packets of eight flows from both streams,
                           acked from 16 cycles after each send. In every cycle
                           the pin prediction table of dispatch must hold the
                           flows, counts and ports of a model of the table as
-                          the host injection document gives it, and some flow
-                          must reach two packets out. It kills row 84.
+                          the host injection document gives it, which takes
+                          each ack a cycle after brg_e2e gives it, as dispatch
+                          registers it. Some flow must reach two packets out.
+                          It kills row 84.
 unit/ingress result_wait  A one-beat message on each port and stream waits
                           complete at its queue head while its result is held
                           back. Its header beat must follow the result by 4
