@@ -269,12 +269,12 @@ Weaknesses
   table and tracker, ack record queue, ejection engine and coalescer. The
   script draws from whole files, so few of them fell on new lines. Rows 81 to
   85 (dispatch) and 111 to 116 (the mask lines of the matching engine) were
-  written by hand for the new logic, as were rows 34 to 41 and 44 to 60
-  before them, and rows 120 to 137 for the result lookup of the flit behind
-  each request queue head in brg_eject, the head flags of brg_ingress_buf and
-  the request wait bound of the ejection engine, so they test what their writers chose to test. Row 58 was removed with the
-  dispatch logic it pointed at, and row 110 with the second request choice of
-  the ejection engine.
+  written by hand for the new logic, as were rows 34 to 41 and 44 to 60 before
+  them, and rows 120 to 137 for the result lookup of the flit behind each
+  request queue head in brg_eject, the head flags of brg_ingress_buf and the
+  request wait bound of the ejection engine, so they test what their writers
+  chose to test. Row 58 was removed with the dispatch logic it pointed at, and
+  row 110 with the second request choice of the ejection engine.
 
 Failing tests
 -------------

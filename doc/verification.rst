@@ -1384,10 +1384,11 @@ unit/ingress result_hold  A one-beat message waits at the request queue head
 Rows 120 to 137 were written by hand for the result lookup of the flit behind
 each request queue head in brg_eject, for the head flags of brg_ingress_buf
 and for the request wait bound of the ejection engine, which now takes the
-registered result presence. Their catching tests are those of the ejection and ingress
-rows with ``rate_msg_port1`` and ``rate_msg_port4_pending`` added, which need
-a beat in every cycle from a queue of messages. The verdicts below come from
-``make mutants`` with ``MUTANT_SELECT`` set to ``rtl/eject/``, to
+registered result presence. Their catching tests are those of the ejection and
+ingress rows with ``rate_msg_port1`` and ``rate_msg_port4_pending`` added,
+which need a beat in every cycle from a queue of messages, and rows 123 and
+137 have the new tests above as well. The verdicts below come from ``make
+mutants`` with ``MUTANT_SELECT`` set to ``rtl/eject/``, to
 ``rtl/ingress/brg_ingress_buf`` and to rows 123 and 137 alone, at seed 1.
 
 ====  ===================  ===============================================  ==============
