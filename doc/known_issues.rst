@@ -248,8 +248,8 @@ Weaknesses
   ``dv/mutants/equivalent.tsv``). The proof of row 43 ran out of its 900
   seconds once on a loaded machine, because the wider operation record of the
   tag ignore masks lengthens the proof of brg_mctl, and the proof of row 102
-  did the same once at a load average of about 25, while the proof of row 104
-  on the same module finished. Rows 42 and 95 are waived without a proof
+  did the same once at a load average of about 25 and finished in the next
+  run. Rows 42 and 95 are waived without a proof
   (``dv/mutants/waivers.tsv``). Rows 69, 71, 77 to 79, 86, 87, 89, 92, 108
   and 119 survive with neither a test that kills them nor a finished proof,
   and are listed with their reasons in ``dv/mutants/known_survivors.tsv``.

@@ -1388,8 +1388,10 @@ registered result presence. Their catching tests are those of the ejection and
 ingress rows with ``rate_msg_port1`` and ``rate_msg_port4_pending`` added,
 which need a beat in every cycle from a queue of messages, and rows 123 and
 137 have the new tests above as well. The verdicts below come from ``make
-mutants`` with ``MUTANT_SELECT`` set to ``rtl/eject/``, to
-``rtl/ingress/brg_ingress_buf`` and to rows 123 and 137 alone, at seed 1.
+mutants`` with ``MUTANT_SELECT`` set to ``rtl/eject/`` and to
+``rtl/ingress/brg_ingress_buf``, at seed 1. In the same runs every older row
+of these files was killed except rows 102 and 104, which were proved
+equivalent, and row 108, a known survivor.
 
 ====  ===================  ===============================================  ==============
 Row   Unit                 Fault                                            Killed by
