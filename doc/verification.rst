@@ -1467,6 +1467,78 @@ brg_mctl_purge       The arm that ends the posted sweep at the last row with
                      the arm ahead of it always takes that cycle.
 ===================  ==========================================================
 
+Mutants
+-------
+
+``make mutants`` plants the rows of the mutant table one at a time in copies
+of the design, as the Matching engine verification document describes
+(section Mutants). The tests below were written for rows that no test
+killed. Their expected values come from the unit documents.
+
+========================  ====================================================
+Test                      Stimulus and checks
+========================  ====================================================
+unit/host_tx pin_table    Ordered packets of eight flows from both streams,
+                          acked from 16 cycles after each send. In every cycle
+                          the pin prediction table of dispatch must hold the
+                          flows, counts and ports of a model of the table as
+                          the host injection document gives it, which takes
+                          each ack a cycle after brg_e2e gives it, as dispatch
+                          registers it. Some flow must reach two packets out.
+                          It kills row 84.
+unit/ingress result_wait  A one-beat message on each port and stream waits
+                          complete at its queue head while its result is held
+                          back. Its header beat must follow the result by 4
+                          cycles, as the host ejection document gives it. It
+                          kills row 129.
+unit/ingress result_hold  A one-beat message waits at the request queue head
+                          of port 3 while its result is held back, and 36
+                          responses of the same stream arrive on ports 0 to 2.
+                          Every response must leave before the result is
+                          released, because a message without its result is
+                          no candidate and holds no response back. Each
+                          stream is run in turn. It kills row 143.
+========================  ====================================================
+
+Rows 126 to 143 were written by hand for the result lookup of the flit behind
+each request queue head in brg_eject, for the head flags of brg_ingress_buf
+and for the request wait bound of the ejection engine, which now takes the
+registered result presence. Their catching tests are those of the ejection and
+ingress rows with ``rate_msg_port1`` and ``rate_msg_port4_pending`` added,
+which need a beat in every cycle from a queue of messages, and rows 129 and
+143 have the new tests above as well. The verdicts below come from ``make
+mutants`` with ``MUTANT_SELECT`` set to ``rtl/eject/`` and to
+``rtl/ingress/brg_ingress_buf``, at seed 1. In the same runs every older row
+of these files was killed except rows 102 and 104, which were proved
+equivalent, and row 108, a known survivor.
+
+====  ===================  ===============================================  ==============
+Row   Unit                 Fault                                            Killed by
+====  ===================  ===============================================  ==============
+126   brg_eject            arriving result compared unequal for the head    framing
+127   brg_eject            arriving result compared unequal for the flit    rate_msg_port1
+                           behind the head
+128   brg_eject            head lookup made on the ticket behind the head   chaos
+129   brg_eject            no arriving result compare for the head          result_wait
+130   brg_eject            lookup behind the head made on the head ticket   rate_msg_port1
+131   brg_eject            a head that follows a read uses the lookup of    rate_msg_port1
+                           the head before it
+132   brg_eject            a head that follows a read has no result         rate_msg_port1
+133   brg_eject            a head placed by an append uses the old lookup   chaos
+134   brg_eject            a head placed by an append counts its result     chaos
+                           as present
+135   brg_eject            a head that stays uses the lookup behind it      chaos
+136   brg_ingress_buf      every queue marks its head as following a read   chaos
+137   brg_ingress_buf      every queue marks its head as placed by append   chaos
+138   brg_ingress_buf      a read never marks the head as following it      init_repeat
+139   brg_ingress_buf      an append never marks the head as placed by it   chaos
+140   brg_ingress_buf      read flag taken from the response queue          init_repeat
+141   brg_ingress_buf      append flag taken from the response queue        chaos
+142   brg_ingress_buf      ticket behind the head taken from the head       init_repeat
+143   brg_eject_engine     a message without its result counts as a         result_hold
+                           waiting request
+====  ===================  ===============================================  ==============
+
 Not covered
 -----------
 
