@@ -115,32 +115,75 @@ module brg_mpost
   assign o_init_done = !sweep_r;
 
   // bin tables
+  // Every macro of a table takes its write from the registers of a write stage, one
+  // cycle after the write ports. A read in the cycle of that registered write gets
+  // the old word from the macro, so it takes the registered word instead.
   for (genvar i = 0; i < NUM_INDEX; i++) begin : g_bin
     bin_t wr_data;
     bin_t rd_data;
+    logic wr_en;
+    logic wr_en_r;
+    logic [BIN_IDX_W-1:0] wr_bin_r;
+    bin_t wr_data_r;
+    logic bypass_r;
+    bin_t bypass_data_r;
+    bin_t bin_data;
 
+    assign wr_en = sweep_r || i_bin_wr_en[i];
     assign wr_data = sweep_r ? '0 : bin_t'{
             head: i_bin_wr_head[i],
             tail: i_bin_wr_tail[i],
             len: i_bin_wr_len[i]
         };
 
+    // write stage
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        wr_en_r <= 1'b0;
+      end else begin
+        wr_en_r <= wr_en;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (wr_en) begin
+        wr_bin_r  <= sweep_r ? sweep_bin_r : i_bin_wr_bin[i];
+        wr_data_r <= wr_data;
+      end
+    end
+
     brg_ram_2p #(
         .DEPTH(MATCH_BINS),
         .WIDTH(BIN_DATA_W)
     ) u_bins (
         .i_clk    (i_clk),
-        .i_wr_en  (sweep_r || i_bin_wr_en[i]),
-        .i_wr_addr(sweep_r ? sweep_bin_r : i_bin_wr_bin[i]),
-        .i_wr_data(wr_data),
+        .i_wr_en  (wr_en_r),
+        .i_wr_addr(wr_bin_r),
+        .i_wr_data(wr_data_r),
         .i_rd_en  (i_bin_rd_en),
         .i_rd_addr(i_bin_rd_bin[i]),
         .o_rd_data(rd_data)
     );
 
-    assign o_bin_head[i] = rd_data.head;
-    assign o_bin_tail[i] = rd_data.tail;
-    assign o_bin_len[i]  = rd_data.len;
+    // bypass of the registered write
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        bypass_r <= 1'b0;
+      end else if (i_bin_rd_en) begin
+        bypass_r <= wr_en_r && (wr_bin_r == i_bin_rd_bin[i]);
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_bin_rd_en) begin
+        bypass_data_r <= wr_data_r;
+      end
+    end
+
+    assign bin_data = bypass_r ? bypass_data_r : rd_data;
+    assign o_bin_head[i] = bin_data.head;
+    assign o_bin_tail[i] = bin_data.tail;
+    assign o_bin_len[i] = bin_data.len;
   end
 
   // walkers, one per index
@@ -378,13 +421,25 @@ module brg_mpost
   assign o_free_count = free_total_r;
 
   // place of an append: own bank while it has room
+  // The pointer leaves from a register, so that the free list selects stay off the
+  // key and next write ports. No allocation or free falls in the cycle before an
+  // allocation, so the register holds the current place when it is taken.
+  logic [NUM_INDEX-1:0][PTR_W-1:0] place_ptr;
+  logic [NUM_INDEX-1:0][PTR_W-1:0] place_ptr_r;
+
   for (genvar i = 0; i < NUM_INDEX; i++) begin : g_place
     logic [BANK_W-1:0] bank;
 
     assign bank = free_alloc_valid[i] ? BANK_W'(i) : most_free;
     assign o_place_valid[i] = free_alloc_valid[bank];
-    assign o_place_ptr[i] = {bank, free_alloc_idx[bank]};
+    assign place_ptr[i] = {bank, free_alloc_idx[bank]};
   end
+
+  always_ff @(posedge i_clk) begin
+    place_ptr_r <= place_ptr;
+  end
+
+  assign o_place_ptr = place_ptr_r;
 
   // assertions
   for (genvar b = 0; b < NUM_INDEX; b++) begin : g_most_free_check
@@ -405,5 +460,8 @@ module brg_mpost
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_alloc_en && i_free_en))
   else $error("brg_mpost: allocation and free in one cycle");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_en |-> place_ptr_r == place_ptr)
+  else $error("brg_mpost: allocation from a place register one cycle old");
 
 endmodule

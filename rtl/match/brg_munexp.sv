@@ -129,64 +129,145 @@ module brg_munexp
   assign o_init_done = !sweep_r;
 
   // hashed bin tables
+  // Every macro of a table takes its write from the registers of a write stage, one
+  // cycle after the write ports. A read in the cycle of that registered write gets
+  // the old word from the macro, so it takes the registered word instead.
   for (genvar l = 0; l < NUM_HASHED; l++) begin : g_hashed_bin
     hashed_bin_t wr_data;
     hashed_bin_t rd_data;
     logic sweep_write;
+    logic wr_en;
+    logic wr_en_r;
+    logic [BIN_IDX_W-1:0] wr_bin_r;
+    hashed_bin_t wr_data_r;
+    logic bypass_r;
+    hashed_bin_t bypass_data_r;
+    hashed_bin_t bin_data;
 
     assign sweep_write = sweep_r && (32'(sweep_idx_r) < MATCH_BINS);
+    assign wr_en = sweep_write || (!sweep_r && i_bin_wr_en[l]);
     assign wr_data = sweep_r ? '0 : hashed_bin_t'{
             head: i_bin_wr_head[l],
             tail: i_bin_wr_tail[l],
             len: HASHED_LEN_W'(i_bin_wr_len[l])
         };
 
+    // write stage
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        wr_en_r <= 1'b0;
+      end else begin
+        wr_en_r <= wr_en;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (wr_en) begin
+        wr_bin_r  <= sweep_r ? BIN_IDX_W'(sweep_idx_r) : i_bin_wr_bin[l];
+        wr_data_r <= wr_data;
+      end
+    end
+
     brg_ram_2p #(
         .DEPTH(MATCH_BINS),
         .WIDTH(HASHED_DATA_W)
     ) u_bins (
         .i_clk    (i_clk),
-        .i_wr_en  (sweep_write || (!sweep_r && i_bin_wr_en[l])),
-        .i_wr_addr(sweep_r ? BIN_IDX_W'(sweep_idx_r) : i_bin_wr_bin[l]),
-        .i_wr_data(wr_data),
+        .i_wr_en  (wr_en_r),
+        .i_wr_addr(wr_bin_r),
+        .i_wr_data(wr_data_r),
         .i_rd_en  (i_bin_rd_en),
         .i_rd_addr(i_bin_rd_bin[l]),
         .o_rd_data(rd_data)
     );
 
-    assign o_bin_head[l] = rd_data.head;
-    assign o_bin_tail[l] = rd_data.tail;
-    assign o_bin_len[l]  = COUNT_W'(rd_data.len);
+    // bypass of the registered write
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        bypass_r <= 1'b0;
+      end else if (i_bin_rd_en) begin
+        bypass_r <= wr_en_r && (wr_bin_r == i_bin_rd_bin[l]);
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_bin_rd_en) begin
+        bypass_data_r <= wr_data_r;
+      end
+    end
+
+    assign bin_data = bypass_r ? bypass_data_r : rd_data;
+    assign o_bin_head[l] = bin_data.head;
+    assign o_bin_tail[l] = bin_data.tail;
+    assign o_bin_len[l] = COUNT_W'(bin_data.len);
   end
 
-  // age list heads, one per context
+  // age list heads, one per context, with a write stage and bypass as above
   age_bin_t age_wr_data;
   age_bin_t age_rd_data;
   logic age_sweep_write;
+  logic age_wr_en;
+  logic age_wr_en_r;
+  logic [CTX_IDX_W-1:0] age_wr_ctx_r;
+  age_bin_t age_wr_data_r;
+  logic age_bypass_r;
+  age_bin_t age_bypass_data_r;
+  age_bin_t age_data;
 
   assign age_sweep_write = sweep_r && (32'(sweep_idx_r) < NUM_CTX);
+  assign age_wr_en = age_sweep_write || (!sweep_r && i_bin_wr_en[NUM_LIST-1]);
   assign age_wr_data = sweep_r ? '0 : age_bin_t'{
           head: i_bin_wr_head[NUM_LIST-1],
           tail: i_bin_wr_tail[NUM_LIST-1],
           len: i_bin_wr_len[NUM_LIST-1]
       };
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      age_wr_en_r <= 1'b0;
+    end else begin
+      age_wr_en_r <= age_wr_en;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (age_wr_en) begin
+      age_wr_ctx_r  <= sweep_r ? CTX_IDX_W'(sweep_idx_r) : i_bin_wr_ctx;
+      age_wr_data_r <= age_wr_data;
+    end
+  end
+
   brg_ram_2p #(
       .DEPTH(NUM_CTX),
       .WIDTH(AGE_DATA_W)
   ) u_age_bins (
       .i_clk    (i_clk),
-      .i_wr_en  (age_sweep_write || (!sweep_r && i_bin_wr_en[NUM_LIST-1])),
-      .i_wr_addr(sweep_r ? CTX_IDX_W'(sweep_idx_r) : i_bin_wr_ctx),
-      .i_wr_data(age_wr_data),
+      .i_wr_en  (age_wr_en_r),
+      .i_wr_addr(age_wr_ctx_r),
+      .i_wr_data(age_wr_data_r),
       .i_rd_en  (i_bin_rd_en),
       .i_rd_addr(i_bin_rd_ctx),
       .o_rd_data(age_rd_data)
   );
 
-  assign o_bin_head[NUM_LIST-1] = age_rd_data.head;
-  assign o_bin_tail[NUM_LIST-1] = age_rd_data.tail;
-  assign o_bin_len[NUM_LIST-1]  = age_rd_data.len;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      age_bypass_r <= 1'b0;
+    end else if (i_bin_rd_en) begin
+      age_bypass_r <= age_wr_en_r && (age_wr_ctx_r == i_bin_rd_ctx);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_bin_rd_en) begin
+      age_bypass_data_r <= age_wr_data_r;
+    end
+  end
+
+  assign age_data = age_bypass_r ? age_bypass_data_r : age_rd_data;
+  assign o_bin_head[NUM_LIST-1] = age_data.head;
+  assign o_bin_tail[NUM_LIST-1] = age_data.tail;
+  assign o_bin_len[NUM_LIST-1] = age_data.len;
 
   // walker
   logic active_r;
@@ -393,18 +474,30 @@ module brg_munexp
   end
 
   // free list
+  // The pointer of the next allocation leaves from a register, so that the free
+  // list select stays off the key, prev and next write ports. No allocation or free
+  // falls in the cycle before an allocation, so the register is current when taken.
+  logic [PTR_W-1:0] alloc_ptr;
+  logic [PTR_W-1:0] alloc_ptr_r;
+
   brg_free_list #(
       .DEPTH(UNEXP_ENTRIES)
   ) u_free (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .o_alloc_valid(o_alloc_valid),
-      .o_alloc_idx  (o_alloc_ptr),
+      .o_alloc_idx  (alloc_ptr),
       .i_alloc      (i_alloc_en),
       .i_free       (i_free_en),
       .i_free_idx   (i_free_ptr),
       .o_free_count (o_free_count)
   );
+
+  always_ff @(posedge i_clk) begin
+    alloc_ptr_r <= alloc_ptr;
+  end
+
+  assign o_alloc_ptr = alloc_ptr_r;
 
   // assertions
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -429,5 +522,8 @@ module brg_munexp
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_alloc_en && i_free_en))
   else $error("brg_munexp: allocation and free in one cycle");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_en |-> alloc_ptr_r == alloc_ptr)
+  else $error("brg_munexp: allocation from a pointer register one cycle old");
 
 endmodule
