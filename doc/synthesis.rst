@@ -124,6 +124,33 @@ Port    Size       Tiling
 2p      32x200     fakeregfile_32x46, 5 columns
 ======  =========  ====================================================
 
+Registered macro ports
+~~~~~~~~~~~~~~~~~~~~~~
+
+Synthesis times a macro pin as if it sat next to its driver, but after
+placement the macros of one table spread over the die and the wires to them
+can take half the cycle, as the layout of brg_ord_tbl showed (Results). The
+address, write data and enables of every macro therefore come from a flop or
+from one small multiplexer of flops, and no adder, compare or RAM read data
+sits in front of a write port or in front of an address or enable that fans
+out to more than a few macros. A path that breaks this rule for a reason is
+listed here with that reason, and in the Timing section of its unit document.
+
+In the matching stores (brg_mpost and brg_munexp) the bin tables and the age
+list heads, 114 macros in tables of 16, are written from a write stage in
+the store one cycle after their write ports, and a read of the same row in
+that cycle takes the registered word, so that every read returns what it did
+before. The append pointers leave the stores from registers. Two groups of
+paths remain. The key, next and prev arrays are single-port macros used in
+every cycle of the matching frame, so their writes stay in slot 3, and the
+next and prev words are written from the write logic of brg_mctl with the
+head and tail compares of an unlink in front of their enables. A walk
+addresses its next read with the pointer that the previous read returned,
+and a register there would halve the walk rate and stretch the frame of
+every chain of two. The read enable of a walk start also includes the zero
+test of the length read from the bin table. The list of every store macro
+and its drivers is in the Timing section of the matching engine document.
+
 Flop mapping
 ------------
 

@@ -317,8 +317,11 @@ of its candidate X', and the stage 2           forwarded into the candidate
 operation, unlinking or appending a            registers of the unexpected
 neighbour of X' on a list, rewrites one of     walker, both on capture and
 them in slot 3.                                while held.
-A bin written in slot 3 is read in the next    ``brg_ram_2p`` returns the new
-slot 0.                                        word after the write cycle.
+A bin written in slot 3 is read in the next    The store writes the bin
+slot 0.                                        macros one cycle after the
+                                               write port and returns the
+                                               registered word to a read of
+                                               the same row in that cycle.
 A context state change and the next decision.  State is written in slot 1 of
                                                stage 2 and by the end of a
                                                purge in slot 2, before the
@@ -448,8 +451,9 @@ candidate                  per index: found, pointer, predecessor, next, head
 key and next write         one key word (with the mask) and one next word per
                            cycle
 purge read                 pointer in slot 0, then context and next pointer
-place, alloc, free         per index the pointer an append would take, then
-                           alloc and free strobes, total free count
+place, alloc, free         per index the pointer an append would take (from a
+                           register), then alloc and free strobes, total free
+                           count
 =========================  ======================================================
 
 =========================  ======================================================
@@ -467,7 +471,8 @@ candidate                  found, pointer, key, stamp, prev and next on every
 key, prev and next write   one key word and per list one prev and one next word
 purge read                 pointer in slot 0, then key and the prev and next
                            words of every list
-alloc and free             free entry pointer, alloc and free strobes, count
+alloc and free             free entry pointer (from a register), alloc and free
+                           strobes, count
 =========================  ======================================================
 
 Counters and context read
@@ -591,6 +596,77 @@ The two brg_mctl rows are the worst paths after fanout repair from brg_mctl
 into the free lists of the stores (for the posted store also into its bank
 choice), read from the same netlists. After the change no path runs from the
 purge into a free list.
+
+Macro ports of the stores
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The macros of a store table spread over the die once placed, so the address,
+write data and enables of each macro should come from a flop or from one
+small multiplexer of flops. The table lists what drives them in brg_mpost and
+brg_munexp. Macro counts are those of the synthesis RAM wrappers.
+
+=====================  =======  ==============================  ==============================
+Table                  Macros   Write port                      Read address and enable
+=====================  =======  ==============================  ==============================
+posted bins            4 x 16   write stage registers           brg_mctl, issued record or
+                                                                purge row
+unexpected bins and    3 x 16,  write stage registers           brg_mctl, issued record, late
+age list heads         2                                        rows or purge
+posted key             4 x 5    data from stage 2 registers,    walker pointer through the
+                                pointer from the place          bank arbitration (exception)
+                                register, in slot 3
+posted next            4 x 1    brg_mctl write and purge        as the posted key
+                                logic (exception)
+unexpected key         12       data from stage 2 registers,    walk pointer or purge
+                                pointer from the free entry     pointer (exception)
+                                register, in slot 3
+unexpected prev and    8 x 4    brg_mctl write and purge        as the unexpected key
+next                            logic (exception)
+free list queues       4 x 16,  ``brg_free_list``, pointers     ``brg_free_list``, pointer
+                       64       and data from registers,        from a register, enable from
+                                enable from its counts          its counts
+=====================  =======  ==============================  ==============================
+
+The bin tables and the age list heads are written from a write stage in the
+store, one cycle after their write ports. The length increment or decrement,
+the head and tail selects of an unlink and the merge with the purge's writes
+therefore have a cycle of their own before the 16 macros of a table. A read
+of a row in the cycle in which the registered write goes into the macros
+would return the old word, so the store keeps the registered word and returns
+it to that read. Every bin read therefore returns what it did before. A write
+of slot 3 is seen by the decision's read in the next slot 0, and a purge
+write of slot 0 by a read in slot 1.
+
+The pointer an append takes leaves each store from a register, the posted
+place per index and the unexpected free entry. Allocations are made only in
+slot 3 and frees only in slots 1 and 3, so no allocation or free falls in the
+cycle before an allocation and the register holds the current pointer, which
+an assertion checks at every allocation. The free list selects are thereby
+off the key, next and prev write ports.
+
+Two groups of paths keep RAM data or compares in front of macro ports.
+
+* Entry array writes. The key, next and prev arrays are single-port macros,
+  and every cycle of the frame uses them. Slot 0 is the purge's read or
+  write, slots 1 and 2 and the stretch are walk reads, and slot 3 is the
+  operation's write. A write stage in the store would move the write into
+  the next slot 0, where it meets the purge, and a fifth slot would lower the
+  rate below one decision per four cycles. The key arrays take their data and
+  pointers from registers. The next and prev words are written directly from
+  the write logic of brg_mctl, whose enables come from the head and tail
+  compares of an unlink or the zero test of the bin length, and whose
+  pointers pass the merge with the purge's writes.
+* Walk reads. A walk reads one entry per cycle at the next pointer that the
+  previous read returned, and starts at the head read from a bin table. In
+  brg_mpost the pointer passes the walker's select and the bank arbitration
+  to the six macros of one bank. In brg_munexp it passes the list select to
+  the 44 entry macros. In both stores the read enable of a walk start
+  includes the zero test of the length read from the bin table. A register
+  on this path would take two cycles per entry, so a chain of two would no
+  longer fit slots 1 and 2 and every such walk would stretch its frame.
+
+The free list queues sit in ``brg_free_list``, whose enables are decoded from
+its own counts, and were left as they are.
 
 Design decisions
 ----------------
