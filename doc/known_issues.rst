@@ -249,11 +249,11 @@ Weaknesses
   seconds once on a loaded machine, because the wider operation record of the
   tag ignore masks lengthens the proof of brg_mctl. Rows 42 and 95 are waived
   without a proof (``dv/mutants/waivers.tsv``). Rows 69, 71, 77 to 80, 84,
-  86, 87, 89, 92, 108 and 119 survive with neither a test that kills them nor
-  a finished proof, and are listed with their reasons in
-  ``dv/mutants/known_survivors.tsv``. Rows 77 to 79, 86 and 92 set the reset
-  value of a register whose valid bit is reset or whose effect only the init
-  sweep sees, rows 69, 71, 87, 89 and 119 change a value in cycles or cases in
+  86, 87, 89, 92, 108, 119 and 123 survive with neither a test that kills
+  them nor a finished proof, and are listed with their reasons in
+  ``dv/mutants/known_survivors.tsv``. Rows 77 to 79, 86, 92 and 123 set the
+  reset value of a register whose valid bit is reset or whose effect only the
+  init sweep sees, rows 69, 71, 87, 89 and 119 change a value in cycles or cases in
   which it cannot differ but their Yosys proofs did not finish or do not apply,
   row 108 changes ``o_tlast`` only while ``o_tvalid`` is low, and rows 80 and 84
   only lower the dispatch rate by less than the rate tests resolve.
@@ -266,6 +266,9 @@ Weaknesses
   written by hand for the new logic, as were rows 34 to 41 and 44 to 60
   before them, so they test what their writers chose to test. Row 58 was
   removed with the dispatch logic it pointed at.
+- Rows 120 to 123 were drawn with the script from the two matching stores
+  when their bin tables got a write stage, and none of them fell on the new
+  lines. Rows 124 to 127 were written by hand for the bypass of that stage.
 
 Failing tests
 -------------
