@@ -668,6 +668,27 @@ Two groups of paths keep RAM data or compares in front of macro ports.
 The free list queues sit in ``brg_free_list``, whose enables are decoded from
 its own counts, and were left as they are.
 
+Each store was synthesized alone after these changes, with the port budgets
+standing for brg_mctl. Neither has a failing endpoint. In both the worst path
+between registers and macros is the walk start, from the bin macro through
+the bypass select and the walker's select to the address of the key macros.
+
+==================================  ===========  ===========  ==========================
+Figure                              brg_mpost    brg_munexp   Worst path after repair
+==================================  ===========  ===========  ==========================
+cells                               19,392       12,507
+fakeram7_2048x39 macros             24           44
+fakeregfile_128x64 macros           128          114
+worst slack after fanout repair     359 ps       448 ps       ``i_walk_start`` and
+                                                              ``i_walk_list`` to
+                                                              ``o_walk_more``
+register or macro to register or    651 ps       496 ps       bin macro to the key
+macro                                                         macro address
+==================================  ===========  ===========  ==========================
+
+The figures were measured by ``make synth UNIT=brg_mpost NUM_CORES=1`` and
+``make synth UNIT=brg_munexp NUM_CORES=1``.
+
 Design decisions
 ----------------
 
