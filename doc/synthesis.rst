@@ -150,6 +150,11 @@ and a register there would halve the walk rate and stretch the frame of
 every chain of two. The read enable of a walk start also includes the zero
 test of the length read from the bin table. The list of every store macro
 and its drivers is in the Timing section of the matching engine document.
+Synthesized alone with these changes, brg_mpost has 359 ps and brg_munexp
+448 ps of slack after fanout repair (``make synth UNIT=brg_mpost`` and
+``make synth UNIT=brg_munexp``), with no failing endpoint. In both, the worst
+path that starts and ends at a register or macro is a walk start, from a bin
+macro to the address of the key macros (651 ps and 496 ps).
 
 Flop mapping
 ------------
