@@ -268,7 +268,8 @@ Weaknesses
   removed with the dispatch logic it pointed at.
 - Rows 120 to 123 were drawn with the script from the two matching stores
   when their bin tables got a write stage, and none of them fell on the new
-  lines. Rows 124 to 127 were written by hand for the bypass of that stage.
+  lines. Rows 124 to 127 were written by hand for the bypass of that stage,
+  and ``dv/mutants/run.py`` found each of them killed by a unit/match test.
 
 Failing tests
 -------------
