@@ -136,9 +136,9 @@ sits in front of a write port or in front of an address or enable that fans
 out to more than a few macros. A path that breaks this rule for a reason is
 listed here with that reason, and in the Timing section of its unit document.
 
-In the matching stores (brg_mpost and brg_munexp) the bin tables and the age
-list heads, 114 macros in tables of 16, are written from a write stage in
-the store one cycle after their write ports, and a read of the same row in
+In the matching stores (brg_mpost and brg_munexp) the seven bin tables of
+16 macros and the age list heads (2 macros) are written from a write stage
+in the store one cycle after their write ports, and a read of the same row in
 that cycle takes the registered word, so that every read returns what it did
 before. The append pointers leave the stores from registers. Two groups of
 paths remain. The key, next and prev arrays are single-port macros used in
@@ -148,8 +148,9 @@ head and tail compares of an unlink in front of their enables. A walk
 addresses its next read with the pointer that the previous read returned,
 and a register there would halve the walk rate and stretch the frame of
 every chain of two. The read enable of a walk start also includes the zero
-test of the length read from the bin table. The list of every store macro
-and its drivers is in the Timing section of the matching engine document.
+test of the length read from the bin table. The free list queues of the
+stores decode their enables from their own counts in ``brg_free_list`` and
+were not changed. The list of every store macro and its drivers is in the Timing section of the matching engine document.
 Synthesized alone with these changes, brg_mpost has 359 ps and brg_munexp
 448 ps of slack after fanout repair (``make synth UNIT=brg_mpost`` and
 ``make synth UNIT=brg_munexp``), with no failing endpoint. In both, the worst
