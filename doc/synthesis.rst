@@ -156,6 +156,10 @@ Synthesized alone with these changes, brg_mpost has 359 ps and brg_munexp
 ``make synth UNIT=brg_munexp``), with no failing endpoint. In both, the worst
 path that starts and ends at a register or macro is a walk start, from a bin
 macro to the address of the key macros (651 ps and 496 ps).
+``make synth UNIT=brg_match NUM_CORES=2`` on the same RTL gives 133,996
+cells and 355 ps after fanout repair with no failing endpoint, on the path
+from ``i_run`` through the bin row of the issue decision to the bypass
+register of a posted bin table.
 
 Flop mapping
 ------------

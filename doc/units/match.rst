@@ -689,6 +689,17 @@ macro                                                         macro address
 The figures were measured by ``make synth UNIT=brg_mpost NUM_CORES=1`` and
 ``make synth UNIT=brg_munexp NUM_CORES=1``.
 
+``make synth UNIT=brg_match NUM_CORES=2`` on the same RTL gives 133,996
+cells, against 131,643 before, with the same 311 macros, and a worst setup
+slack of +355 ps after fanout repair (+341 ps before repair) with no failing
+endpoint. The worst path now runs from ``i_run`` through the issue decision's
+bin row to the bypass register of a posted bin table, where the row is
+compared with the registered write. The path from the stage 2 record to the
+write data of a posted bin macro, the worst before, ends at the write stage.
+Inside brg_mpost the worst path between registers and macros (+393 ps) runs
+from the read data of a posted bin macro through the purge's row scan, whose
+next read it enables, to the same bypass register.
+
 Design decisions
 ----------------
 
