@@ -697,8 +697,10 @@ bin row to the bypass register of a posted bin table, where the row is
 compared with the registered write. The path from the stage 2 record to the
 write data of a posted bin macro, the worst before, ends at the write stage.
 Inside brg_mpost the worst path between registers and macros (+393 ps) runs
-from the read data of a posted bin macro through the purge's row scan, whose
-next read it enables, to the same bypass register.
+from the read data of a posted bin macro to the same bypass register. The
+timing log names only its ends, and the one logic path between them is the
+length test of the purge's row scan, which enables the next scan read and
+selects its row.
 
 Design decisions
 ----------------
