@@ -257,14 +257,14 @@ Weaknesses
   did the same once at a load average of about 25 and finished in the next
   run. Rows 42 and 95 are waived without a proof
   (``dv/mutants/waivers.tsv``). Rows 69, 71, 77 to 79, 86, 87, 89, 92, 108,
-  119 and 123 survive with neither a test that kills them nor a finished
+  119, 123 and 147 survive with neither a test that kills them nor a finished
   proof, and are listed with their reasons in
-  ``dv/mutants/known_survivors.tsv``. Rows 77 to 79, 86 and 92 set the reset
-  value of a register whose valid bit is reset or whose effect only the init
-  sweep sees, rows 69, 71, 87, 89, 119 and 123 change a value in cycles or
-  cases in which it cannot differ but their Yosys proofs did not finish or do
-  not apply, and row 108 changes ``o_tlast`` and ``o_tuser`` only while
-  ``o_tvalid`` is low. None of them changes a port value that the
+  ``dv/mutants/known_survivors.tsv``. Rows 77 to 79, 86, 92 and 147 set the
+  reset value of a register whose valid bit is reset or whose effect only
+  the init sweep sees, rows 69, 71, 87, 89, 119 and 123 change a value in
+  cycles or cases in which it cannot differ but their Yosys proofs did not
+  finish or do not apply, and row 108 changes ``o_tlast`` and ``o_tuser``
+  only while ``o_tvalid`` is low. None of them changes a port value that the
   specification defines, so no test can kill them, and the proof of
   ``run.py`` pairs registers by name, so it cannot close where a register
   itself differs. Rows 80 and 84, listed with them before, are killed by
@@ -284,6 +284,10 @@ Weaknesses
 - Rows 120 to 125 were drawn with the script from brg_mctl_ctx when the
   context counts moved into a RAM. Five of them are killed by unit/match
   tests, and row 123 survives (above).
+- Rows 144 to 147 were drawn with the script from the two matching stores
+  when their bin tables got a write stage, and none of them fell on the new
+  lines. Rows 148 to 151 were written by hand for the bypass of that stage,
+  and ``dv/mutants/run.py`` found each of them killed by a unit/match test.
 
 Failing tests
 -------------

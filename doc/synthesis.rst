@@ -124,6 +124,43 @@ Port    Size       Tiling
 2p      32x200     fakeregfile_32x46, 5 columns
 ======  =========  ====================================================
 
+Registered macro ports
+~~~~~~~~~~~~~~~~~~~~~~
+
+Synthesis times a macro pin as if it sat next to its driver, but after
+placement the macros of one table spread over the die and the wires to them
+can take half the cycle, as the layout of brg_ord_tbl showed (Results). The
+address, write data and enables of every macro therefore come from a flop or
+from one small multiplexer of flops, and no adder, compare or RAM read data
+sits in front of a write port or in front of an address or enable that fans
+out to more than a few macros. A path that breaks this rule for a reason is
+listed here with that reason, and in the Timing section of its unit document.
+
+In the matching stores (brg_mpost and brg_munexp) the seven bin tables of
+16 macros and the age list heads (2 macros) are written from a write stage
+in the store one cycle after their write ports, and a read of the same row in
+that cycle takes the registered word, so that every read returns what it did
+before. The append pointers leave the stores from registers. Two groups of
+paths remain. The key, next and prev arrays are single-port macros used in
+every cycle of the matching frame, so their writes stay in slot 3, and the
+next and prev words are written from the write logic of brg_mctl with the
+head and tail compares of an unlink in front of their enables. A walk
+addresses its next read with the pointer that the previous read returned,
+and a register there would halve the walk rate and stretch the frame of
+every chain of two. The read enable of a walk start also includes the zero
+test of the length read from the bin table. The free list queues of the
+stores decode their enables from their own counts in ``brg_free_list`` and
+were not changed. The list of every store macro and its drivers is in the Timing section of the matching engine document.
+Synthesized alone with these changes, brg_mpost has 359 ps and brg_munexp
+448 ps of slack after fanout repair (``make synth UNIT=brg_mpost`` and
+``make synth UNIT=brg_munexp``), with no failing endpoint. In both, the worst
+path that starts and ends at a register or macro is a walk start, from a bin
+macro to the address of the key macros (651 ps and 496 ps).
+``make synth UNIT=brg_match NUM_CORES=2`` on the same RTL gives 133,996
+cells and 355 ps after fanout repair with no failing endpoint, on the path
+from ``i_run`` through the bin row of the issue decision to the bypass
+register of a posted bin table.
+
 Flop mapping
 ------------
 
