@@ -25,17 +25,6 @@ Features not yet built
 Missed targets
 --------------
 
-- The full design misses 575 MHz after synthesis: ``make synth`` gives
-  -56.95 ps after fanout repair (release 1.0 gave 19 ps). The worst path
-  runs from a queue head register of the ingress buffer of port 0
-  (``o_q_meta``) through the ejection engine's request choice, which now
-  selects late on the result bit of a message that has just reached its
-  queue head, and the read request back into the queue head registers of the
-  ingress buffer of port 3. Each unit meets timing alone (synthesis document,
-  Units changed in version 1.1). Registering the result bit a cycle ahead, or
-  taking the read request of the late choice into the ingress a cycle later,
-  would cut the loop; neither has been built.
-
 - ``.ci/run`` aims at about half an hour on two cores. Its last run took
   1,768 s on 8 cores with a synthesis sharing the machine, with 7,260 s of
   processor time, which suggests about an hour on two cores (build document,
@@ -175,11 +164,11 @@ Weaknesses
   ``eject_acks`` at seed 2 showed three idle cycles of this kind after the
   backlogs had drained. It passes on the current design, which does not
   remove the cause.
-- The late result select of the ejection engines lengthens the path from the
-  ingress queue heads to the ejection read request. The block keeps 201 ps
-  of slack with its port budgets, but the whole path across both units is
-  estimated at about 1,760 ps before placement and has not been timed as one
-  path (brg_eject: host ejection, Timing).
+- The full-design synthesis (+86.71 ps) was run before the context counts of
+  the matching control moved into a RAM and before the write stage of the
+  matching stores' bin tables. Those changes were synthesized in
+  ``make synth UNIT=brg_match`` and its sub-modules only (synthesis
+  document, Units changed in version 1.1).
 - A response starts before its tail only while the other stream holds fewer
   flits than the VC reserve (16) in its port's response queue. When a held
   stream's queued responses fill that reserve and its stalled requests hold

@@ -704,16 +704,52 @@ writes were each synthesized alone with ``make synth UNIT=<unit>`` on their
 own RTL before integration. A unit synthesized alone is mapped flat, and its
 port budgets stand for its neighbors, so a path that crosses units is timed
 only in the full design. ``make synth`` on the integrated RTL of version 1.1
-gives -56.95 ps after fanout repair, on the loop from an ingress queue head
+gave -56.95 ps after fanout repair, on the loop from an ingress queue head
 register through the late request select of an ejection engine and its read
-request into the queue head registers of another port's ingress buffer. In
-that run the worst register-to-register slack per instance was 221 ps for
-``u_match`` (with the wider posted key word and the masked compares), 60 ps
-for ``u_host_tx``, 188 ps for ``u_e2e``, 535 ps for ``u_ord_tbl``, 92 ps for
-``u_eject``, 170 ps for ``u_csr`` and 174 to 178 ps for the egress ports. The
-ingress instances, whose queue head registers end the failing loop, gave
--57 ps (port 0), -27 ps (port 1) and -29 ps (port 2); the table for port 3
-was still being written when these figures were taken.
+request into the queue head registers of another port's ingress buffer. The
+late select was then replaced by a registered lookup of the flit behind each
+request queue head (brg_eject: host ejection, Timing).
+
+``make synth NUM_CORES=4`` on that RTL gives a worst setup slack of +86.71 ps
+after fanout repair (-185.55 ps before repair), with no failing endpoint.
+The design has 1,026,408 cells, 556,086 um2 and 771 macros (68
+fakeram7_2048x39, 1 fakeram7_256x32, 702 fakeregfile_128x64). The worst path
+runs from the S1 register of the host dispatch to the view register of a
+class queue of stream 1. The run was made on a machine shared with other
+builds at a load average of about 25, where Yosys alone took 1 hour 49
+minutes. When the run looked likely to pass the target's two-hour limit on
+the flow's synthesis step, the ``timeout`` process of that limit was stopped
+after 93 minutes so that the flow would run to its end. The step ended after
+about 113 minutes, within the limit, and the timing step and the flow's
+report were then run by hand on the finished netlist with the commands of
+the target. The worst
+register-to-register slack per instance was:
+
+================================  ==========  ======  =====================
+Instance                          Cells       Macros  Slack (ps)
+================================  ==========  ======  =====================
+``u_host_tx``                     125,132     44      86.71
+``u_match``                       147,945     311     260.59
+``u_match/u_mctl``                119,134     1       335.38
+``u_match/u_mpost``               17,860      152     260.59
+``u_match/u_munexp``              10,951      158     635.88
+``u_eject``                       86,414      16      368.54
+``g_port[0..3].u_ingress``        95,997 to   42      157.27 to 167.03
+                                  96,527
+``g_port[0..3].u_egress``         48,955 to   16      167.03 to 178.45
+                                  49,007
+``u_e2e``                         33,133      100     187.55
+``u_csr``                         36,342      24      240.06
+``u_ord_tbl``                     12,115      44      501.58
+``u_adapt``                       4,134       0       561.57
+================================  ==========  ======  =====================
+
+The worst path of ``u_eject`` now runs from the registered result presence
+to the queue head registers of an ingress buffer, with 368.54 ps. The
+context counts of the matching control in a RAM and the write stage of the
+matching stores' bin tables were merged after this run, and were synthesized
+only in ``make synth UNIT=brg_match`` and its sub-modules (Registered macro
+ports, Cells of the matching control).
 
 ================  =========  ===============  ================================
 Unit              Cells      Slack after      Worst path after repair
@@ -732,10 +768,8 @@ brg_ord_tbl       11,126     719              flag word register to the
                                               stage 2 write data
 ================  =========  ===============  ================================
 
-The ejection engines now select between two request choices late, on the
-result valid bit of a message that has just reached its queue head. Their
-own slack is 201 ps against the port budgets, and the loop across the
-ingress and the engines is the one that fails in the full design.
+The row of brg_eject is from the RTL with the late select, before the
+registered lookup.
 
 Cells of the matching control
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

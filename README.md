@@ -102,7 +102,7 @@ stated).
 | branch coverage of the RTL | 90% | 99.9%, 1,301 of 1,302, with 3 points excluded with reasons | `make coverage` |
 | cover points of the test plan | all hit | 98 of 98 | `make coverage` |
 | mutants, deliberate one-line test bugs | every row killed, at most two waived | 112 rows: 91 killed, 6 proved equivalent, 2 waived, 13 known survivors without a killing test or proof (missed) | `make mutants` |
-| worst setup slack of the full design at 575 MHz, slow corner, after synthesis | 0 ps or more | -57 ps (missed), on the loop from an ingress queue head through the late request select of the ejection engines back into the ingress queue state; 19 ps on release 1.0; each changed unit alone keeps positive slack (synthesis document) | `make synth` |
+| worst setup slack of the full design at 575 MHz, slow corner, after synthesis | 0 ps or more | +86.71 ps after fanout repair, no failing endpoint, on the RTL before the matching-control and matching-store RAM changes, which were synthesized as a unit only (synthesis document) | `make synth` |
 | layout, routed, no DRC violation, setup and hold met at both corners | each unit | brg_adapt passes; brg_csr misses fast-corner hold by 20 ps; brg_ord_tbl meets setup after global routing (112 ps, estimated parasitics) but its detailed routing ran out of memory; the others not laid out (missed) | `make pnr UNIT=<unit>` |
 | gate-level check of the synthesized top | passes | not run on version 1.1; on the netlist of release 1.0, `smoke` and `data_random` passed against an RTL peer, and from X every control output was known from reset through 6,000 idle cycles | `make gate` |
 | proofs at the formal configuration | each passes at its stated depth | 6 of 6 pass, the ingress buffer by induction (unbounded) and the others bounded (depths in the verification document) | `make formal` |
@@ -121,12 +121,11 @@ in [doc/known_issues.rst](doc/known_issues.rst).
   been laid out, and the units above 40,000 cells have not been laid out by
   their sub-modules. The synthesis figure of the full design has no wire
   delay in it.
-- The full design misses 575 MHz after synthesis by 57 ps. The ejection
-  engines now choose a request late, on the result bit of a message that has
-  just reached its queue head, which lengthened the loop from an ingress
-  queue head through the engine's read request back into the ingress queue
-  state. Each unit meets timing alone. The fix belongs in the RTL and has not
-  been made.
+- The full-design synthesis figure predates the move of the matching
+  control's context counts into a RAM and the write stage of the matching
+  stores' bin tables. Each was synthesized alone, with positive slack
+  (`make synth UNIT=brg_match` +355 ps with the stores' change,
+  `make synth UNIT=brg_mctl_ctx` +309 ps with the RAM).
 - The match rate misses one decision per 4 cycles when masked posts overflow
   the ANY_TAG bank: 0.2493 per cycle in the unit and 0.248 at the top, whose
   two `mask_overflow` tests are known failures. Walks of two indexes then
