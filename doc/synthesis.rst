@@ -124,6 +124,31 @@ Port    Size       Tiling
 2p      32x200     fakeregfile_32x46, 5 columns
 ======  =========  ====================================================
 
+Registered macro ports
+~~~~~~~~~~~~~~~~~~~~~~
+
+In brg_ingress the two flit RAM copies (32 macros), the ack record queue (6)
+and the match request queue (4) are written from registers. Each write enable
+is a flop gated only by the reset, each address a slot or pointer register and
+each data word a register. A flit is written in the cycle after it is stored,
+which is also the first cycle in which brg_eject can read it, so a read of that
+flit takes the write register in place of the RAM. The read ports of the flit
+RAM are the exception. Their address is a two-way select of queue head
+registers and their enable the read request, both driven by ``i_ej_rd_req``
+and ``i_ej_rd_vc``, which end the loop from the queue heads through brg_eject.
+A register there would add a cycle to every read, so the request reaches the
+16 macros of a copy through that select. The read enable of the match request
+RAM is formed in the cycle from its counts and ``i_mreq_ready`` and reaches
+its four macros (brg_ingress: fabric receive port, Timing).
+
+In brg_csr each counter lane adds in stage 2 and writes both of its RAM copies
+from the sum register in stage 3, so the RAM read data, the forward select
+and the 32-bit adders end in a register. The read of stage 1 then misses two
+words of its context, which are forwarded from the sum register and the
+last-write register. The read enable of the read copies is decoded at the
+address handshake into a register of its own. Counts and read latency are
+unchanged (brg_csr: registers, counters and events, Context counters).
+
 Flop mapping
 ------------
 

@@ -68,17 +68,23 @@ Stage       Action
 ==========  ==================================================================
 0           The lane's increment set is presented at the port.
 1           The set is registered and the counter copy is read at its context.
-            A forward bit is registered when stage 2 holds the same context.
-2           The old word is zero if the context has a pending clear, the
-            last-write register if the forward bit is set, and the RAM data
-            otherwise. Each counter with its bit set gets one added, and the
-            word is written to both copies and to the last-write register.
+            Two forward bits are registered, one when stage 2 holds the same
+            context and one when stage 3 does.
+2           The old word is zero if the context has a pending clear, the sum
+            register if the first forward bit is set, the last-write register
+            if the second is set, and the RAM data otherwise. Each counter with
+            its bit set gets one added, and the word goes to the sum register.
+3           The sum register is written to both copies and, for the next
+            cycle, to the last-write register.
 ==========  ==================================================================
 
-The RAM read in stage 1 misses only the write of stage 2 in the same cycle,
-because the RAM returns old data for a same-cycle write. That word is the one
-in the last-write register one cycle later, so a single forward covers every
-run of one context, back to back or not.
+The RAM read in stage 1 misses two words of the same context. The word summed
+in stage 2 of that cycle is not yet written and is in the sum register one
+cycle later. The word written in stage 3 of that cycle is not returned,
+because the RAM returns old data for a same-cycle write, and is in the
+last-write register one cycle later. The first forward takes precedence, as
+its word is the newer, so the two forwards cover every run of one context,
+back to back or not.
 
 Each lane keeps two ``brg_ram_2p`` copies of 256 words, written with the same
 data in the same cycle. The counter copy's read port belongs to stage 1. The
@@ -86,9 +92,10 @@ read copy's read port belongs to software, so a software read never waits for
 a free cycle, whatever the increment rate.
 
 A read of the read copy issued in cycle r returns, one cycle later, the RAM
-word with the same two corrections as stage 2. The word written in cycle r is
-taken from the last-write register when the read names the context of stage
-2 in cycle r, and a pending clear reads as zero. The read path then registers
+word with the same corrections as stage 2. The word summed in stage 2 in cycle
+r is taken from the sum register when the read names the context of stage 2
+in cycle r, the word written in cycle r from the last-write register when it
+names the context of stage 3, and a pending clear reads as zero. The read path then registers
 the selected counter of lane 0 and both NOT_MATCHED words, and in the next
 cycle adds the two NOT_MATCHED words when that counter is read. The read is issued one cycle after the address handshake, so it returns
 every increment presented before the handshake cycle.
@@ -102,8 +109,9 @@ use every one in every cycle. Each lane therefore keeps a 256-bit pending-clear
 vector in flops. The clear sets the context's bit in all three lanes, one cycle
 after the write handshake, so that the increments presented in the handshake
 cycle reach stage 2 after it and those presented before reach it earlier.
-Stage 2 takes a set bit as a zero word and clears it when it writes the
-context. A set and a rewrite of the same context in one cycle leave the bit
+Stage 2 takes a set bit as a zero word and clears it when it sums the
+context. Its sum reaches the RAM a cycle later, and until then the forwards
+above return it. A set and a rewrite of the same context in one cycle leave the bit
 set, because the set is the later of the two.
 
 The init sweep writes zero to every word of the six RAMs, one context per
@@ -116,7 +124,7 @@ Assertions
 =============================================================  ================
 Assertion                                                      Module
 =============================================================  ================
-every increment set is written two cycles after it arrives     brg_csr_lane
+every increment set is written three cycles after it arrives   brg_csr_lane
 no increment set during the init sweep                         brg_csr_lane
 no increment, clear or read during the init sweep              brg_csr_ctx
 lane 0 never sets NOT_MATCHED                                  brg_csr_ctx

@@ -26,6 +26,7 @@ brg_ingress_evt     ERROR event queue, waiting close events, lost events
 brg_ingress_buf     flit RAM copies, phantom slots, queues and links, read
                     ports
 brg_ingress_ack     ack record queue
+brg_ingress_mreq    match request queue
 brg_ingress_slots   slot free list with one free per read port
 ==================  ==========================================================
 
@@ -52,13 +53,14 @@ Cycle  Action
        The CRC tree, the destination compare and the stream hash
        (``stream_hash(src_nid, cls)``) are computed from the register.
 2      Decision: credit check, header checks, packet state. A stored data
-       flit is written into the RAM at the slot the free list offers and
-       linked onto its queue. A stored ack flit goes to the write register of
-       the ack record queue. A request-VC MSG head pushes its match request.
-3      The queue shows the flit to brg_eject (``o_ej_q_valid``), which can
-       read it in this cycle. An ack record is written into the RAM of the
-       ack record queue and, when that queue holds nothing older, into its
-       output queue.
+       flit takes the slot the free list offers, is linked onto its queue and
+       goes to the write register of the flit RAM. A stored ack flit goes to
+       the write register of the ack record queue. A request-VC MSG head
+       pushes its match request.
+3      The flit is written into both RAM copies. The queue shows the flit to
+       brg_eject (``o_ej_q_valid``), which can read it in this cycle. An ack
+       record is written into the RAM of the ack record queue and, when that
+       queue holds nothing older, into its output queue.
 4      An ack record from cycle 3 is on ``o_ack``.
 =====  =======================================================================
 
@@ -74,7 +76,8 @@ Buffer and queues
 Table              Size           Access per cycle
 =================  =============  =============================================
 flit RAM           2 x 256 x 512  two brg_ram_2p copies, both written (stage
-                                  2), each read by one read port
+                                  3, from the write register), each read by
+                                  one read port
 slot free list     256            brg_ingress_slots, one take, two frees
 phantom slots      8              bit map, one take, two frees
 link slot          264 x 9        flops, two writes, four reads
@@ -116,6 +119,14 @@ read port, so ``o_ej_rd_grant`` is high in every cycle. An engine requests a
 port only while its prefetch buffer for this port has room, so a stalled host
 stream never holds the port. Read data and its descriptor appear on the
 port's ``o_ej_rd_*`` one cycle after the request.
+
+A flit is written into the RAM copies from a register in the cycle after it
+was stored, which is the first cycle in which it can be read. A read of a
+flit whose write is still in the register would return the old word of the
+RAM, so it returns the register instead. Each cycle the head slot of every
+queue is compared with the slot in the write register, and a read selects the
+compare of its queue and registers the choice. The read data of the port then
+come from a copy of the write register taken in the same cycle.
 
 When a flit leaves the buffer, its slot is freed and its credit becomes a
 pending return to the pool its pool bit names in the following cycle, one per
@@ -305,13 +316,23 @@ Match requests
 --------------
 
 For every stored request-VC head with opcode MSG, ``mreq_t`` (ctx, rank, tag,
-PORT, ticket) is pushed into a 256-entry queue (brg_fifo_ram) read by
+PORT, ticket) is pushed into a 256-entry queue (brg_ingress_mreq) read by
 brg_mctl. The ticket is an 8-bit counter per port, incremented per request,
 and also travels in the flit descriptor. The queue holds an entry for every
 header the buffer can hold, so a push never waits. A message leaves the buffer
 only after its result has come back, so at most 224 tickets (the request
 reserve and the shared pool) are outstanding and a ticket is never reused
 while live.
+
+The queue is a brg_ram_2p with an output stage of two registers, as in
+brg_fifo_ram, but its RAM is written from a register. A request goes straight
+into the output stage when nothing older is in the write register or the RAM
+and the stage has room, so that it is on ``o_mreq`` in the cycle after stage 2
+as before. Otherwise it is registered and written into the RAM at the write
+pointer in the next cycle. A request counts as held in the RAM only once it is
+written, so a RAM read never meets the write of its own word. A request that
+goes through the RAM reaches the output stage one cycle later than in
+brg_fifo_ram.
 
 Events and counters
 -------------------
@@ -367,6 +388,43 @@ clock:
 The path that remains from brg_eject into the ingress runs from the request
 and its VC through the queue select into the queue state and the RAM read
 address.
+
+Every macro of the unit is written from registers, so that no decision, adder
+or compare sits in front of a write port and the wires to the macros have a
+cycle of their own. The table gives what drives each port.
+
+=================  ======  ==================================  ================================
+RAM                Macros  Write enable, address and data      Read enable and address
+=================  ======  ==================================  ================================
+flit RAM, two      2 x 16  flit write register (valid, slot,   read request with the synthetic
+copies                     flit), the enable gated by the      tail bit of the queue head, and
+                           reset                               the head slot register, both
+                                                               selected by the request's VC
+ack record RAM     6       ack write register and write        read register formed a cycle
+                           pointer register, the enable gated  ahead, read pointer register
+                           by the reset
+match request RAM  4       request write register and write    read pointer register, enable
+                           pointer register, the enable gated  from the RAM count, the output
+                           by the reset                        stage count and
+                                                               ``i_mreq_ready``
+=================  ======  ==================================  ================================
+
+The link tables (264 x 9 and 264 x 13) and the two freed-slot queues (256 x
+8) are below the 4,096 bits of a macro and stay in flops.
+
+The flit RAM's write moved one cycle later, into the first cycle in which
+brg_eject can read the flit, and a read of that flit takes the write register
+(see Read ports). Nothing was added on the path from ``i_ej_rd_req`` and
+``i_ej_rd_vc`` to the queue head registers. The compare of every queue head
+with the slot being written is made from registers, and the request only
+selects it into a register of its own. The read ports of the flit RAM do not
+follow the rule, because their enable and address are selected by the request
+of brg_eject, which ends the design's longest loop between units. A register
+there would add a cycle to every read and to every queue head update, so the
+request reaches the 16 macros of a copy through a two-way select of head
+registers. The read enable of the match request RAM is formed in the cycle
+from its counts and ``i_mreq_ready``, as in brg_fifo_ram, and reaches the four
+macros of that RAM only.
 
 .. list-table:: ``make synth UNIT=brg_ingress``
    :header-rows: 1

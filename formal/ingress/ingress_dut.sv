@@ -161,9 +161,12 @@ module ingress_dut
   assign o_release      = u_buf.slot_free_r;
   assign o_release_slot = u_buf.slot_free_idx_r;
 
+  // RAM contents as they stand once the write register has landed
   for (genvar i = 0; i < BUF_FLITS; i++) begin : g_ram_tag
-    assign o_ram_tag[0][i] = u_buf.g_ram[0].u_ram.mem_r[i][0];
-    assign o_ram_tag[1][i] = u_buf.g_ram[1].u_ram.mem_r[i][0];
+    for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_copy
+      assign o_ram_tag[s][i] = (u_buf.wr_r && 32'(u_buf.wr_slot_r) == i) ?
+          u_buf.wr_data_r[0] : u_buf.g_ram[s].u_ram.mem_r[i][0];
+    end
   end
 
   // ack record queue: the tag is bit 0 of the flit, the lowest bit of the record

@@ -486,6 +486,7 @@ module brg_csr
   logic [PORT_W-1:0]    rd_port;
   logic [3:0]           rd_cnt;
   logic                 ctx_rd_valid;
+  logic                 ctx_rd_r;
   logic [CNT_IDX_W-1:0] ctx_rd_cnt;
   logic                 ctx_rd_done;
   logic [31:0]          ctx_rd_data;
@@ -542,8 +543,10 @@ module brg_csr
     endcase
   end
 
-  // window reads wait for the counter pipeline or the context table
-  assign ctx_rd_valid = rd_dec_r && rd_window;
+  // Window reads wait for the counter pipeline or the context table. The
+  // counter read enable is decoded at the handshake into a register of its
+  // own, because it drives the read copies of all three counter lanes.
+  assign ctx_rd_valid = ctx_rd_r;
   assign ctx_rd_cnt = CNT_IDX_W'((rd_addr_r - A_CTX_CNT) >> 2);
   assign o_ctx_peek_valid = rd_dec_r && rd_peek;
   assign o_ctx_peek_ctx = rd_ctx_r;
@@ -552,6 +555,7 @@ module brg_csr
     if (!i_rst_n) begin
       rd_busy_r      <= 1'b0;
       rd_dec_r       <= 1'b0;
+      ctx_rd_r       <= 1'b0;
       rd_cnt_wait_r  <= 1'b0;
       rd_peek_wait_r <= 1'b0;
       rd_peek_seq_r  <= 1'b0;
@@ -560,6 +564,7 @@ module brg_csr
       rresp_r        <= RESP_OKAY;
     end else begin
       rd_dec_r <= rd_fire;
+      ctx_rd_r <= rd_fire && ctx_cnt_space(rd_addr);
       if (rd_fire) begin
         rd_busy_r <= 1'b1;
       end else if (rvalid_r && i_axil_rready) begin

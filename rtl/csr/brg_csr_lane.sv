@@ -29,14 +29,20 @@ module brg_csr_lane
   logic [  IDX_W-1:0] a_ctx_r;
   logic [  SLOTS-1:0] a_inc_r;
 
-  // stage two: add and write
+  // stage two: add
   logic               b_valid_r;
   logic [  IDX_W-1:0] b_ctx_r;
   logic [  SLOTS-1:0] b_inc_r;
   logic               b_fwd_r;
+  logic               b_fwd_last_r;
   logic [ WORD_W-1:0] b_ram;
   logic [ WORD_W-1:0] b_old;
   logic [ WORD_W-1:0] b_new;
+
+  // stage three: write from registers
+  logic               c_valid_r;
+  logic [  IDX_W-1:0] c_ctx_r;
+  logic [ WORD_W-1:0] c_word_r;
 
   // last write, forwarded to both reads
   logic [ WORD_W-1:0] last_r;
@@ -49,6 +55,7 @@ module brg_csr_lane
   logic [ WORD_W-1:0] wr_data;
 
   logic               rd_fwd_r;
+  logic               rd_fwd_last_r;
   logic [  IDX_W-1:0] rd_ctx_r;
   logic [ WORD_W-1:0] rd_ram;
 
@@ -56,9 +63,11 @@ module brg_csr_lane
     if (!i_rst_n) begin
       a_valid_r <= 1'b0;
       b_valid_r <= 1'b0;
+      c_valid_r <= 1'b0;
     end else begin
       a_valid_r <= i_inc_valid;
       b_valid_r <= a_valid_r;
+      c_valid_r <= b_valid_r;
     end
   end
 
@@ -70,6 +79,12 @@ module brg_csr_lane
     b_fwd_r  <= b_valid_r && (a_ctx_r == b_ctx_r);
     rd_fwd_r <= b_valid_r && (i_rd_ctx == b_ctx_r);
     rd_ctx_r <= i_rd_ctx;
+  end
+
+  // forwards of the write of stage three
+  always_ff @(posedge i_clk) begin
+    b_fwd_last_r  <= c_valid_r && (a_ctx_r == c_ctx_r);
+    rd_fwd_last_r <= c_valid_r && (i_rd_ctx == c_ctx_r);
   end
 
   // counter copy for the read-modify-write
@@ -86,13 +101,16 @@ module brg_csr_lane
       .o_rd_data(b_ram)
   );
 
-  // The RAM read of stage one misses the write of the same cycle, so that
-  // word comes from the last-write register. A clear pending on the context
-  // overrides both, because it was taken after them.
+  // The RAM read of stage one misses the sum of stage two, still in the
+  // stage three register, and the write of stage three in the same cycle,
+  // which is the last-write register one cycle later. A clear pending on the
+  // context overrides both, because it was taken after them.
   always_comb begin
     if (stale_r[b_ctx_r]) begin
       b_old = '0;
     end else if (b_fwd_r) begin
+      b_old = c_word_r;
+    end else if (b_fwd_last_r) begin
       b_old = last_r;
     end else begin
       b_old = b_ram;
@@ -102,16 +120,21 @@ module brg_csr_lane
     end
   end
 
+  // sum register
   always_ff @(posedge i_clk) begin
+    c_ctx_r <= b_ctx_r;
     if (b_valid_r) begin
-      last_r <= b_new;
+      c_word_r <= b_new;
+    end
+    if (c_valid_r) begin
+      last_r <= c_word_r;
     end
   end
 
-  // write port: sweep or stage two
-  assign wr_en   = i_sweep_valid || b_valid_r;
-  assign wr_ctx  = i_sweep_valid ? i_sweep_ctx : b_ctx_r;
-  assign wr_data = i_sweep_valid ? '0 : b_new;
+  // write port: sweep or stage three
+  assign wr_en   = i_sweep_valid || c_valid_r;
+  assign wr_ctx  = i_sweep_valid ? i_sweep_ctx : c_ctx_r;
+  assign wr_data = i_sweep_valid ? '0 : c_word_r;
 
   // clear marks, set wins over the rewrite of the same cycle
   always_ff @(posedge i_clk) begin
@@ -146,6 +169,8 @@ module brg_csr_lane
     if (stale_r[rd_ctx_r]) begin
       o_rd_data = '0;
     end else if (rd_fwd_r) begin
+      o_rd_data = c_word_r;
+    end else if (rd_fwd_last_r) begin
       o_rd_data = last_r;
     end else begin
       o_rd_data = rd_ram;
@@ -153,13 +178,14 @@ module brg_csr_lane
   end
 
   // assertions
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_sweep_valid && b_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_sweep_valid && (b_valid_r || c_valid_r)))
   else $error("brg_csr_lane: increment during the init sweep");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_inc_valid |=> ##1
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_inc_valid |=> ##2
                    wr_en && wr_ctx == $past(
-      i_inc_ctx, 2
+      i_inc_ctx, 3
   ) && !i_sweep_valid)
-  else $error("brg_csr_lane: increment not written two cycles after it arrived");
+  else $error("brg_csr_lane: increment not written three cycles after it arrived");
 
 endmodule

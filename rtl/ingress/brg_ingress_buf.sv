@@ -127,6 +127,13 @@ module brg_ingress_buf
   /* verilator lint_on UNUSEDSIGNAL */
   rx_ack_t app_ack_rec;
 
+  // flit write register
+  logic wr_r;
+  logic [BUF_IDX_W-1:0] wr_slot_r;
+  logic [FLIT_W-1:0] wr_data_r;
+  logic ram_write;
+  logic [NUM_LISTS-1:0] head_wr_hit;
+
   // read side
   logic [NUM_STREAMS-1:0] rd_fire;
   logic [NUM_STREAMS-1:0][LIST_W-1:0] rd_queue;
@@ -136,6 +143,8 @@ module brg_ingress_buf
   logic [NUM_STREAMS-1:0] rd_valid_r;
   rx_meta_t [NUM_STREAMS-1:0] rd_meta_r;
   logic [NUM_STREAMS-1:0][FLIT_W-1:0] ram_rd_data;
+  logic [NUM_STREAMS-1:0] rd_bypass_r;
+  logic [FLIT_W-1:0] bypass_data_r;
 
   // slot allocation
   assign app_slot = SLOT_W'(slot_idx);
@@ -187,6 +196,26 @@ module brg_ingress_buf
     end
   end
 
+  // The flit is registered before the RAM copies, so that the write enable,
+  // address and data of all their macros leave flops, the enable gated only by
+  // the reset. The write lands a cycle after the append.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_r <= 1'b0;
+    end else begin
+      wr_r <= flit_app;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (flit_app) begin
+      wr_slot_r <= slot_idx;
+      wr_data_r <= i_app_data;
+    end
+  end
+
+  assign ram_write = i_rst_n && wr_r;
+
   // Flit storage, one copy per read port. Both copies take every write, so an
   // engine never waits for the other stream's reads of the same buffer.
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_ram
@@ -195,9 +224,9 @@ module brg_ingress_buf
         .WIDTH(FLIT_W)
     ) u_ram (
         .i_clk    (i_clk),
-        .i_wr_en  (flit_app),
-        .i_wr_addr(slot_idx),
-        .i_wr_data(i_app_data),
+        .i_wr_en  (ram_write),
+        .i_wr_addr(wr_slot_r),
+        .i_wr_data(wr_data_r),
         .i_rd_en  (rd_fire[s] && rd_real[s]),
         .i_rd_addr(rd_slot[s][BUF_IDX_W-1:0]),
         .o_rd_data(ram_rd_data[s])
@@ -226,6 +255,32 @@ module brg_ingress_buf
         slot_free_r[s] <= rd_fire[s] && rd_real[s];
         o_ret_valid[s] <= rd_fire[s] && rd_real[s];
       end
+    end
+  end
+
+  // A flit at a queue head may still be in the write register, when it was
+  // appended in the last cycle. The RAM then returns old data, so a read of it
+  // takes the register instead. The compare is made from registers for every
+  // queue, and the read only selects it.
+  always_comb begin
+    for (int q = 0; q < NUM_LISTS; q++) begin
+      head_wr_hit[q] = wr_r && (head_r[q] == SLOT_W'(wr_slot_r));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_bypass_r <= '0;
+    end else begin
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        rd_bypass_r[s] <= rd_fire[s] && rd_real[s] && head_wr_hit[rd_queue[s]];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (wr_r) begin
+      bypass_data_r <= wr_data_r;
     end
   end
 
@@ -369,8 +424,14 @@ module brg_ingress_buf
   end
 
   assign o_rd_valid = rd_valid_r;
-  assign o_rd_meta = rd_meta_r;
-  assign o_rd_data = ram_rd_data;
+  assign o_rd_meta  = rd_meta_r;
+
+  // read data, or the flit not yet written
+  always_comb begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      o_rd_data[s] = rd_bypass_r[s] ? bypass_data_r : ram_rd_data[s];
+    end
+  end
 
   // ack record queue beside the flit buffer, with no read port of its own
   assign app_ack = ack_t'(i_app_data[$bits(ack_t)-1:0]);
@@ -431,6 +492,16 @@ module brg_ingress_buf
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) close_fire |-> phantom_free_r[phantom_idx])
   else $error("brg_ingress_buf: phantom taken while in use");
+
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_write_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        wr_r && slot_free_r[s] |-> slot_free_idx_r[s] != wr_slot_r)
+    else $error("brg_ingress_buf: slot %0d freed while its write is pending", wr_slot_r);
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      flit_app && wr_r |-> slot_idx != wr_slot_r)
+  else $error("brg_ingress_buf: slot %0d taken again while its write is pending", slot_idx);
 
   // every slot is either free or on exactly one queue
   logic [31:0] held_count;

@@ -351,18 +351,17 @@ module brg_ingress_pkt
     end
   end
 
-  brg_fifo_ram #(
-      .WIDTH($bits(mreq_t)),
+  brg_ingress_mreq #(
       .DEPTH(MREQ_DEPTH)
   ) u_mreq (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_push_valid(mreq_push),
       .o_push_ready(mreq_push_ready),
-      .i_push_data (mreq_data),
+      .i_push_req  (mreq_data),
       .o_pop_valid (o_mreq_valid),
       .i_pop_ready (i_mreq_ready),
-      .o_pop_data  (o_mreq),
+      .o_pop_req   (o_mreq),
       .o_count     (mreq_count)
   );
 

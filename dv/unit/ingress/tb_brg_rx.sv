@@ -279,6 +279,7 @@ module tb_brg_rx;
     // brg_e2e side of the ack flits; no random draw at 100
     int ack_ready_pct = 100;
     bit ack_hold[P];
+    bit mreq_hold[P];
 
     // header construction
     function automatic logic [FLIT_W-1:0] seal(logic [HDR_FIELDS_W-1:0] fields);
@@ -980,7 +981,7 @@ module tb_brg_rx;
           mres_at.push_back(cycle + longint'($urandom % (m.mres_delay_max + 1)));
         end
       end
-      mreq_ready[p] <= ($urandom % 4) != 0;
+      mreq_ready[p] <= !m.mreq_hold[p] && ($urandom % 4) != 0;
     end
     mres_valid <= 1'b0;
     if (mres_q.size() != 0 && mres_at[0] <= cycle) begin

@@ -1080,6 +1080,26 @@ task automatic test_req_wait();
   m.final_checks(link_up);
 endtask
 
+// brg_mctl holds off the match requests of port 0 while 200 single-flit
+// messages arrive, in two rounds: the requests wait in the RAM of the match
+// request queue, its pointers wrap, and every request leaves once, in order
+// and with its fields
+task automatic test_mreq_hold();
+  start();
+  for (int round = 0; round < 2; round++) begin
+    m.mreq_hold[0] = 1'b1;
+    for (int i = 0; i < 200; i++) m.send_pkt(0, VC_REQ, $urandom % S, 1, 0);
+    wait_cycles(800);
+    if (m.exp_mreq[0].size() < 190)
+      m.fail($sformatf("mreq_hold: round %0d, only %0d match requests held", round,
+                       m.exp_mreq[0].size()));
+    m.mreq_hold[0] = 1'b0;
+    drain(40000);
+  end
+  check_credits(0, "mreq_hold");
+  m.final_checks(link_up);
+endtask
+
 task automatic run_test(string name);
   case (name)
     "basic": test_basic();
@@ -1111,6 +1131,7 @@ task automatic run_test(string name);
     "restart_wrap": test_restart_wrap();
     "ack_checks": test_ack_checks();
     "req_wait": test_req_wait();
+    "mreq_hold": test_mreq_hold();
     "ack_rate": test_ack_rate();
     "ack_fill": test_ack_fill();
     "ack_link_down": test_ack_link_down();
