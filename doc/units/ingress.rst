@@ -614,3 +614,9 @@ ack_link_down   36 ack records held (16 reserved, 20 shared) across a link
                 shared pool less 20, then random traffic with brg_e2e ready
                 in 40% of cycles
 ==============  ==============================================================
+
+The test ``mreq_hold`` holds ``i_mreq_ready`` of port 0 low for 800 cycles
+while 200 single-flit messages arrive, and fails unless at least 190 match
+requests are then waiting. It runs two rounds, so that the pointers of the
+queue's RAM wrap. Every request must reach the brg_mctl side once, in order and with
+its fields, and every credit must be back at the peer at the end.
