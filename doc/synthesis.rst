@@ -148,6 +148,8 @@ words of its context, which are forwarded from the sum register and the
 last-write register. The read enable of the read copies is decoded at the
 address handshake into a register of its own. Counts and read latency are
 unchanged (brg_csr: registers, counters and events, Context counters).
+``make synth UNIT=brg_csr`` then gives 466 ps after fanout repair with no
+failing endpoint, and the add path ends in the sum register with 601 ps.
 
 Flop mapping
 ------------
@@ -385,9 +387,10 @@ The row for brg_syn_hdr_crc was measured with a bit-serial header CRC
 function. The function is now written as one constant XOR mask per CRC bit
 (the same CRC, checked equal on random inputs), and that top has not been
 synthesized again. The rows of brg_e2e, brg_egress, brg_host_tx, brg_ingress
-and brg_match were measured after the cross-unit paths were cut, and the rows
-of brg_adapt and brg_csr on RTL that has not changed since, all with the stock
-flop mapping. The row of brg_e2e predates the freed-generation write from
+and brg_match were measured after the cross-unit paths were cut, and the row
+of brg_adapt on RTL that has not changed since, all with the stock flop
+mapping. The row of brg_csr is from the RTL that writes its counter RAMs from
+registers, with the flop map. The row of brg_e2e predates the freed-generation write from
 registers and has not been measured again. The row of brg_ord_tbl is from the
 RTL that writes its tables from registers and keeps four entries in a word of
 the count tables, with the flop map. The full design is in the second table.
@@ -408,11 +411,11 @@ the count tables, with the flop map. The full design is in the second table.
      - 720
      - ``i_req_vc[0]`` to ``sel_ptr_r[1]``
    * - brg_csr
-     - 35,493
-     - 11,305
+     - 38,536
+     - 11,663
      - 24 fakeregfile_128x64
-     - 521
-     - ``i_evt_valid[6]`` to ``err_last_r[118]``
+     - 466
+     - ``i_evt_valid[0]`` to ``err_last_r[124]``
    * - brg_e2e
      - 24,799
      - 30,631
@@ -750,10 +753,11 @@ unit in the tables and on the two tops in ``syn/test``, one unit at a time and
 each on the RTL present when it was run. The units ``brg_egress``,
 ``brg_ingress`` and ``brg_match`` were synthesized before the
 target took the second timing figure, and for them ``syn/synth_timing.tcl`` was
-run afterwards on the same netlist. ``make synth`` with ``PARAMS`` was run once,
-on a 1,024 by 64 ``brg_syn_fifo_ram``. ``make pnr`` passed on ``brg_adapt``. The
+run afterwards on the same netlist. ``make synth`` with ``PARAMS`` was run on a
+1,024 by 64 ``brg_syn_fifo_ram`` and on ``brg_csr_lane`` with ``SLOTS 8``. ``make pnr`` passed on ``brg_adapt``. The
 layouts of ``brg_adapt`` and ``brg_csr`` were made with the stock flop mapping
-and those of ``brg_ord_tbl`` with the flop map.
+and those of ``brg_ord_tbl`` with the flop map. The layout of ``brg_csr`` is
+from its RTL before the counter RAMs were written from registers.
 An earlier layout of ``brg_adapt`` without the hold margin missed hold by 13 ps
 at the fast corner, on the output ``o_sel_port[0]``.
 

@@ -169,16 +169,58 @@ Counter wrap at 2^32 is not tested.
 Timing
 ------
 
-``make synth UNIT=brg_csr`` gives 35,493 cells, 24 fakeregfile_128x64 macros
-and a worst slack of 521 ps after fanout repair, on the path from
-``i_evt_valid`` through the event arbiter to the error log. The lane 0
-read-modify-write path, from the counter RAM output through the row select,
-the forward and clear select and the 32-bit increment to the RAM write data,
-has 522 ps of slack. Two registers were added on the way. The lane inputs are
-registered before the RAM read, because they come from other units late in
-the cycle, and the read data register of the register map is fed from a
-registered address, because the select over the whole map followed the input
-address before.
+Every port of the six counter RAMs is driven from a register. The write
+enable, address and data come from the sum register of stage 3, or from the
+sweep registers through a two-way select. The counter copy is read from the
+stage 1 registers, and the read copy from the context selection taken at the
+address handshake, with a read enable that is decoded at the handshake into a
+register of its own. The RAM read data, the forward and clear select and the
+32-bit adders therefore end in the sum register, and the write to the macros
+has a cycle of its own.
+
+Two other registers were added earlier. The lane inputs are registered before
+the RAM read, because they come from other units late in the cycle, and the
+read data register of the register map is fed from a registered address,
+because the select over the whole map followed the input address before.
+
+.. list-table:: ``make synth``
+   :header-rows: 1
+
+   * - Figure
+     - ``UNIT=brg_csr``, RAM written from stage 2
+     - ``UNIT=brg_csr``, RAM written from the sum register
+     - ``UNIT=brg_csr_lane PARAMS="SLOTS 8"``, lane 0 alone
+   * - cells
+     - 35,493
+     - 38,536
+     - 9,356
+   * - area (um2)
+     - 11,305
+     - 11,663
+     - 5,480
+   * - macros (fakeregfile_128x64)
+     - 24
+     - 24
+     - 16
+   * - worst setup slack after fanout repair (ps)
+     - 521
+     - 466
+     - 699
+   * - worst path after repair
+     - ``i_evt_valid`` through the event arbiter to the error log
+     - ``i_evt_valid`` through the event arbiter to the error log
+     - ``rd_ctx_r`` to ``o_rd_data``
+   * - counter RAM read data to the end of the add (ps)
+     - 522, at the RAM write data
+     - 601, at the sum register
+     - 901, at the sum register
+
+The first column was measured with the stock flop mapping and the other two
+with the flop map of the synthesis document, which adds a gate in front of
+every flop with a reset, so cells and slack do not compare exactly across
+them. The worst path of the unit does not pass the counters. The add path
+figure of the second column is the worst path of ``u_ctx``, which runs in a
+delivery lane, and lane 0 has at least as much slack.
 
 The configuration outputs are registers that fan out to every unit. Host
 injection keeps its own copies of CLASS_VC and LOCAL_NID, because in the full
