@@ -417,12 +417,11 @@ brg_eject can read the flit, and a read of that flit takes the write register
 (see Read ports). Nothing was added on the path from ``i_ej_rd_req`` and
 ``i_ej_rd_vc`` to the queue head registers. The compare of every queue head
 with the slot being written is made from registers, and the request only
-selects it into a register of its own. The read ports of the flit RAM do not
-follow the rule, because their enable and address are selected by the request
-of brg_eject, which ends the design's longest loop between units. A register
-there would add a cycle to every read and to every queue head update, so the
-request reaches the 16 macros of a copy through a two-way select of head
-registers. The read enable of the match request RAM is formed in the cycle
+selects it into a register of its own. The read ports of the flit RAM are
+the exception. Their enable and address are selected by the request of
+brg_eject, which ends the design's longest loop between units. A register
+there would add a cycle to every read, so the request reaches the 16 macros
+of a copy through a two-way select of head registers. The read enable of the match request RAM is formed in the cycle
 from its counts and ``i_mreq_ready``, as in brg_fifo_ram, and reaches the four
 macros of that RAM only.
 
@@ -618,5 +617,5 @@ ack_link_down   36 ack records held (16 reserved, 20 shared) across a link
 The test ``mreq_hold`` holds ``i_mreq_ready`` of port 0 low for 800 cycles
 while 200 single-flit messages arrive, and fails unless at least 190 match
 requests are then waiting. It runs two rounds, so that the pointers of the
-queue's RAM wrap. Every request must reach the brg_mctl side once, in order and with
-its fields, and every credit must be back at the peer at the end.
+queue's RAM wrap. Every request must reach the brg_mctl side once, in order
+and with its fields, and every credit must be back at the peer at the end.
