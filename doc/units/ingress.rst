@@ -619,3 +619,20 @@ while 200 single-flit messages arrive, and fails unless at least 190 match
 requests are then waiting. It runs two rounds, so that the pointers of the
 queue's RAM wrap. Every request must reach the brg_mctl side once, in order
 and with its fields, and every credit must be back at the peer at the end.
+
+The proofs of ``make formal`` that cover this unit were run one at a time
+with ``make build/formal/<proof>.result`` on the RTL that writes the flit RAM
+from its register, on a machine shared with other jobs. The proof harness of
+the buffer reads the RAM contents as they stand once the write register has
+landed.
+
+=================  ===================  ====================================
+Proof              Time limit (s)       Result
+=================  ===================  ====================================
+ingress            1,800                pass, 1,339 s
+ingress_induction  1,800                pass, 296 s
+credit             1,800, then 3,600    time-out in its last step, then
+                                        pass, 649 s
+=================  ===================  ====================================
+
+``ingress_induction_large`` (``make formal_long``) was not run on this RTL.
