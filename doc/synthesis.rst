@@ -140,6 +140,9 @@ A register there would add a cycle to every read, so the request reaches the
 16 macros of a copy through that select. The read enable of the match request
 RAM is formed in the cycle from its counts and ``i_mreq_ready`` and reaches
 its four macros (brg_ingress: fabric receive port, Timing).
+``make synth UNIT=brg_ingress_mreq`` gives 988 ps after fanout repair, from
+``i_mreq_ready`` to the row register of the RAM's read side. ``make synth
+UNIT=brg_ingress`` has not been run on this RTL.
 
 In brg_csr each counter lane adds in stage 2 and writes both of its RAM copies
 from the sum register in stage 3, so the RAM read data, the forward select

@@ -425,6 +425,13 @@ of a copy through a two-way select of head registers. The read enable of the mat
 from its counts and ``i_mreq_ready``, as in brg_fifo_ram, and reaches the four
 macros of that RAM only.
 
+``make synth UNIT=brg_ingress_mreq`` gives 1,892 cells, 1,347 um2 and four
+fakeregfile_128x64 macros, with a worst slack of 988 ps after fanout repair,
+from ``i_mreq_ready`` through the read enable to the row register of the RAM's
+read side. ``make synth UNIT=brg_ingress`` has not been run on the RTL with
+the registered flit write and the new match request queue, so the table below
+ends before them.
+
 .. list-table:: ``make synth UNIT=brg_ingress``
    :header-rows: 1
 
