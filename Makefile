@@ -102,9 +102,19 @@ ALL_RESULTS := $(shell cat $(TEST_LINES) /dev/null | sed -e 's/$(HASH).*//' | \
   awk 'NF == 3 { dir = $$1; sub(/^dv\//, "", dir); sub(/\/$$/, "", dir); \
   print "$(SIM_DIR)/" dir "/" $$2 "." $$3 ".result" }' | sort -u)
 # The longest builds and test runs start first, so that short ones fill the last jobs.
+# The runs in LONG_TESTS took over 15 s of processor time each, and are listed
+# longest first. A name that is not in the test list runs nothing.
 LONG_TBS := top unit/e2e unit/match_smoke unit/match
-TEST_RESULTS := $(foreach tb,$(LONG_TBS),$(filter $(SIM_DIR)/$(tb)/%,$(ALL_RESULTS))) \
-  $(filter-out $(foreach tb,$(LONG_TBS),$(SIM_DIR)/$(tb)/%),$(ALL_RESULTS))
+LONG_TESTS := top/msoak_full.1 top/purge_traffic.1 top/msoak_mixed.1 top/msoak_mixed.2 \
+  top/msoak_handoff.2 top/msoak_handoff.1 top/soak_mixed.1 top/soak_mixed.2 top/id_churn.1 \
+  top/soak_link.2 top/soak_link.1 top/egress_room_edge.1 top/unexp_full.1 \
+  unit/host_tx/stream_rate.2 unit/host_tx/stream_rate.1 unit/host_tx/pad_stall.1 \
+  top/mask_random.1 top/soak_backpressure.1 top/mask_random.3 unit/e2e/e2e_event_stall.2 \
+  unit/e2e/e2e_event_stall.1
+LONG_RESULTS := $(foreach run,$(LONG_TESTS),$(filter $(SIM_DIR)/$(run).result,$(ALL_RESULTS)))
+TEST_RESULTS := $(LONG_RESULTS) $(filter-out $(LONG_RESULTS), \
+  $(foreach tb,$(LONG_TBS),$(filter $(SIM_DIR)/$(tb)/%,$(ALL_RESULTS))) \
+  $(filter-out $(foreach tb,$(LONG_TBS),$(SIM_DIR)/$(tb)/%),$(ALL_RESULTS)))
 # Test builds are instrumented for line, branch and user coverage, so make test also
 # collects what make coverage reports. The C++ is compiled at -O0 because most unit
 # tests run for well under a second and the compile dominates. The testbenches below
@@ -134,12 +144,15 @@ $(SIM_DIR)/%/build.status: dv/%/tb.f dv/%/top.txt dv/coverage.vlt Makefile
 	rm -f $(@D)/sim.bin $(@D)/deps.mk; \
 	echo "building dv/$* ($$top)"; \
 	echo "dv/$* needs tb.f and top.txt" > $(@D)/build.log; \
+	TIMEFORMAT="%U %S"; \
 	if [ -n "$$top" ] && [ -f dv/$*/tb.f ] && \
-	   verilator $(VERILATOR_SIM_FLAGS) -MAKEFLAGS OPT_FAST=$(call SIM_LEVEL,$*) \
+	   { time verilator $(VERILATOR_SIM_FLAGS) -MAKEFLAGS OPT_FAST=$(call SIM_LEVEL,$*) \
 	     -MAKEFLAGS OPT_GLOBAL=$(call SIM_LEVEL,$*) -MAKEFLAGS OPT_SLOW=-O0 \
 	     -f dv/$*/tb.f --top-module $$top \
-	     -Mdir $(@D) -o sim.bin > $(@D)/build.log 2>&1; then \
+	     -Mdir $(@D) -o sim.bin > $(@D)/build.log 2>&1; } 2> $(@D)/build.time; then \
 	  echo ok > $@; \
+	  awk -v dir=dv/$* '{ printf "built %s with %.0f s of processor time\n", dir, $$1 + $$2 }' \
+	    $(@D)/build.time; \
 	  tr ' ' '\n' < $(@D)/V$${top}__ver.d | grep -E '^(rtl|dv)/' | sort -u | \
 	    awk -v target=$@ '{ print target ": " $$0; print $$0 ":" }' > $(@D)/deps.mk; \
 	else \

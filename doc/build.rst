@@ -87,7 +87,10 @@ The mutant builds of ``make mutants`` use the same levels. When ``ccache`` is
 installed, the compiler output is cached in ``build/ccache``, so Verilator's
 run-time library is compiled once for each set of flags and not once per
 folder. Different folders are built in parallel with ``make -j``, and the
-folders with the longest builds and tests start first. After a build, the
+folders with the longest builds and tests start first. The test runs that took
+over 15 s of processor time each are listed in ``LONG_TESTS`` in the
+``Makefile``, longest first, and start ahead of all others once their folder is
+built. After a build, the
 files Verilator read for it are kept in ``build/sim/<tb_dir>/deps.mk``, and
 the folder is rebuilt only when one of them, its ``tb.f``, its ``top.txt`` or
 the ``Makefile`` changes. A test is run as
@@ -135,6 +138,44 @@ Points that no test should reach are listed in ``dv/coverage_exclusions.tsv``
 as file, line or line range, and reason, one per line. A cover point is
 excluded with ``cover`` in the first column and a regular expression over its
 name in the second. Every exclusion needs its reason.
+
+Mutants
+-------
+
+``make mutants`` runs ``dv/mutants/run.py`` on the rows of
+``dv/mutants/mutants.tsv``. ``MUTANT_SELECT`` limits the run to one row id or
+to the rows of the files below a path. Each testbench folder named by a row is
+copied once, every row of that folder is planted in the copy behind a select
+read from ``+mutant=<id>`` at run time, and the copy is built once, without
+coverage, at the folder's level from ``SIM_CFLAGS``. Select 0 is the unchanged
+design. The rows of ``MUTANT_JOBS`` folders (2 by default) are run at a time,
+with two test runs each.
+
+Every test named by the rows of a folder is first run with select 0. A row
+whose tests do not all pass there is reported as ``baseline``. The tests of a
+row then run in the order of the table, and the row is killed by the first test
+that fails. A row is planted by placing the changed part of its statement,
+which may span several lines, in a conditional on the select. When the change
+is in the target of a procedural assignment, an ``if`` on the select chooses
+between the two statements. A row that cannot be planted either way, or whose
+statement overlaps a row already planted, is built in a copy of its own.
+
+A survivor counts as equivalent only when it is listed in
+``dv/mutants/equivalent.tsv`` and its module is shown to be the same with and
+without the row. Yosys first elaborates both versions of the module on their
+own, numbers the internal names and drops the source attributes. When the two
+netlists are written out the same, the versions are equal. Otherwise the Yosys
+equivalence proof (``equiv_simple`` and ``equiv_induct`` over 5 cycles) must
+succeed within the time limit of 900 s (``MUTANT_TIMEOUT``). The target fails
+on a row that has no test, is gone from its file, was not built, timed out,
+failed at select 0 or survived, unless the survivor is equivalent, waived in
+``dv/mutants/waivers.tsv`` or listed in ``dv/mutants/known_survivors.tsv``. It
+also fails with more than two waived survivors.
+
+The verdict of every row is written to ``build/mutants/results.tsv``, and the
+wall and processor time of every build, test run and proof to
+``build/mutants/times.tsv``. The target ends with the processor time of each
+kind of step.
 
 Continuous integration
 ----------------------

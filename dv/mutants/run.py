@@ -4,8 +4,11 @@
 Each testbench is built once on a copy of the repository into which every row
 that maps to it is planted behind a run-time select (+mutant=<id>); select 0 is
 the unchanged design. A row whose line cannot be put behind a select is planted
-alone in a copy of its own and built separately. The product is never changed. A survivor listed in equivalent.tsv counts only
-when Yosys proves the module with the row equal to the module without it.
+alone in a copy of its own and built separately. The product is never changed.
+A survivor listed in equivalent.tsv counts only when Yosys elaborates the module
+with the row to the same netlist as the module without it, or proves the two
+equal. The wall and processor time of every build, test run and proof are
+written to build/mutants/times.tsv.
 
 usage: dv/mutants/run.py [rtl path prefix | row id]
 """
@@ -15,6 +18,8 @@ import shutil
 import subprocess
 import sys
 import tempfile
+import threading
+import time
 from concurrent.futures import ThreadPoolExecutor
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
@@ -32,6 +37,29 @@ SELECT_PKG = """package brg_mutant_pkg;
   int unsigned sel = plusarg();
 endpackage
 """
+
+
+STEPS = []
+STEPS_LOCK = threading.Lock()
+
+
+def execute(command, cwd, log, kind, name):
+    """Run command with the time limit; its exit code, or None on a time-out.
+
+    The wall and processor time of the command and all its children are kept
+    for times.tsv.
+    """
+    start = time.time()
+    process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT)
+    timer = threading.Timer(LIMIT, process.kill)
+    timer.start()
+    _, status, usage = os.wait4(process.pid, 0)
+    timer.cancel()
+    process.returncode = os.waitstatus_to_exitcode(status)
+    expired = time.time() - start >= LIMIT and process.returncode < 0
+    with STEPS_LOCK:
+        STEPS.append((kind, name, time.time() - start, usage.ru_utime + usage.ru_stime))
+    return None if expired else process.returncode
 
 
 def read_rows(select):
@@ -70,6 +98,18 @@ equiv_status -assert
 """
 
 
+# Both sides are elaborated alone first. Netlists written the same are equal, and
+# only a pair that differs goes on to the proof, which took minutes on a large module.
+NETLIST_SCRIPT = """read_slang -D SYNTHESIS --ignore-assertions -f {root}/{side}.f --top {top}
+prep -flatten -top {top}
+opt_clean -purge
+setattr -unset src
+setattr -mod -unset src
+rename -enumerate
+write_rtlil -sort {root}/{side}.rtlil
+"""
+
+
 def file_list(root, path="rtl/brg.f"):
     """The design file list with its nested lists expanded, as absolute paths."""
     out = []
@@ -97,16 +137,25 @@ def prove_equivalent(row, top, work):
     for side in ("gold", "gate"):
         with open(os.path.join(base, f"{side}.f"), "w") as out:
             out.write("\n".join(file_list(os.path.join(base, side))) + "\n")
+    netlists = []
+    for side in ("gold", "gate"):
+        with open(os.path.join(base, f"{side}.ys"), "w") as out:
+            out.write(NETLIST_SCRIPT.format(root=base, side=side, top=top))
+        log = os.path.join(OUT, f"equiv_{row['id']}_{side}.log")
+        code = execute(["yosys", "-q", "-l", log, os.path.join(base, f"{side}.ys")], base,
+                       subprocess.DEVNULL, "equivalence", f"row {row['id']} {side} netlist")
+        path = os.path.join(base, f"{side}.rtlil")
+        netlists.append(open(path).read() if code == 0 and os.path.exists(path) else None)
+    if netlists[0] is not None and netlists[0] == netlists[1]:
+        return "same netlist"
     with open(os.path.join(base, "equiv.ys"), "w") as out:
         out.write(EQUIV_SCRIPT.format(root=base, top=top))
     log = os.path.join(OUT, f"equiv_{row['id']}.log")
-    try:
-        done = subprocess.run(["yosys", "-q", "-l", log, os.path.join(base, "equiv.ys")],
-                              cwd=base, stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT,
-                              timeout=LIMIT)
-    except subprocess.TimeoutExpired:
-        return False
-    return done.returncode == 0 and "Equivalence successfully proven" in open(log).read()
+    code = execute(["yosys", "-q", "-l", log, os.path.join(base, "equiv.ys")], base,
+                   subprocess.DEVNULL, "equivalence", f"row {row['id']} on {top}")
+    if code == 0 and "Equivalence successfully proven" in open(log).read():
+        return "proved"
+    return None
 
 
 def read_notes(name):
@@ -235,23 +284,73 @@ def plant(old, new, guard):
     return wrap(rhs, ends[0])
 
 
-def plant_row(lines, index, row):
-    """Plant one row into lines (a list, changed in place); False if it cannot."""
+def code(text):
+    """The line without its comment, so that joined lines stay code."""
+    return text.split("//")[0].rstrip() if '"' not in text else text
+
+
+def continues(text):
+    """True when the statement on this line goes on to the next one."""
+    return re.search(r"(&&|\|\||[&|^+\-*?(,=<>~!])$", code(text).rstrip()) is not None
+
+
+def span(lines, index, row):
+    """First and last line index of the statement that holds the row's line."""
+    if re.match(r"\s*(end\s+else\s+)?(if|for)\b", row["old"]):
+        return index, index
+    first = index
+    while first > 0 and index - first < 4 and continues(lines[first - 1]):
+        first -= 1
     last = index
-    while ";" not in lines[last] and last + 1 < len(lines) and last - index < 8:
+    while ";" not in code(lines[last]) and last + 1 < len(lines) and last - index < 8:
         last += 1
-    header = re.match(r"\s*(end\s+else\s+)?(if|for)\b", row["old"]) is not None
-    if header:
-        last = index
-    old = " ".join(lines[index:last + 1])
-    new = " ".join([row["new"]] + lines[index + 1:last + 1])
-    planted = plant(old, new, f"brg_mutant_pkg::sel == {row['id']}")
+    return first, last
+
+
+def plant_statement(old, new, guard):
+    """A procedural assignment whose target changes, as an if on guard, or None."""
+    old, new = old.strip(), new.strip()
+    if not (old.endswith(";") and new.endswith(";")):
+        return None
+    if top_level(old, ";") != [len(old) - 1] or top_level(new, ";") != [len(new) - 1]:
+        return None
+    at = assignment(old)
+    if at is None:
+        return None
+    target = old[:at - 1].rstrip("<").strip()
+    pairs = groups(target)
+    if pairs is None:
+        return None
+    bare = "".join(c for i, c in enumerate(target)
+                   if not any(a <= i <= b for a, b, kind in pairs if kind == "["))
+    if not re.fullmatch(r"[A-Za-z_]\w*(\s*\.\s*\w+)*", bare.strip()):
+        return None
+    if re.match(r"(assign|logic|wire|reg|bit|int|integer|localparam|parameter|typedef|genvar)\b",
+                bare.strip()):
+        return None
+    return f"if ({guard}) begin {new} end else begin {old} end"
+
+
+def plant_row(lines, pristine, index, row):
+    """Plant one row into lines (a list, changed in place); the planted span or None."""
+    first, last = span(pristine, index, row)
+    if any(lines[i] != pristine[i] for i in range(first, last + 1)):
+        return None
+    old = " ".join(code(text) for text in pristine[first:last + 1])
+    new = " ".join(code(row["new"] if i == index else pristine[i])
+                   for i in range(first, last + 1))
+    guard = f"brg_mutant_pkg::sel == {row['id']}"
+    planted = plant(old, new, guard)
     if planted is None:
-        return False
-    lines[index] = planted
-    for i in range(index + 1, last + 1):
+        planted = plant_statement(old, new, guard)
+        if planted is None:
+            return None
+        indent = pristine[first][:len(pristine[first]) - len(pristine[first].lstrip())]
+        planted = indent + planted
+    lines[first] = planted
+    for i in range(first + 1, last + 1):
         lines[i] = ""
-    return True
+    return first, last
 
 
 # build and run
@@ -263,7 +362,7 @@ def top_of(copy, tb):
     raise RuntimeError(f"no top in dv/{tb}/top.txt")
 
 
-def build(copy, tb, extra=()):
+def build(copy, tb, name, extra=()):
     # the optimization level of the testbench's test build, when make passes one
     opt = os.environ.get("SIM_CFLAGS_" + tb.replace("/", "_")) or CFLAGS
     command = ["verilator", "--binary", "--timing", "--assert", "--x-initial", "unique",
@@ -271,25 +370,19 @@ def build(copy, tb, extra=()):
                "-MAKEFLAGS", "OPT_SLOW=-O0", "-j", "2", *extra, "-f", f"dv/{tb}/tb.f",
                "--top-module", top_of(copy, tb), "--Mdir", "obj", "-o", "sim"]
     with open(os.path.join(copy, "build.log"), "w") as log:
-        try:
-            done = subprocess.run(command, cwd=copy, stdout=log, stderr=subprocess.STDOUT,
-                                  timeout=LIMIT)
-        except subprocess.TimeoutExpired:
-            return False
-    return done.returncode == 0
+        return execute(command, copy, log, "build", f"dv/{tb} {name}") == 0
 
 
-def run_test(copy, test, seed, mutant):
+def run_test(copy, test, seed, mutant, kind, name):
     log_path = os.path.join(copy, f"run_{test}_{seed}_{mutant}.log")
     with open(log_path, "w") as log:
-        try:
-            done = subprocess.run(["obj/sim", f"+test={test}", f"+seed={seed}", f"+mutant={mutant}",
-                                   "+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
-                                  cwd=copy, stdout=log, stderr=subprocess.STDOUT, timeout=LIMIT)
-        except subprocess.TimeoutExpired:
-            return "timeout"
+        code = execute(["obj/sim", f"+test={test}", f"+seed={seed}", f"+mutant={mutant}",
+                        "+verilator+rand+reset+2", f"+verilator+seed+{seed}"], copy, log,
+                       kind, f"{name} {test} {seed}")
+    if code is None:
+        return "timeout"
     text = open(log_path, errors="replace").read()
-    if (done.returncode == 0 and re.search(r"^TEST PASSED", text, re.M) and
+    if (code == 0 and re.search(r"^TEST PASSED", text, re.M) and
             not re.search(r"^(%Error|%Fatal|FAIL)", text, re.M)):
         return "passed"
     return "failed"
@@ -297,7 +390,7 @@ def run_test(copy, test, seed, mutant):
 
 def verdict_of(copy, row, mutant):
     for test in row["tests"].split(","):
-        result = run_test(copy, test, row["seed"], mutant)
+        result = run_test(copy, test, row["seed"], mutant, "run", f"row {row['id']}")
         if result == "failed":
             return "killed", f"by {test}"
         if result == "timeout":
@@ -320,8 +413,9 @@ def main():
     def record(row, verdict, detail, line=None):
         if verdict == "survived" and row["id"] in equivalent:
             top, reason = equivalent[row["id"]].split("\t", 1)
-            if prove_equivalent(row, top, work):
-                verdict, detail = "equivalent", f"proved on {top}: {reason}"
+            how = prove_equivalent(row, top, work)
+            if how:
+                verdict, detail = "equivalent", f"{how} on {top}: {reason}"
             else:
                 detail = f"equivalence on {top} not proved, see equiv_{row['id']}.log"
         elif verdict == "survived" and row["id"] in waivers:
@@ -344,21 +438,24 @@ def main():
         copy_repo(copies[tb])
         with open(os.path.join(copies[tb], "brg_mutant_pkg.sv"), "w") as pkg:
             pkg.write(SELECT_PKG)
-    files = {}
+    # rows are found in the unchanged files, so that a planted row moves no other
+    files, pristine = {}, {}
     for row in rows:
         if row["tb"] == "-":
             continue
         copy = copies[row["tb"]]
         path = os.path.join(copy, row["file"])
         if (copy, path) not in files:
-            files[(copy, path)] = open(path).read().split("\n") if os.path.exists(path) else None
-        lines = files[(copy, path)]
+            text = open(path).read().split("\n") if os.path.exists(path) else None
+            files[(copy, path)] = None if text is None else list(text)
+            pristine[(copy, path)] = text
+        lines = pristine[(copy, path)]
         index = None if lines is None else locate(lines, row)
         if index is None:
             record(row, "gone", "line not found")
             continue
         row["at"] = index + 1
-        if plant_row(lines, index, row):
+        if plant_row(files[(copy, path)], lines, index, row):
             shared[row["tb"]].append(row)
         else:
             alone.append(row)
@@ -369,7 +466,7 @@ def main():
 
     def run_shared(tb):
         copy, planted = copies[tb], shared[tb]
-        if not build(copy, tb, ["brg_mutant_pkg.sv"]):
+        if not build(copy, tb, "shared", ["brg_mutant_pkg.sv"]):
             # one row that does not build must not take the others down with it
             shutil.copy(os.path.join(copy, "build.log"), os.path.join(OUT, f"build_{tb.replace('/', '_')}.log"))
             print(f"shared build of dv/{tb} failed, building its rows alone", flush=True)
@@ -378,7 +475,8 @@ def main():
             return
         runs = sorted({(test, r["seed"]) for r in planted for test in r["tests"].split(",")})
         with ThreadPoolExecutor(max_workers=2) as pool:
-            baseline = dict(zip(runs, pool.map(lambda run: run_test(copy, *run, 0), runs)))
+            baseline = dict(zip(runs, pool.map(
+                lambda run: run_test(copy, *run, 0, "baseline", f"dv/{tb}"), runs)))
         for row in planted:
             for test in row["tests"].split(","):
                 if "baseline" not in row and baseline[(test, row["seed"])] != "passed":
@@ -397,7 +495,7 @@ def main():
         lines[row["at"] - 1] = row["new"]
         with open(path, "w") as out:
             out.write("\n".join(lines))
-        if not build(copy, row["tb"]):
+        if not build(copy, row["tb"], f"row {row['id']}"):
             shutil.copy(os.path.join(copy, "build.log"), os.path.join(OUT, f"build_{row['id']}.log"))
             record(row, "build_error", f"see the build log of row {row['id']}", row["at"])
             return
@@ -419,6 +517,14 @@ def main():
         table.write("id\tfile\tline\tverdict\tdetail\n")
         for key in sorted(results, key=int):
             table.write("\t".join([key, *map(str, results[key])]) + "\n")
+    with open(os.path.join(OUT, "times.tsv"), "w") as table:
+        table.write("step\tname\twall seconds\tprocessor seconds\n")
+        for kind, name, wall, cpu in sorted(STEPS, key=lambda step: -step[3]):
+            table.write(f"{kind}\t{name}\t{wall:.1f}\t{cpu:.1f}\n")
+    for kind in ("build", "baseline", "run", "equivalence"):
+        steps = [step for step in STEPS if step[0] == kind]
+        print(f"{len(steps):>4} {kind} steps used {sum(step[3] for step in steps):.0f} s"
+              " of processor time")
     counts = {}
     for _, _, verdict, _ in results.values():
         counts[verdict] = counts.get(verdict, 0) + 1
