@@ -149,7 +149,9 @@ copied once, every row of that folder is planted in the copy behind a select
 read from ``+mutant=<id>`` at run time, and the copy is built once, without
 coverage, at the folder's level from ``SIM_CFLAGS``. Select 0 is the unchanged
 design. The rows of ``MUTANT_JOBS`` folders (2 by default) are run at a time,
-with two test runs each.
+with two test runs each. The folders of ``LONG_TBS`` in the ``Makefile``, whose
+builds take longest, start first, and the others follow in the order of their
+number of test runs.
 
 Every test named by the rows of a folder is first run with select 0. A row
 whose tests do not all pass there is reported as ``baseline``. The tests of a

@@ -3,4 +3,4 @@ MUTANT_SELECT ?=
 
 .PHONY: mutants
 mutants:
-	python3 dv/mutants/run.py $(MUTANT_SELECT)
+	MUTANT_LONG_TBS="$(LONG_TBS)" python3 dv/mutants/run.py $(MUTANT_SELECT)

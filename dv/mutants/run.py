@@ -503,9 +503,11 @@ def main():
         record(row, verdict, detail + " (built alone)", row["at"])
         shutil.rmtree(copy, ignore_errors=True)
 
-    # the testbenches with the most test runs start first
+    # the testbenches with the longest builds, then those with the most test runs, start first
+    long = os.environ.get("MUTANT_LONG_TBS", "").split()
     order = sorted((tb for tb in shared if shared[tb]),
-                   key=lambda tb: -sum(len(r["tests"].split(",")) for r in shared[tb]))
+                   key=lambda tb: (long.index(tb) if tb in long else len(long),
+                                   -sum(len(r["tests"].split(",")) for r in shared[tb])))
     with ThreadPoolExecutor(max_workers=JOBS) as pool:
         jobs = [pool.submit(run_shared, tb) for tb in order]
         jobs += [pool.submit(run_alone, row) for row in alone]
