@@ -195,12 +195,12 @@ The proofs are not run beside the mutants. When they were, on two cores of a
 loaded machine, the ingress and matching proofs ran past their limit, which
 was then 300 s.
 
-One run on a clean clone of the current design with an empty home folder, on
-all 8 cores while a full-design synthesis shared the machine, gave the times
-below with 8 jobs. The aim is about half an hour on two cores. The run was
-not repeated on two cores. Its processor time of 7,260 s suggests about
-an hour there, which misses the aim (known issues). Release 1.0 took 1,033 s
-on two cores, with 2,018 s of processor time.
+One run of ``.ci/run`` on a clean clone with an empty home folder, on all 8
+cores while a full-design synthesis shared the machine, gave the times below
+with 8 jobs. It ran before the changes to the mutant step described below. The
+aim is about half an hour on two cores. Its processor time of 7,260 s suggests
+about an hour there, which misses the aim (known issues). Release 1.0 took
+1,033 s on two cores, with 2,018 s of processor time.
 
 =================  =========  ==============
 Step               Wall time  Processor time
@@ -212,3 +212,49 @@ mutants            936 s      3,556 s
 formal             378 s      1,208 s
 whole script       1,768 s    7,260 s
 =================  =========  ==============
+
+Two-core figures
+^^^^^^^^^^^^^^^^
+
+The mutant step was run on its own on two cores, with ``taskset -c 0,1 make
+MUTANT_JOBS=2 mutants`` on a fresh copy with an empty ``build`` folder, once
+before and once after the changes below. Other jobs loaded the machine during
+both runs, so the processor time compares better than the wall time. Both runs
+failed, because four rows of ``brg_eject_engine`` are gone from their lines.
+
+=======  =========  ==============  ===========================================
+Version  Wall time  Processor time  Rows that did not pass
+=======  =========  ==============  ===========================================
+before   2,996 s    2,511 s         4 gone, 2 survived (rows 43 and 102, whose
+                                    proofs were cut at 900 s)
+after    1,539 s    1,758 s         4 gone
+=======  =========  ==============  ===========================================
+
+The changes were these.
+
+* The equivalence of a survivor is first checked by elaborating its module with
+  and without the row. Rows 16, 18, 43 and 102 gave the same netlist, which
+  took 38 s of processor time for row 43 and 5 s for row 102. Their proofs had
+  taken 650 s and 370 s of processor time in the 8-core run. Row 68 differs in
+  its netlist and is still proved, in 13 s.
+* A row whose statement spans several lines, and a row that changes the target
+  of a procedural assignment, is planted in the shared build of its folder.
+  Rows 37, 115 and 119 had each been built alone, and 119 is planted as a
+  statement.
+* The folders with the longest builds start first. Before, the top-level
+  build was among the last steps.
+
+In the run after the changes, ``build/mutants/times.tsv`` gave the processor
+time below for each kind of step. The builds of ``top`` (290 s),
+``unit/match_smoke`` (209 s), ``unit/e2e`` (107 s) and ``unit/match`` (103 s)
+take more than half of the build time, and the first two serve one and two
+rows.
+
+======================  =====  ==============
+Step                    Count  Processor time
+======================  =====  ==============
+build                   9      966 s
+test run at select 0    71     143 s
+test run of a row       279    586 s
+equivalence             11     61 s
+======================  =====  ==============
