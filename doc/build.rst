@@ -89,8 +89,8 @@ run-time library is compiled once for each set of flags and not once per
 folder. Different folders are built in parallel with ``make -j``, and the
 folders with the longest builds and tests start first. The test runs that took
 over 15 s of processor time each are listed in ``LONG_TESTS`` in the
-``Makefile``, longest first, and start ahead of all others once their folder is
-built. After a build, the
+``Makefile``, longest first, and make starts them ahead of the other runs of
+their folder. Make still starts a waiting build before them. After a build, the
 files Verilator read for it are kept in ``build/sim/<tb_dir>/deps.mk``, and
 the folder is rebuilt only when one of them, its ``tb.f``, its ``top.txt`` or
 the ``Makefile`` changes. A test is run as
@@ -258,3 +258,13 @@ test run at select 0    71     143 s
 test run of a row       279    586 s
 equivalence             11     61 s
 ======================  =====  ==============
+
+``taskset -c 0,1 make -j 2 test coverage`` on a fresh copy after the changes
+took 1,327 s with 2,380 s of processor time, and passed with 266 tests and the
+2 known failures. Its ten builds took 1,039 s of that, of which ``top`` took
+373 s and ``unit/match_smoke`` 200 s. The whole script was not run on two
+cores. The processor times of the two-core runs and of the 8-core run for the
+other steps add up to about 5,400 s, which is at least 45 minutes on two cores
+and misses the aim of half an hour. Most of what remains is the builds, which
+are made twice for each testbench folder, once with coverage for the tests and
+once with the rows planted for the mutants, and the formal proofs.
