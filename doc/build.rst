@@ -87,7 +87,10 @@ The mutant builds of ``make mutants`` use the same levels. When ``ccache`` is
 installed, the compiler output is cached in ``build/ccache``, so Verilator's
 run-time library is compiled once for each set of flags and not once per
 folder. Different folders are built in parallel with ``make -j``, and the
-folders with the longest builds and tests start first. After a build, the
+folders with the longest builds and tests start first. The test runs that took
+over 15 s of processor time each are listed in ``LONG_TESTS`` in the
+``Makefile``, longest first, and make starts them ahead of the other runs of
+their folder. Make still starts a waiting build before them. After a build, the
 files Verilator read for it are kept in ``build/sim/<tb_dir>/deps.mk``, and
 the folder is rebuilt only when one of them, its ``tb.f``, its ``top.txt`` or
 the ``Makefile`` changes. A test is run as
@@ -136,6 +139,46 @@ as file, line or line range, and reason, one per line. A cover point is
 excluded with ``cover`` in the first column and a regular expression over its
 name in the second. Every exclusion needs its reason.
 
+Mutants
+-------
+
+``make mutants`` runs ``dv/mutants/run.py`` on the rows of
+``dv/mutants/mutants.tsv``. ``MUTANT_SELECT`` limits the run to one row id or
+to the rows of the files below a path. Each testbench folder named by a row is
+copied once, every row of that folder is planted in the copy behind a select
+read from ``+mutant=<id>`` at run time, and the copy is built once, without
+coverage, at the folder's level from ``SIM_CFLAGS``. Select 0 is the unchanged
+design. The rows of ``MUTANT_JOBS`` folders (2 by default) are run at a time,
+with two test runs each. The folders of ``LONG_TBS`` in the ``Makefile``, whose
+builds take longest, start first, and the others follow in the order of their
+number of test runs.
+
+Every test named by the rows of a folder is first run with select 0. A row
+whose tests do not all pass there is reported as ``baseline``. The tests of a
+row then run in the order of the table, and the row is killed by the first test
+that fails. A row is planted by placing the changed part of its statement,
+which may span several lines, in a conditional on the select. When the change
+is in the target of a procedural assignment, an ``if`` on the select chooses
+between the two statements. A row that cannot be planted either way, or whose
+statement overlaps a row already planted, is built in a copy of its own.
+
+A survivor counts as equivalent only when it is listed in
+``dv/mutants/equivalent.tsv`` and its module is shown to be the same with and
+without the row. Yosys first elaborates both versions of the module on their
+own, numbers the internal names and drops the source attributes. When the two
+netlists are written out the same, the versions are equal. Otherwise the Yosys
+equivalence proof (``equiv_simple`` and ``equiv_induct`` over 5 cycles) must
+succeed within the time limit of 900 s (``MUTANT_TIMEOUT``). The target fails
+on a row that has no test, is gone from its file, was not built, timed out,
+failed at select 0 or survived, unless the survivor is equivalent, waived in
+``dv/mutants/waivers.tsv`` or listed in ``dv/mutants/known_survivors.tsv``. It
+also fails with more than two waived survivors.
+
+The verdict of every row is written to ``build/mutants/results.tsv``, and the
+wall and processor time of every build, test run and proof to
+``build/mutants/times.tsv``. The target ends with the processor time of each
+kind of step.
+
 Continuous integration
 ----------------------
 
@@ -152,12 +195,12 @@ The proofs are not run beside the mutants. When they were, on two cores of a
 loaded machine, the ingress and matching proofs ran past their limit, which
 was then 300 s.
 
-One run on a clean clone of the current design with an empty home folder, on
-all 8 cores while a full-design synthesis shared the machine, gave the times
-below with 8 jobs. The aim is about half an hour on two cores. The run was
-not repeated on two cores. Its processor time of 7,260 s suggests about
-an hour there, which misses the aim (known issues). Release 1.0 took 1,033 s
-on two cores, with 2,018 s of processor time.
+One run of ``.ci/run`` on a clean clone with an empty home folder, on all 8
+cores while a full-design synthesis shared the machine, gave the times below
+with 8 jobs. It ran before the changes to the mutant step described below. The
+aim is about half an hour on two cores. Its processor time of 7,260 s suggests
+about an hour there, which misses the aim (known issues). Release 1.0 took
+1,033 s on two cores, with 2,018 s of processor time.
 
 =================  =========  ==============
 Step               Wall time  Processor time
@@ -169,3 +212,59 @@ mutants            936 s      3,556 s
 formal             378 s      1,208 s
 whole script       1,768 s    7,260 s
 =================  =========  ==============
+
+Two-core figures
+^^^^^^^^^^^^^^^^
+
+The mutant step was run on its own on two cores, with ``taskset -c 0,1 make
+MUTANT_JOBS=2 mutants`` on a fresh copy with an empty ``build`` folder, once
+before and once after the changes below. Other jobs loaded the machine during
+both runs, so the processor time compares better than the wall time. Both runs
+failed, because four rows of ``brg_eject_engine`` are gone from their lines.
+
+=======  =========  ==============  ===========================================
+Version  Wall time  Processor time  Rows that did not pass
+=======  =========  ==============  ===========================================
+before   2,996 s    2,511 s         4 gone, 2 survived (rows 43 and 102, whose
+                                    proofs were cut at 900 s)
+after    1,539 s    1,758 s         4 gone
+=======  =========  ==============  ===========================================
+
+The changes were these.
+
+* The equivalence of a survivor is first checked by elaborating its module with
+  and without the row. Rows 16, 18, 43 and 102 gave the same netlist, which
+  took 38 s of processor time for row 43 and 5 s for row 102. Their proofs had
+  taken 650 s and 370 s of processor time in the 8-core run. Row 68 differs in
+  its netlist and is still proved, in 13 s.
+* A row whose statement spans several lines, and a row that changes the target
+  of a procedural assignment, is planted in the shared build of its folder.
+  Rows 37, 115 and 119 had each been built alone, and 119 is planted as a
+  statement.
+* The folders with the longest builds start first. Before, the top-level
+  build was among the last steps.
+
+In the run after the changes, ``build/mutants/times.tsv`` gave the processor
+time below for each kind of step. The builds of ``top`` (290 s),
+``unit/match_smoke`` (209 s), ``unit/e2e`` (107 s) and ``unit/match`` (103 s)
+take more than half of the build time, and the first two serve one and two
+rows.
+
+======================  =====  ==============
+Step                    Count  Processor time
+======================  =====  ==============
+build                   9      966 s
+test run at select 0    71     143 s
+test run of a row       279    586 s
+equivalence             11     61 s
+======================  =====  ==============
+
+``taskset -c 0,1 make -j 2 test coverage`` on a fresh copy after the changes
+took 1,327 s with 2,380 s of processor time, and passed with 266 tests and the
+2 known failures. Its ten builds took 1,039 s of that, of which ``top`` took
+373 s and ``unit/match_smoke`` 200 s. The whole script was not run on two
+cores. The processor times of the two-core runs and of the 8-core run for the
+other steps add up to about 5,400 s, which is at least 45 minutes on two cores
+and misses the aim of half an hour. Most of what remains is the builds, which
+are made twice for each testbench folder, once with coverage for the tests and
+once with the rows planted for the mutants, and the formal proofs.
