@@ -73,14 +73,10 @@ export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
-# The 44 macros of brg_ord_tbl block M1 to M4, so they are spaced and M8 and M9 are open.
-# Each macro gets its own clock leaf, as the default clusters of four span up to 67 um.
+# At 40% the repair after global routing of brg_ord_tbl put a buffer where detailed
+# placement found no legal site among its 44 macros, so the unit gets a larger die.
 ifeq ($(UNIT),brg_ord_tbl)
-  export CORE_UTILIZATION = 22
-  export PLACE_DENSITY = 0.45
-  export MACRO_PLACE_HALO = 8 2
-  export MAX_ROUTING_LAYER = M9
-  export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_size 2 -macro_clustering_max_diameter 5
+  export CORE_UTILIZATION = 30
 endif
 
 # Hold is repaired with a margin, because the estimate used during repair differs from

@@ -1,5 +1,4 @@
 set clk_period 1739
-set tree_latency 250
 set input_delay_max 348
 set input_delay_min 20
 set output_delay_max 348
@@ -7,19 +6,24 @@ set output_delay_min -20
 
 create_clock -name core_clock -period $clk_period [get_ports i_clk]
 
-# The neighbors sit on the same clock tree, so ports are timed against a virtual clock
-# that arrives with the expected insertion delay of the tree. Before clock tree
-# synthesis the block's own clock is given the same latency, so the two agree.
-create_clock -name io_clock -period $clk_period
-set_clock_latency -source $tree_latency [get_clocks io_clock]
-set_clock_latency $tree_latency [get_clocks core_clock]
+# The neighbors' flops sit on the block's own clock tree, so the ports are timed against
+# the clock at a flop of the block. Once clocks are propagated its arrival follows the
+# tree at each corner, and before that it is the ideal edge, as at every other flop.
+set clock_pins {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  lappend clock_pins [get_full_name $pin]
+}
+if { [llength $clock_pins] == 0 } {
+  error "constraint.sdc: no flop to take the port clock from"
+}
+set reference_pin [get_pins [lindex [lsort $clock_pins] 0]]
 
 # ports
 # Neighbors are registered on the same clock. The maximum delays leave them a fifth of
 # the period, and the minimum delays stand for their clock to output time and their
 # hold time.
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -clock io_clock -max $input_delay_max $data_inputs
-set_input_delay -clock io_clock -min $input_delay_min $data_inputs
-set_output_delay -clock io_clock -max $output_delay_max [all_outputs]
-set_output_delay -clock io_clock -min $output_delay_min [all_outputs]
+set_input_delay -clock core_clock -reference_pin $reference_pin -max $input_delay_max $data_inputs
+set_input_delay -clock core_clock -reference_pin $reference_pin -min $input_delay_min $data_inputs
+set_output_delay -clock core_clock -reference_pin $reference_pin -max $output_delay_max [all_outputs]
+set_output_delay -clock core_clock -reference_pin $reference_pin -min $output_delay_min [all_outputs]
