@@ -14,7 +14,10 @@ Features not yet built
   (Missed targets). The layout of brg_ord_tbl has no result from a routed
   design (Missed targets). brg_e2e (100 macros) has not been laid out.
   The units above 40,000 cells (brg_host_tx, brg_egress, brg_ingress,
-  brg_eject, brg_match) cannot be laid out by the target.
+  brg_eject, brg_match) cannot be laid out by the target. Of their
+  sub-modules, brg_mctl_decide passes ``make pnr`` and brg_ingress_parse
+  stops in clock tree synthesis (Missed targets). The other sub-modules have
+  no finished layout.
 - The synthesis figures have ideal clocks and no wires. Without a layout of the top, wire delay is
   not in that figure, and the earlier layout of brg_ord_tbl showed that wires
   can decide a path (Missed targets). That run predates the registered
@@ -42,17 +45,22 @@ Missed targets
   CI). It was not run on two cores. The mutants (3,556 s of processor time for
   112 rows) and the tests (2,451 s) take most of it.
 
-- The layout of brg_ord_tbl has no routed result. With the registered write ports and 44 macros, ``make pnr
-  UNIT=brg_ord_tbl NUM_CORES=2`` found no setup violation after clock tree
-  synthesis or after global routing, which had no overflow. The flow's report
-  after global routing gives 112 ps of setup slack and 30 ps of hold slack at
-  the slow corner with estimated parasitics, against -777 ps after clock tree
-  synthesis on the earlier RTL. Six clock leaf buffers have input slews of up
-  to 838 ps against the 320 ps limit. Detailed routing was killed by the system
-  for lack of memory at 16.2 GB after 64 minutes, at 20% of its first pass with no
-  violation, so the routed-net count, the router DRC count and the slack at
-  both corners are missing, and the fast corner has not been timed. One run
-  was made, with the settings for brg_ord_tbl in ``syn/config.mk``.
+- The layout of brg_ord_tbl has no routed result after three attempts on
+  the RTL with registered write ports and 44 macros (``make pnr
+  UNIT=brg_ord_tbl NUM_CORES=2``, synthesis document, What was run and what
+  was not). The furthest reached detailed routing, with 22% utilization,
+  routing up to M9 and one clock leaf per macro. Its global route had no
+  overflow, and the flow's report after it gave 112 ps of setup slack and
+  30 ps of hold slack at the slow corner with estimated parasitics. Its
+  detailed routing was killed for lack of memory at 16.2 GB at 20% of the
+  first pass. With the common settings at 40% utilization, detailed placement
+  found no site for a buffer of the repair after global routing. At 30%
+  utilization the global route had no overflow, and the flow's report after
+  it gave 32 ps of setup slack at the slow corner and -29 ps of hold slack at
+  the fast corner, on a macro whose clock pin one leaf buffer of a cluster of
+  four reaches with a slew of 1,062 ps. Its detailed routing grew past 9 GB
+  at 10% of the first pass and was stopped. The routed-net count, the router DRC count and the slack at both
+  corners from a routed design are missing.
 - The layout of brg_csr (``make pnr UNIT=brg_csr``) misses hold at the fast
   corner by 20 ps on 127 outputs (``o_cfg``, ``o_axil_*``, ``o_irq``), each a
   flop through its output buffer. It is routed with no DRC violation and
@@ -60,7 +68,16 @@ Missed targets
   (71 ps). The flow's hold repair saw no violation, so the extraction after
   routing finds these paths at least 50 ps faster than its estimate. A second
   layout with a hold margin of 80 ps stopped in clock tree synthesis at the
-  flow's limit of hold buffers.
+  flow's limit of hold buffers. Both layouts timed the ports against a fixed
+  clock latency of 250 ps, 64 ps later than the block's tree at the fast
+  corner. The constraints now time the ports from the block's own tree at
+  each corner, and brg_csr has not been laid out with them.
+- The layout of the sub-module brg_ingress_parse (``make pnr
+  UNIT=brg_ingress_parse``, 2,866 cells) stops in clock tree synthesis. Its
+  hold repair finds 533 endpoints, 7 ps short of the 30 ps margin at worst,
+  and reaches the flow's buffer limit after 852 buffers. The endpoints it
+  reports are bits of the stage 1 data and side registers, which load the
+  512-bit flit input with no logic between.
 
 - The match rate misses one decision per 4 cycles when masked posts overflow
   the ANY_TAG bank. In the unit test mask_overflow (``make test``, 2,560

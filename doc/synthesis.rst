@@ -158,24 +158,23 @@ separate minimum and maximum delays. The neighbors of the block are registered
 on the same clock, so the maximum delays give them a fifth of the period, and
 the minimum delays stand for their clock-to-output time and their hold time.
 
-The neighbors also sit on the same clock tree, so their flops are clocked as
-late as the block's own. The port delays are therefore given against a virtual
-clock, ``io_clock``, whose source latency is the expected insertion delay of
-the tree. Before clock tree synthesis ``core_clock`` has the same ideal
-latency, so the port paths are timed as if both were zero. Without this, every
-input that feeds a macro directly would need about 300 ps of hold buffers once
-the clock is propagated. The insertion delay of 250 ps is an estimate from the
-three or four buffer levels that the flow builds for one unit at the slow
-corner. It is the only figure in the constraints that depends on the layout.
-Because the real tree is faster at the fast corner, output hold at that corner
-is checked with some pessimism. No input is given a
-driving cell, and the constraints hold no timing exception.
+The neighbors also sit on the block's clock tree, so their flops are clocked
+as late as the block's own at every corner. The port delays are therefore given
+with ``-reference_pin`` against the clock pin of one flop of the block, the
+first in the order of names. Once the clock is propagated, each corner times
+the ports from the arrival of its own tree at that pin, so the slow corner sees
+the slow tree and the fast corner the fast one. Before clock tree synthesis the
+clock is ideal and reaches that pin at the same time as every other flop, so
+the port paths are timed as if the tree had no delay. A port path therefore
+sees the skew between its own flop and the reference flop, which stands for
+the skew between the block's flop and the neighbor's. No figure in the
+constraints depends on the layout. No input is given a driving cell, and the
+constraints hold no timing exception.
 
 ==============================  ========
 Constraint                      Value
 ==============================  ========
 clock period                    1,739 ps
-clock tree insertion delay      250 ps
 input delay, maximum            348 ps
 input delay, minimum            20 ps
 output delay, maximum           348 ps
@@ -189,8 +188,8 @@ both the slow and the fast (BC) corner. The macro libraries have one corner,
 which is used at both. The macro halo is 2 um, and the core
 utilization is 40% with a placement density of 0.60. Hold is repaired to a
 margin of 30 ps, because the parasitic estimate used during repair differs from
-the extraction after routing. brg_ord_tbl has floorplan, clock tree and
-routing settings of its own, which are described with its layout below.
+the extraction after routing. brg_ord_tbl is laid out at a utilization of 30%,
+as described with its layout below, and every other unit with these settings.
 
 Running
 -------
@@ -633,30 +632,132 @@ from the same dispatch register into the ID free list of the end-to-end tracker
 ingress header stage into the link tables of the ingress buffer (-37 ps). The
 Timing sections of the unit documents describe how each was cut.
 
-.. list-table:: ``make pnr UNIT=<top>``
+The layouts below were each run alone with the target in their row, on the
+RTL present when they were run. Slack is the worst over all path groups, from
+the routed design with extracted parasitics. Cells and macros are those of the
+synthesis step of the same run. The rows without a note ran with the flop map
+and the constraints described above. The rows marked as earlier ran with the
+stock flop mapping and with the ports timed against a virtual clock of a fixed
+250 ps latency.
+
+.. list-table:: ``make pnr UNIT=<top>``, routed layouts
    :header-rows: 1
 
    * - Top
+     - Cells
+     - Macros
      - Routed nets
      - Router DRC
      - WC setup (ps)
      - WC hold (ps)
      - BC setup (ps)
      - BC hold (ps)
+     - Target
    * - brg_adapt
+     - 3,901
+     - none
+     - 4,153 of 4,153
+     - 0
+     - 474.58
+     - 38.89
+     - 983.04
+     - 29.51
+     - ``make pnr UNIT=brg_adapt NUM_CORES=2``
+   * - brg_adapt, earlier
+     - 3,863
+     - none
      - 4,263 of 4,263
      - 0
      - 478
      - 98
      - 851
      - 22
-   * - brg_csr
+     - ``make pnr UNIT=brg_adapt``
+   * - brg_csr, earlier
+     - 35,493
+     - 24
      - 42,495 of 42,495
      - 0
      - 139
      - 71
      - 675
      - -20
+     - ``make pnr UNIT=brg_csr NUM_CORES=4``
+   * - brg_mctl_decide
+     - 7,316
+     - none
+     - 9,441 of 9,441
+     - 0
+     - 460.04
+     - 44.32
+     - 789.25
+     - 29.30
+     - ``make pnr UNIT=brg_mctl_decide NUM_CORES=2``
+
+A run that stopped before detailed routing ended has no routed figures. The
+table below gives the stage at which it stopped, the time from the end of its
+synthesis step to the stop, and the peak memory of the flow's steps, on a
+shared machine.
+
+.. list-table:: ``make pnr UNIT=<top>``, runs that did not finish
+   :header-rows: 1
+
+   * - Top
+     - Cells
+     - Macros
+     - Stage and cause of the stop
+     - Time
+     - Peak memory
+     - Target
+   * - brg_ord_tbl, 22% utilization and M9
+     - 11,126
+     - 44
+     - detailed routing, killed by the system for lack of memory at 20% of
+       its first pass
+     - 64 min in detailed routing
+     - 16.2 GB
+     - ``make pnr UNIT=brg_ord_tbl NUM_CORES=2``
+   * - brg_ord_tbl, 40% utilization
+     - 11,126
+     - 44
+     - global routing, detailed placement found no site for a buffer of the
+       repair after routing (DPL-0036)
+     - 42 min
+     - 1.1 GB
+     - ``make pnr UNIT=brg_ord_tbl NUM_CORES=2``
+   * - brg_ord_tbl, 30% utilization
+     - 11,126
+     - 44
+     - detailed routing, stopped at 10% of its first pass with no violation,
+       its memory growing by more than 1 GB a minute with 4 GB left free on
+       the machine
+     - 86 min, 17 of them in detailed routing
+     - 9.8 GB
+     - ``make pnr UNIT=brg_ord_tbl NUM_CORES=2``
+   * - brg_ingress_parse
+     - 2,866
+     - none
+     - clock tree synthesis, hold repair reached the flow's buffer limit
+       (RSZ-0060)
+     - 4 min
+     - 0.5 GB
+     - ``make pnr UNIT=brg_ingress_parse NUM_CORES=2``
+   * - brg_host_tx_front
+     - 8,540
+     - none
+     - start of detailed routing, stopped with less than 10 GB of memory free
+       on the machine
+     - 34 min
+     - 0.6 GB
+     - ``make pnr UNIT=brg_host_tx_front NUM_CORES=2``
+   * - brg_eject_engine
+     - 31,812
+     - none
+     - floorplan, stopped because a unit of this size is not laid out beside
+       another layout
+     - 1 min
+     - 0.5 GB
+     - ``make pnr UNIT=brg_eject_engine NUM_CORES=2``
 
 Units changed in version 1.1
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -726,11 +827,13 @@ each on the RTL present when it was run. The units ``brg_egress``,
 ``brg_ingress`` and ``brg_match`` were synthesized before the
 target took the second timing figure, and for them ``syn/synth_timing.tcl`` was
 run afterwards on the same netlist. ``make synth`` with ``PARAMS`` was run once,
-on a 1,024 by 64 ``brg_syn_fifo_ram``. ``make pnr`` passed on ``brg_adapt``. The
-layouts of ``brg_adapt`` and ``brg_csr`` were made with the stock flop mapping
-and those of ``brg_ord_tbl`` with the flop map.
-An earlier layout of ``brg_adapt`` without the hold margin missed hold by 13 ps
-at the fast corner, on the output ``o_sel_port[0]``.
+on a 1,024 by 64 ``brg_syn_fifo_ram``. ``make pnr`` passed on ``brg_adapt``,
+with the flop map and the present constraints and, earlier, with the stock flop
+mapping and the fixed port clock latency. The layout of ``brg_csr`` was made
+with the stock flop mapping and the fixed latency, and those of
+``brg_ord_tbl`` with the flop map. A layout of ``brg_adapt`` before the hold
+margin was added missed hold by 13 ps at the fast corner, on the output
+``o_sel_port[0]``.
 
 ``make pnr UNIT=brg_csr NUM_CORES=4`` finished and failed. Synthesis gave
 35,493 cells and 24 fakeregfile_128x64 macros, and the layout is routed
@@ -742,7 +845,7 @@ no violation, so the extraction after detailed routing finds these paths at
 least 50 ps faster than the estimate the repair used, more than the 30 ps
 margin.
 The tree reaches the flops of these outputs in about 186 ps at the fast corner
-and 310 ps at the slow corner, against the 250 ps of ``io_clock``. The run
+and 310 ps at the slow corner. The run
 took 1 hour 48 minutes on a shared machine, 76 minutes of it in detailed
 routing, which needed 16 GB of memory with four threads and cleared the
 9,662 violations left by its first pass in six more passes.
@@ -756,6 +859,19 @@ the best result. The flow has no setting for that limit. OpenROAD's
 ``repair_timing`` sets it with ``-max_buffer_percent``, but the flow's scripts
 do not pass that option, so no layout with a margin between 30 and 80 ps was
 run.
+
+Both layouts of ``brg_csr`` timed the ports against a virtual clock,
+``io_clock``, whose source latency of 250 ps was an estimate of the tree's
+insertion delay at the slow corner, the same at both corners. At the fast
+corner the neighbors were therefore modeled as clocked 64 ps after the
+block's output flops. This made the failing output hold check 64 ps more
+pessimistic than neighbors on the same tree, and input hold at that corner
+as much more optimistic. At the slow corner the error had the opposite sign. The constraints now take the port clock from a flop of the
+block (Constraints), so that each corner times the ports with its own tree,
+and an error in the estimated tree moves both ends of a port path alike.
+``brg_csr`` has not been laid out with them. A layout of its size took almost
+two hours with four threads, and the time was given to ``brg_ord_tbl``. Its
+fast-corner hold result is therefore still the one above.
 
 ``make pnr UNIT=brg_ord_tbl NUM_CORES=3`` was run twice on the earlier RTL of
 the unit, which kept one entry per word of the count tables and wrote its
@@ -812,9 +928,74 @@ pass after 19 minutes at 7.6 GB and 20% after 46 minutes at 15.6 GB, both
 with no violation, and was killed by the system for lack of memory at 16.2 GB
 after 64 minutes.
 The target therefore failed without a routed-net count, a router DRC count or
-slack at either corner from the routed design, and no second run was made.
-The flow's settings for brg_ord_tbl were chosen for 140 macros, and with 44
-the common settings, which give a smaller die, are the next run to try.
+slack at either corner from the routed design.
+
+The settings for brg_ord_tbl had been chosen for 140 macros, so two more
+layouts of the current RTL were run with ``make pnr UNIT=brg_ord_tbl
+NUM_CORES=2`` on the common settings, with the present constraints. The first
+used the common 40% utilization, which gives a die of 187 by 187 um. Clock
+tree synthesis found no setup violation (349 ps after it, with parasitics
+estimated from placement) and repaired hold on 1,894 endpoints with 2,822
+buffers. Global routing routed 20,355 nets and cleared its overflow in 14
+extra iterations, leaving none on any layer. The repair after it inserted 119
+buffers on 66 nets for slew, and detailed placement then found no legal site
+for one of them among the macros (DPL-0036), which stopped the flow 42
+minutes after synthesis. The second run took a utilization of 30%, a die of
+215 by 215 um, which is the only setting for brg_ord_tbl now in
+``syn/config.mk``. Clock tree synthesis again found no setup violation (272 ps
+after it) and repaired hold on 1,019 endpoints with 1,392 buffers, with a
+setup skew of 251 ps. Global routing routed 19,585 nets and cleared its
+overflow in 19 extra iterations. The hold repair after it found 445
+endpoints and ended 43 ps short of the 30 ps margin (RSZ-0064). The flow's
+report after global routing, with parasitics estimated from the global route,
+gives 32 ps of setup slack at the slow corner and four hold violations, the
+worst -29 ps at the fast corner on the write enable of a ``u_ret_dec`` macro,
+with a setup skew of 420 ps.
+Detailed routing reached 10% of its first pass with no violation after
+17 minutes, at 4.7 GB by its own count. Its memory then grew from 8.7 to
+9.8 GB in half a minute, with 4 GB left free on the shared machine, and the
+run was stopped 86 minutes after synthesis. Both runs on the current RTL that
+reached detailed routing thus grew past 9 GB early in the first pass, against
+3.2 GB for ``brg_mctl_decide``.
+
+The clock tree of these runs serves the macro clock pins in clusters of up to
+four from one leaf buffer. In the second run, one such leaf reaches the clock
+pins of ``u_ret_dec`` macros through about 130 ps of wire with a slew of about
+310 ps when the parasitics are estimated from placement, and through 447 ps
+of wire with a slew of 1,062 ps when they are estimated from the global
+route. The macros are then clocked far later than the flops that drive their
+address, enable and write data. After clock tree synthesis these paths had
+42 ps of hold slack at the fast corner, and the repair after global routing
+found 445 hold endpoints, the worst 258 ps short of the margin. The
+endpoints it reported as worst were enable and address pins of the
+``u_ret_dec`` macros.
+The earlier setting of one clock leaf per macro was chosen against this, and
+the runs on the common settings did not use it.
+
+Sub-modules of the units above 40,000 cells were laid out as tops of their
+own, with the common settings and the present constraints, beside the layouts
+of brg_ord_tbl. Their port delays stand for the neighbors inside the unit, so
+they are a check of the sub-module's own paths only.
+``make pnr UNIT=brg_mctl_decide NUM_CORES=2`` passed. Its hold repair after
+clock tree synthesis buffered 124 endpoints with 130 buffers, and detailed
+routing took 54 minutes at up to 3.2 GB and cleared the 2,047 violations of
+its first pass in four more passes. The layout took 76 minutes after
+synthesis on a shared machine.
+The layout of ``brg_ingress_parse`` stopped in clock tree synthesis. Its hold
+repair found 533 endpoints short of the 30 ps margin and stopped at the
+flow's buffer limit (RSZ-0060) after 852 buffers. The worst endpoint was 7 ps
+short of the margin before repair. The endpoints it reported are bits of the
+stage 1 data and side registers, which load the 512-bit flit input with no
+logic between, so each path has only the 20 ps of minimum input delay and its
+wire. The earlier fixed port clock latency would have added the difference
+between 250 ps and the unit's smaller tree to their hold slack, but this
+sub-module was not laid out with it. The layout of
+``brg_host_tx_front`` was stopped at the start of detailed routing, when less
+than 10 GB of memory was free on the machine. Its global route had 10,585
+nets, and the flow's report after it gave 33 ps of setup slack at the slow
+corner with estimated parasitics. ``brg_eject_engine`` has 31,812 cells after
+synthesis (520 ps), too many for a layout beside another one, and its layout
+was stopped in the floorplan.
 
 The following were not run to the end:
 
@@ -823,6 +1004,9 @@ The following were not run to the end:
 * layout of any unit of more than 30,000 cells, or of the full design, which
   is far above 40,000 cells, and layout at reduced size,
 * layout of ``brg_ord_tbl`` to the end, as described above,
+* layout of ``brg_csr`` with the present constraints,
+* layout of ``brg_ingress_parse``, ``brg_host_tx_front`` and
+  ``brg_eject_engine`` to the end, and of the other sub-modules at all,
 * layout of ``brg_e2e`` (23,613 cells, 100 macros), which is small enough but
   was left out for time. It runs on the common settings, whose routing limit
   of M7 was too low for the 140 macros of the earlier ``brg_ord_tbl``,

@@ -103,7 +103,7 @@ stated).
 | cover points of the test plan | all hit | 98 of 98 | `make coverage` |
 | mutants, deliberate one-line test bugs | every row killed, at most two waived | 112 rows: 91 killed, 6 proved equivalent, 2 waived, 13 known survivors without a killing test or proof (missed) | `make mutants` |
 | worst setup slack of the full design at 575 MHz, slow corner, after synthesis | 0 ps or more | -57 ps (missed), on the loop from an ingress queue head through the late request select of the ejection engines back into the ingress queue state; 19 ps on release 1.0; each changed unit alone keeps positive slack (synthesis document) | `make synth` |
-| layout, routed, no DRC violation, setup and hold met at both corners | each unit | brg_adapt passes; brg_csr misses fast-corner hold by 20 ps; brg_ord_tbl meets setup after global routing (112 ps, estimated parasitics) but its detailed routing ran out of memory; the others not laid out (missed) | `make pnr UNIT=<unit>` |
+| layout, routed, no DRC violation, setup and hold met at both corners | each unit | brg_adapt passes; brg_csr misses fast-corner hold by 20 ps, with the earlier fixed port clock latency; brg_ord_tbl has no routed layout in three attempts, the furthest meeting setup after global routing (112 ps, estimated parasitics) before its detailed routing ran out of memory; of the sub-modules of the large units, brg_mctl_decide passes and brg_ingress_parse stops in clock tree synthesis at the hold buffer limit; the others not laid out (missed) | `make pnr UNIT=<unit>` |
 | gate-level check of the synthesized top | passes | not run on version 1.1; on the netlist of release 1.0, `smoke` and `data_random` passed against an RTL peer, and from X every control output was known from reset through 6,000 idle cycles | `make gate` |
 | proofs at the formal configuration | each passes at its stated depth | 6 of 6 pass, the ingress buffer by induction (unbounded) and the others bounded (depths in the verification document) | `make formal` |
 
@@ -114,12 +114,15 @@ limits of each proof, the weaknesses found in review and the failing tests, is
 in [doc/known_issues.rst](doc/known_issues.rst).
 
 - Not a release: of the units, only brg_adapt passes `make pnr`. brg_csr
-  misses fast-corner hold by 20 ps. brg_ord_tbl, which now writes its tables
-  from registers with four flows to a word (44 macros), meets setup after
-  global routing (112 ps at the slow corner with estimated parasitics), but
-  its detailed routing ran out of memory in its one attempt. brg_e2e has not
-  been laid out, and the units above 40,000 cells have not been laid out by
-  their sub-modules. The synthesis figure of the full design has no wire
+  misses fast-corner hold by 20 ps in a layout made before the ports were
+  timed from the block's own clock tree at each corner, and has not been laid
+  out again. brg_ord_tbl, which now writes its tables from registers with
+  four flows to a word (44 macros), has no routed layout in three attempts.
+  The furthest met setup after global routing (112 ps at the slow corner with
+  estimated parasitics) before its detailed routing ran out of memory.
+  brg_e2e has not been laid out. Of the sub-modules of the units above
+  40,000 cells, brg_mctl_decide passes and brg_ingress_parse stops at the
+  flow's limit of hold buffers. The synthesis figure of the full design has no wire
   delay in it.
 - The full design misses 575 MHz after synthesis by 57 ps. The ejection
   engines now choose a request late, on the result bit of a message that has
