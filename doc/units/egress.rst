@@ -28,8 +28,8 @@ Storage
 =================  ===========  ==============================================
 Table              Size         Access per cycle
 =================  ===========  ==============================================
-flit RAM           192 x 512    brg_ram_2p. One write (engine), one read
-                                (selected flit).
+flit RAM           192 x 512    brg_ram_2p. One write (engine, from the
+                                write stage), one read (selected flit).
 next slot          192 x 8      flops. One write (link behind the queue
                                 tail), reads at both queue heads.
 head and tail      192 x 2      flops, the head and tail bits of each stored
@@ -52,7 +52,9 @@ the reservation lowers ``o_room`` in the next cycle. Flits then arrive at most
 one per cycle, from the cycle after the allocation at the earliest, and are
 never refused. Each kept flit takes a free slot, is written to the RAM and is
 linked behind the tail of its VC queue, which is taken from the flit's
-sideband VC. A write to an empty queue (counting a pop of
+sideband VC. The RAM is written from a write stage register in the next
+cycle, while the queues take the flit at once. A write to an empty queue
+(counting a pop of
 its last flit in the same cycle) sets the queue head instead of a link,
 because the tail pointer of an empty queue is stale and may name a slot that
 now belongs to the other queue.
@@ -119,15 +121,18 @@ VC, ack flits and control flits may come between them.
 
 A selected data flit has its RAM read issued in the selection cycle, and its
 queue head moves to the next slot from the flop array. The slot is freed in
-the same cycle. It can be written again in the next cycle at the earliest,
-after the read has taken its data.
+the same cycle. It can be kept for a new flit in the next cycle at the
+earliest, and is written a cycle after that, after the read has taken its
+data.
 
 Read and CRC stages and output
 ------------------------------
 
 The cycle after selection is the read stage. It takes the RAM data of a data
 flit, or the fields formed at selection for a control or ack flit, clears bits
-511:256 of a header, control or ack flit, and registers the flit. The next
+511:256 of a header, control or ack flit, and registers the flit. A data flit
+kept in the cycle before its selection is still in the write stage when it is
+read, so the read takes a copy of the write stage instead of the RAM data. The next
 cycle is the CRC stage. For a header or ack flit it computes
 ``brg_pkg::hdr_crc`` over bits 255:0 of the registered flit and puts it in bits
 287:256. Control and payload flits pass unchanged. The flit and its sideband
@@ -279,9 +284,11 @@ names a slot of the other queue                to an empty queue; the head is
                                                set instead
 Pop of the last flit and a write in one        The write sets the head, from
 cycle on one queue                             the count after the pop
-Slot freed and written again while its read    The write comes a cycle after the
-is in flight                                   free at the earliest, when the
-                                               RAM has returned the data
+Slot freed and written again while its read    The write comes two cycles after
+is in flight                                   the free at the earliest, when
+                                               the RAM has returned the data
+Flit selected while it is still in the write   The read stage takes a copy of
+stage                                          the write stage data
 Flit spent in the cycle an INIT is applied     The INIT sets the counters and
                                                the flit goes before the
                                                INIT_ACK
@@ -350,6 +357,37 @@ i_alloc_flits       room register        16     659 ps
 ==================  ===================  =====  =======================
 
 The cells include the fanout buffers.
+
+Registered macro ports
+~~~~~~~~~~~~~~~~~~~~~~
+
+The flit RAM takes 16 fakeregfile_128x64 macros in two rows. Its write pins
+used to be driven from the engine's input through the kept-flit decision,
+whose pending packet counts pass an adder and a zero test, and through the
+free list's slot select. The RAM is now written from the write stage
+register, a cycle after the flit is kept. The queues take the flit at once,
+so a flit can be selected in the cycle after it was kept, while it is still
+in the write stage. The read then compares the write stage slot with the two
+queue heads and takes a registered copy of the write stage data in the read
+stage. The head flit latency stays at 4 cycles.
+
+=============  ==============================  ===============================
+Table          Pins                            Driven by
+=============  ==============================  ===============================
+flit RAM       write enable, address, data     write stage register
+flit RAM       read enable, address            flit selection of the same
+                                               cycle and the queue head
+                                               registers
+=============  ==============================  ===============================
+
+The read is left in the selection cycle, against the rule that the synthesis
+document sets for macro ports. Its enable is the data flit issue, which
+follows ``i_cr_due``, the output queue count with the flits in the read and
+CRC stages, the credit tests and the VC arbiter. Its address is the head
+register of the granted VC. Issuing the read from a register would put the
+head flit on ``o_tx_valid`` in cycle 5 rather than 4 (see Read and CRC stages
+and output), and the ``latency`` test holds the port to 4 cycles. The output
+queue would also need a fifth entry for one flit per cycle.
 
 Verification
 ------------

@@ -38,9 +38,11 @@ Each stream has the tables below. Slot numbers are 8 bits.
 =================  ===========  ==============================================
 Table              Size         Access per cycle
 =================  ===========  ==============================================
-flit buffer        256 x 520    brg_ram_2p. One write (writer), one read
-                                (engine). A word is the flit and the slot of
-                                the next flit of its packet.
+flit buffer        256 x 512    brg_ram_2p. One write (writer), one read
+                                (engine), both from registers.
+flit link          256 x 8      flops, indexed by slot. The slot of the next
+                                flit of the packet, written with the flit,
+                                read by the engine.
 descriptor         256 x 89     brg_ram_2p, indexed by header slot. One write
                                 at the header write, one read by the fetch.
 packet link        256 x 8      flops, indexed by header slot. One write at
@@ -87,20 +89,22 @@ Slots are linked ahead. The writer holds up to three free slots in a small
 cache and takes one from the free list in every cycle in which it holds fewer
 than three and the free list has one, so the take depends on registers only.
 The oldest slot of the cache is the spare, where the next flit is written, and
-the second one goes into the written word as the link to the next flit. Every
+the second one is written with it as the link to the next flit. Every
 write uses the spare. A flit that is not its packet's last needs the second
 slot as well, and the link of a last flit is not used. Writing a packet at one
 flit per cycle keeps two slots in the cache. When the free list has run empty,
 a returned slot reaches the writer a cycle later than a take in the cycle of
 the write would, which costs rate only while nearly every slot is in use. An
-engine can follow a packet one flit per cycle with the RAM output feeding the
-next read address, and it never reads a link that is not yet written.
+engine follows a packet at one flit per cycle by taking the next read address
+from the link flops at the slot it reads, and it never reads a link that is
+not yet written.
 
 The writer writes the flit at the head of the skid buffer, the header flit or
 a padding flit to the spare in every cycle in which it has one, and the write
 counts only when the flit is taken. The spare is neither linked nor read until
 then, so the other writes are never seen, and the write port does not wait for
-the admission decision.
+the admission decision. The flit and its link are written from a write stage
+register in the next cycle.
 
 Space
 -----
@@ -299,24 +303,32 @@ queue and within the ordered tags is kept.
 Engines
 -------
 
-An engine copies one packet at a time. A packet that starts on an idle engine
-has its header read in the decision cycle. One that starts while the engine
-reads the last flit of the previous packet, or with a delay, has its header
-read in the next cycle, so an engine copies back to back at one flit per
-cycle. Every read slot is freed from a register in the cycle after its read,
-and one flit of the packet's space is returned with it.
+An engine copies one packet at a time. It decides a read in one cycle and
+issues it from its read register in the next, so the buffer returns the flit
+two cycles after the decision. A packet that starts on an idle engine has its
+header read decided in the decision cycle. One that starts while the engine
+decides the last flit of the previous packet, or with a delay, has its header
+read decided in the next cycle, so an engine copies back to back at one flit
+per cycle. The address of each following flit is the link of the slot in the
+read register, read from the link flops. Every slot is freed from a register
+in the cycle after its read is decided, which is the cycle of the read, and
+one flit of the packet's space is returned with it.
 
 Cut-through: when a packet starts while the writer is still writing it, the
-engine reads flit k only once the writer has written more than k flits. The
+engine decides the read of flit k only once the writer has written more than k
+flits. The write stage puts the flit in the buffer in the cycle after the
+writer counts it, and the read follows the decision by a cycle, so the read
+never meets the write of its row. The
 header is always written before its packet can be selected. Whether the
 packet is still being written is recorded at the start by comparing header
 slots, which is safe because the header slot is freed only by the engine's own
 header read, and the record is cleared when the writer leaves the packet.
 
-The read data is registered in the output stage. For the header flit, the
-packet ID, generation and ordered bit are filled in on the way. The egress
-computes the CRC. The sideband is ctrl 0, the packet's VC, head and tail, and
-pool 0 (the egress sets the pool). The two engines' output registers are
+The read data goes to the egress port without a register, next to the
+sideband of the output stage, and the egress registers it. For the header
+flit, the packet ID, generation and ordered bit are filled in on the way. The
+egress computes the CRC. The sideband is ctrl 0, the packet's VC, head and
+tail, and pool 0 (the egress sets the pool). The two engines' outputs are
 multiplexed onto the port each one was given. A packet starts on a port only
 when the other engine has no flit of that port left to read after the current
 cycle, and it reads its header a cycle late when that engine reads its last
@@ -339,7 +351,7 @@ Latency and rate
 On an idle block the header flit of a packet whose first beat is accepted in
 cycle 0 is on ``o_egr_wr_valid`` in cycle 8, ordered or not. The cycles are:
 skid buffer (1), header write (1), enqueue register and head bypass (1), S0
-to S3 (3), header read in the decision cycle (1), output register (1). This
+to S3 (3), read register (1), buffer read (1). This
 leaves 6 cycles of the unordered and 8 of the ordered injection target for the
 egress.
 
@@ -431,6 +443,15 @@ flags are formed                               tag plus one and the committed
                                                tag, one picked in S0.
 Engine reads a flit the writer has not         Cut-through check against the
 written                                        writer's flit count
+Flit counted by the writer and still in the    The read follows its decision
+write stage                                    by a cycle, as the write
+                                               follows the count
+Link of a freed slot overwritten while the     A freed slot returns to the
+engine waits for the next flit                 writer behind the spare, which
+                                               is the next flit's slot, so it
+                                               is written only after that flit
+                                               has been counted and its read
+                                               decided
 Two engines on one port                        Port not usable while the other
                                                engine has more than its last
                                                read left on it; a packet
@@ -527,6 +548,47 @@ fetch address of a class queue. Before fanout repair the worst path runs from
 freed-slot register. The flags, the pin table and the per-stream selection
 add 16,060 cells. The full design has not been synthesized with this
 selection.
+
+Registered macro ports
+~~~~~~~~~~~~~~~~~~~~~~
+
+The address, write data and enables of a macro come from flops, so that the
+wires to macros spread over the die have a cycle of their own. The table lists
+the pins of each table of a stream and what drives them.
+
+=============  ==============================  ===============================
+Table          Pins                            Driven by
+=============  ==============================  ===============================
+flit buffer    write enable, address, data     write stage register of the
+                                               front end
+flit buffer    read enable, address            read register of the engine
+descriptor     write enable, address, data     enqueue register of the front
+                                               end
+descriptor     read enable, address            fetch arbiter over the eight
+                                               classes, and the fetch address
+                                               register of the granted class
+=============  ==============================  ===============================
+
+The flit buffer used to be written from the writer's registers through the
+flit select, and read at an address that the engine chose in the cycle of the
+read, from the packet started by the decision, the header of a delayed start,
+or the link held in the read data of the previous flit. That read data passed
+the row select and the engine's address select on its way to the address pins
+of all 18 macros of the buffer, and the decision reached the same pins. The
+link now sits in flops beside the buffer, so a word is the flit alone and the
+buffer takes 16 macros. The engine's decision and address select end at its
+read register, and the write stage adds a register in front of the write
+pins. The read register adds a cycle, which the engine's output register gave
+back. That register is gone, and the read data is stamped and sent to the
+egress port, which registers it. The write stage adds none, because a read
+follows its decision by a cycle as a write follows the writer's count. The
+latency and the rate of the unit are unchanged.
+
+The descriptor RAM keeps its read in the cycle of the fetch. The fetch arbiter
+and the fetch address select reach the 4 macros of the table, two in each row.
+A registered fetch would return a descriptor a cycle later, and a class would
+refill one entry three cycles after dispatch takes one, below the rate that
+two-flit packets of one class need.
 
 Verification
 ------------

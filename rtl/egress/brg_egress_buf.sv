@@ -84,6 +84,16 @@ module brg_egress_buf
   logic [IDX_W-1:0] free_idx;
   logic [CNT_W-1:0] free_count;
 
+  // write stage, and the read of a row in it
+  logic wr_valid_r;
+  logic [IDX_W-1:0] wr_idx_r;
+  logic [FLIT_W-1:0] wr_data_r;
+  logic [NUM_DATA_VCS-1:0] head_in_wr;
+  logic rd_en;
+  logic byp_r;
+  logic [FLIT_W-1:0] byp_data_r;
+  logic [FLIT_W-1:0] ram_rd_data;
+
   logic wr_drop;
   logic wr_keep;
   logic link_wr;
@@ -149,18 +159,64 @@ module brg_egress_buf
       .o_free_count (free_count)
   );
 
+  // The kept flit is written from a register a cycle later, so that every
+  // write pin of the macros is driven by a flop. The queues take it at once,
+  // so a read in the next cycle can meet it in the write stage, and then
+  // takes its data from a copy of that stage. The reset term keeps the write
+  // off in the first reset cycle, before the register has taken its reset.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_valid_r <= 1'b0;
+      wr_idx_r   <= '0;
+    end else begin
+      wr_valid_r <= wr_keep;
+      if (wr_keep) begin
+        wr_idx_r <= free_idx;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (wr_keep) begin
+      wr_data_r <= i_wr_data;
+    end
+  end
+
+  assign rd_en = i_pop_valid && i_pop_read;
+
   brg_ram_2p #(
       .DEPTH(BUF_FLITS),
       .WIDTH(FLIT_W)
   ) u_ram (
       .i_clk    (i_clk),
-      .i_wr_en  (wr_keep),
-      .i_wr_addr(free_idx),
-      .i_wr_data(i_wr_data),
-      .i_rd_en  (i_pop_valid && i_pop_read),
+      .i_wr_en  (wr_valid_r && i_rst_n),
+      .i_wr_addr(wr_idx_r),
+      .i_wr_data(wr_data_r),
+      .i_rd_en  (rd_en),
       .i_rd_addr(pop_idx),
-      .o_rd_data(o_rd_data)
+      .o_rd_data(ram_rd_data)
   );
+
+  // write stage bypass
+  for (genvar v = 0; v < NUM_DATA_VCS; v++) begin : g_byp
+    assign head_in_wr[v] = wr_valid_r && (wr_idx_r == head_r[v]);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      byp_r <= 1'b0;
+    end else if (rd_en) begin
+      byp_r <= head_in_wr[i_pop_vc[0+:$clog2(NUM_DATA_VCS)]];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rd_en) begin
+      byp_data_r <= wr_data_r;
+    end
+  end
+
+  assign o_rd_data = byp_r ? byp_data_r : ram_rd_data;
 
   // queue heads
   assign pop_idx = head_r[i_pop_vc[0+:$clog2(NUM_DATA_VCS)]];

@@ -117,7 +117,9 @@ module brg_host_tx
     logic [WORD_W-1:0] wr_word;
     logic rd_en;
     logic [SLOT_W-1:0] rd_slot;
-    logic [WORD_W-1:0] rd_word;
+    logic [FLIT_W-1:0] rd_data;
+    logic [SLOT_W-1:0] link_r[BUF_FLITS];
+    logic [SLOT_W-1:0] rd_link;
     logic free_valid;
     logic [SLOT_W-1:0] free_slot;
     logic cur_busy;
@@ -180,19 +182,29 @@ module brg_host_tx
         .o_free_count (free_count)
     );
 
-    // flit and link of the next flit, one word
+    // flits
     brg_ram_2p #(
         .DEPTH(BUF_FLITS),
-        .WIDTH(WORD_W)
+        .WIDTH(FLIT_W)
     ) u_buf (
         .i_clk    (i_clk),
         .i_wr_en  (wr_valid),
         .i_wr_addr(wr_slot),
-        .i_wr_data(wr_word),
+        .i_wr_data(wr_word[FLIT_W-1:0]),
         .i_rd_en  (rd_en),
         .i_rd_addr(rd_slot),
-        .o_rd_data(rd_word)
+        .o_rd_data(rd_data)
     );
+
+    // Links to the next flit are kept in flops, so that the engine finds the
+    // next read address without the buffer's read data. Not reset.
+    always_ff @(posedge i_clk) begin
+      if (wr_valid) begin
+        link_r[wr_slot] <= wr_word[WORD_W-1:FLIT_W];
+      end
+    end
+
+    assign rd_link = link_r[rd_slot];
 
     brg_host_tx_queue #(
         .BUF_FLITS(BUF_FLITS)
@@ -228,7 +240,8 @@ module brg_host_tx
         .i_cur_count  (cur_count),
         .o_rd_en      (rd_en),
         .o_rd_slot    (rd_slot),
-        .i_rd_word    (rd_word),
+        .i_rd_data    (rd_data),
+        .i_rd_link    (rd_link),
         .o_free_valid (free_valid),
         .o_free_slot  (free_slot),
         .o_rel_valid  (rel_valid),
@@ -338,5 +351,11 @@ module brg_host_tx
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_id_take |-> $onehot(o_egr_alloc_valid))
   else $error("brg_host_tx: id taken without an egress reservation");
+
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_buf_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(g_stream[s].rd_en && g_stream[s].wr_valid && g_stream[s].rd_slot == g_stream[s].wr_slot))
+    else $error("brg_host_tx: stream %0d reads the row it writes", s);
+  end
 
 endmodule

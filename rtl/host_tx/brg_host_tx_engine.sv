@@ -16,10 +16,11 @@ module brg_host_tx_engine
     input  logic                   i_cur_busy,
     input  logic     [ SLOT_W-1:0] i_cur_hdr,
     input  logic     [FLITS_W-1:0] i_cur_count,
-    // buffer read
+    // buffer read, and the link of the slot being read
     output logic                   o_rd_en,
     output logic     [ SLOT_W-1:0] o_rd_slot,
-    input  logic     [ WORD_W-1:0] i_rd_word,
+    input  logic     [ FLIT_W-1:0] i_rd_data,
+    input  logic     [ SLOT_W-1:0] i_rd_link,
     // slot free
     output logic                   o_free_valid,
     output logic     [ SLOT_W-1:0] o_free_slot,
@@ -56,6 +57,10 @@ module brg_host_tx_engine
   logic busy_start;
   logic written;
   logic go;
+  logic rd_en;
+  logic [SLOT_W-1:0] rd_slot;
+  logic rd_en_r;
+  logic [SLOT_W-1:0] rd_slot_r;
   // the delay bit acts at the start only
   /* verilator lint_off UNUSEDSIGNAL */
   start_t rd_pkt;
@@ -73,7 +78,7 @@ module brg_host_tx_engine
   logic [SLOT_W-1:0] free_slot_r;
   release_t rel_r;
 
-  // read stage
+  // read stage, the cycle of the buffer read
   logic rd_valid_r;
   logic rd_head_r;
   logic rd_tail_r;
@@ -83,11 +88,13 @@ module brg_host_tx_engine
   logic [PKT_ID_W-1:0] rd_pkt_id_r;
   logic [GEN_W-1:0] rd_gen_r;
 
-  // output stage
+  // output stage, the cycle of the read data
   logic out_valid_r;
-  logic [FLIT_W-1:0] out_data_r;
   side_t out_side_r;
   logic [PORT_W-1:0] out_port_r;
+  logic out_ordered_r;
+  logic [PKT_ID_W-1:0] out_pkt_id_r;
+  logic [GEN_W-1:0] out_gen_r;
   logic [FLIT_W-1:0] stamped;
   hdr_t stamp_hdr;
 
@@ -103,16 +110,34 @@ module brg_host_tx_engine
   assign rd_head = idle_start || hdr_pend_r;
   assign rd_tail = idle_start ? (i_start.desc.flits == ONE_FLIT) : (rem_r == ONE_FLIT);
 
-  assign o_rd_en = go || idle_start;
+  assign rd_en = go || idle_start;
   always_comb begin
     if (idle_start) begin
-      o_rd_slot = i_start.desc.hdr;
+      rd_slot = i_start.desc.hdr;
     end else if (hdr_pend_r) begin
-      o_rd_slot = pkt_r.desc.hdr;
+      rd_slot = pkt_r.desc.hdr;
     end else begin
-      o_rd_slot = i_rd_word[WORD_W-1:FLIT_W];
+      rd_slot = i_rd_link;
     end
   end
+
+  // The read is issued from a register in the next cycle, so that the macros
+  // see flops at their read pins. The slot register holds between reads, so
+  // the link of the last flit read stays valid while the engine waits.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_en_r   <= 1'b0;
+      rd_slot_r <= '0;
+    end else begin
+      rd_en_r <= rd_en;
+      if (rd_en) begin
+        rd_slot_r <= rd_slot;
+      end
+    end
+  end
+
+  assign o_rd_en   = rd_en_r;
+  assign o_rd_slot = rd_slot_r;
 
   // every flit read is freed from a register in the next cycle, with its
   // space, which keeps the start decision off the free list and the space
@@ -121,12 +146,12 @@ module brg_host_tx_engine
     if (!i_rst_n) begin
       free_valid_r <= 1'b0;
     end else begin
-      free_valid_r <= o_rd_en;
+      free_valid_r <= rd_en;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    free_slot_r <= o_rd_slot;
+    free_slot_r <= rd_slot;
     rel_r       <= rel;
   end
 
@@ -157,7 +182,7 @@ module brg_host_tx_engine
     pkt_nxt         = pkt_r;
     left_pool_nxt   = left_pool_r;
     left_shared_nxt = left_shared_r;
-    if (o_rd_en) begin
+    if (rd_en) begin
       left_pool_nxt   = rd_left_pool - TAKE_POOL_W'(rel_pool);
       left_shared_nxt = rd_left_shared - TAKE_POOL_W'(rel_shared);
     end
@@ -204,14 +229,14 @@ module brg_host_tx_engine
       pkt_r         <= pkt_nxt;
       left_pool_r   <= left_pool_nxt;
       left_shared_r <= left_shared_nxt;
-      rd_valid_r    <= o_rd_en && !rd_pkt.drop;
+      rd_valid_r    <= rd_en && !rd_pkt.drop;
       rd_head_r     <= rd_head;
       rd_tail_r     <= rd_tail;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (o_rd_en) begin
+    if (rd_en) begin
       rd_port_r    <= rd_pkt.port;
       rd_rsp_r     <= rd_pkt.desc.rsp;
       rd_ordered_r <= rd_pkt.desc.ordered;
@@ -220,14 +245,14 @@ module brg_host_tx_engine
     end
   end
 
-  // header stamp
+  // header stamp on the read data, which goes to the egress port unregistered
   always_comb begin
-    stamp_hdr         = hdr_t'(i_rd_word[HDR_FIELDS_W-1:0]);
-    stamp_hdr.pkt_id  = rd_pkt_id_r;
-    stamp_hdr.gen     = rd_gen_r;
-    stamp_hdr.ordered = rd_ordered_r;
-    stamped           = i_rd_word[FLIT_W-1:0];
-    if (rd_head_r) begin
+    stamp_hdr         = hdr_t'(i_rd_data[HDR_FIELDS_W-1:0]);
+    stamp_hdr.pkt_id  = out_pkt_id_r;
+    stamp_hdr.gen     = out_gen_r;
+    stamp_hdr.ordered = out_ordered_r;
+    stamped           = i_rd_data;
+    if (out_side_r.head) begin
       stamped[HDR_FIELDS_W-1:0] = stamp_hdr;
     end
   end
@@ -250,12 +275,14 @@ module brg_host_tx_engine
 
   always_ff @(posedge i_clk) begin
     if (rd_valid_r) begin
-      out_data_r <= stamped;
+      out_ordered_r <= rd_ordered_r;
+      out_pkt_id_r  <= rd_pkt_id_r;
+      out_gen_r     <= rd_gen_r;
     end
   end
 
   assign o_out_valid = out_valid_r;
-  assign o_out_data = out_data_r;
+  assign o_out_data = stamped;
   assign o_out_side = out_side_r;
   assign o_out_port = out_port_r;
 
@@ -278,7 +305,7 @@ module brg_host_tx_engine
   else $error("brg_host_tx_engine: flit index lost");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rd_en && rd_tail |-> 32'(rd_left_pool) + 32'(rd_left_shared) <= 1)
+      rd_en && rd_tail |-> 32'(rd_left_pool) + 32'(rd_left_shared) <= 1)
   else $error("brg_host_tx_engine: space of a packet left over at its last flit");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -147,6 +147,12 @@ module brg_host_tx_front
   logic spare_valid;
   logic link_valid;
 
+  // write stage
+  logic wr_any;
+  logic wr_valid_r;
+  logic [SLOT_W-1:0] wr_slot_r;
+  logic [WORD_W-1:0] wr_word_r;
+
   // enqueue register
   logic enq_valid_r;
   logic [CLASS_W-1:0] enq_cls_r;
@@ -423,9 +429,32 @@ module brg_host_tx_front
   // Write the spare in every cycle the writer has a flit for it, so that the
   // write port does not wait for the admission. The spare is neither linked nor
   // read before a write counts, and the link of a last flit is not used.
-  assign o_wr_valid = spare_valid && (head_valid_r || act_r);
-  assign o_wr_slot  = slot_r[0];
-  assign o_wr_word  = {slot_r[1], act_r ? (src_done_r ? FLIT_W'(0) : head_r.data) : FLIT_W'(hdr)};
+  assign wr_any = spare_valid && (head_valid_r || act_r);
+
+  // The buffer is written from a register a cycle later, so that every write
+  // pin of its macros is driven by a flop. The engine reads from a register as
+  // well, so a flit it finds counted is in the buffer when the read happens.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_valid_r <= 1'b0;
+      wr_slot_r  <= '0;
+    end else begin
+      wr_valid_r <= wr_any;
+      if (wr_any) begin
+        wr_slot_r <= slot_r[0];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (wr_any) begin
+      wr_word_r <= {slot_r[1], act_r ? (src_done_r ? FLIT_W'(0) : head_r.data) : FLIT_W'(hdr)};
+    end
+  end
+
+  assign o_wr_valid = wr_valid_r;
+  assign o_wr_slot  = wr_slot_r;
+  assign o_wr_word  = wr_word_r;
 
   // descriptor
   always_comb begin
@@ -596,7 +625,7 @@ module brg_host_tx_front
       act_r && !last_flit && (src_done_r || head_valid_r) |-> link_valid || i_slot_valid)
   else $error("brg_host_tx_front: no free slot for a reserved flit");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr |-> spare_valid && o_wr_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr |-> spare_valid && wr_any)
   else $error("brg_host_tx_front: write without a slot");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_link |-> link_valid)
