@@ -226,6 +226,17 @@ Weaknesses
   word of 60 or 52 of the 64 bits. The ingress buffer keeps a copy of its flit
   RAM per host stream, and its ack record queue a RAM of its own (42 macros
   per port).
+- Two reads of macros keep logic in front of their enables and addresses.
+  The flit RAM of each egress port is read in the cycle of the flit
+  selection, so ``i_cr_due``, the output queue count and the credit tests
+  reach the enables of its 16 macros, for the head flit latency of 4 cycles.
+  The descriptor RAM of each host stream is read in the cycle of the fetch,
+  with the fetch arbiter in front of its 4 macros (brg_egress: fabric egress
+  port, Timing, and brg_host_tx: host injection, Timing).
+- The flits that the host engines send to the egress ports now leave the
+  host flit buffers without a register and are registered in the egress
+  ports, so in the full design the wire from the macros of a host stream to
+  the four egress ports is on that path. Its delay after layout is not known.
 - The INIT rules of the link were model-checked without a control flit that
   carries both an INIT and an INIT_ACK, and without the ingress putting its
   INIT on the egress's INIT_ACK flit; the ingress and the top-level tests

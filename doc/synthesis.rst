@@ -124,6 +124,29 @@ Port    Size       Tiling
 2p      32x200     fakeregfile_32x46, 5 columns
 ======  =========  ====================================================
 
+Registered macro ports
+~~~~~~~~~~~~~~~~~~~~~~
+
+The address, write data and enables of every macro come from a flop, or from
+one small mux of flops. No adder, compare or RAM read data sits in front of a
+write pin, or in front of an address or enable that reaches more than a few
+macros. Where a unit keeps such a path, the Timing section of its unit
+document names the path and gives the reason.
+
+In brg_host_tx each stream's flit buffer is written from a write stage
+register of the front end and read from a read register of the engine. The
+link to the next flit is kept in flops beside the buffer, so the engine no
+longer forms its next read address from the buffer's read data, and the
+buffer takes 16 macros rather than 18. The engine's output register is gone,
+so the latency of the unit is unchanged. The descriptor RAM is written from
+the enqueue register. Its read is left in the fetch cycle, where the fetch
+arbiter and the address select reach its 4 macros, because a registered
+fetch would slow the refill of a class. In brg_egress the flit RAM is written
+from a write stage register, and a flit selected in the cycle after it was
+kept is taken from a copy of that stage. Its read is left in the selection
+cycle, with the flit selection in front of the enables of its 16 macros, to
+keep the head flit latency at 4 cycles.
+
 Flop mapping
 ------------
 
