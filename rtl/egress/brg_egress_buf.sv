@@ -219,7 +219,7 @@ module brg_egress_buf
   assign o_rd_data = byp_r ? byp_data_r : ram_rd_data;
 
   // queue heads
-  assign pop_idx = head_r[i_pop_vc[0+:$clog2(NUM_DATA_VCS)]];
+  assign pop_idx   = head_r[i_pop_vc[0+:$clog2(NUM_DATA_VCS)]];
 
   for (genvar v = 0; v < NUM_DATA_VCS; v++) begin : g_head
     assign o_avail[v] = (count_r[v] != '0);
