@@ -54,10 +54,9 @@ never refused. Each kept flit takes a free slot, is written to the RAM and is
 linked behind the tail of its VC queue, which is taken from the flit's
 sideband VC. The RAM is written from a write stage register in the next
 cycle, while the queues take the flit at once. A write to an empty queue
-(counting a pop of
-its last flit in the same cycle) sets the queue head instead of a link,
-because the tail pointer of an empty queue is stale and may name a slot that
-now belongs to the other queue.
+(counting a pop of its last flit in the same cycle) sets the queue head
+instead of a link, because the tail pointer of an empty queue is stale and
+may name a slot that now belongs to the other queue.
 
 Allocations may overlap. The next packet can be allocated while the tail of
 the previous one is still to be written. Allocated packets whose tail has not
