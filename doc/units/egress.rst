@@ -388,6 +388,14 @@ head flit on ``o_tx_valid`` in cycle 5 rather than 4 (see Read and CRC stages
 and output), and the ``latency`` test holds the port to 4 cycles. The output
 queue would also need a fifth entry for one flit per cycle.
 
+``make synth UNIT=brg_egress_buf NUM_CORES=2`` on the buffer alone gives
+30,424 cells, 8,335 um2 and 16 fakeregfile_128x64 macros, with 341 ps of
+slack after fanout repair, from ``i_pop_vc`` to the room register. Counted
+for the RAM wrapper, the worst path from a register to a macro pin has
+1,010 ps, from a queue head register to a read address pin, and the worst
+path from an input 738 ps, from ``i_pop_vc`` to the wrapper's read row
+register.
+
 Verification
 ------------
 

@@ -590,6 +590,12 @@ A registered fetch would return a descriptor a cycle later, and a class would
 refill one entry three cycles after dispatch takes one, below the rate that
 two-flit packets of one class need.
 
+The front end and the engine were synthesized alone with ``make synth
+UNIT=<module> NUM_CORES=2``. ``brg_host_tx_front`` gives 11,536 cells and
+340 ps of slack after fanout repair, from the response pool counter to
+``o_room``. ``brg_host_tx_engine`` gives 1,296 cells and 790 ps, from
+``i_cur_count`` to ``o_go``, and 970 ps from ``i_start_valid`` to a register.
+
 Verification
 ------------
 
