@@ -318,8 +318,8 @@ Cut-through: when a packet starts while the writer is still writing it, the
 engine decides the read of flit k only once the writer has written more than k
 flits. The write stage puts the flit in the buffer in the cycle after the
 writer counts it, and the read follows the decision by a cycle, so the read
-never meets the write of its row. The
-header is always written before its packet can be selected. Whether the
+never meets the write of its row. The header is always written before its
+packet can be selected. Whether the
 packet is still being written is recorded at the start by comparing header
 slots, which is safe because the header slot is freed only by the engine's own
 header read, and the record is cleared when the writer leaves the packet.
