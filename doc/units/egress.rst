@@ -395,6 +395,7 @@ for the RAM wrapper, the worst path from a register to a macro pin has
 1,010 ps, from a queue head register to a read address pin, and the worst
 path from an input 738 ps, from ``i_pop_vc`` to the wrapper's read row
 register.
+``make synth UNIT=brg_egress`` has not been run on this RTL.
 
 Verification
 ------------

@@ -595,6 +595,9 @@ UNIT=<module> NUM_CORES=2``. ``brg_host_tx_front`` gives 11,536 cells and
 340 ps of slack after fanout repair, from the response pool counter to
 ``o_room``. ``brg_host_tx_engine`` gives 1,296 cells and 790 ps, from
 ``i_cur_count`` to ``o_go``, and 970 ps from ``i_start_valid`` to a register.
+``make synth UNIT=brg_host_tx`` has not been run on this RTL, so the link
+flops with their read select, and the read data on its way to
+``o_egr_wr_data``, have not been timed.
 
 Verification
 ------------
