@@ -340,10 +340,10 @@ it and reaches the packet counts from a register (see Write side and Room).
 ``i_alloc_vc`` and ``i_alloc_flits`` come from registers of the dispatch and
 still feed the room arithmetic.
 
-``make synth UNIT=brg_egress`` gives 48,768 cells, 10,954 um2 and 16
-fakeregfile_128x64 macros. The worst slack after fanout repair is 346 ps, on
-the path from ``i_cr_due`` through the flit selection and the queue pop to
-the room registers. On the same netlist after fanout repair, the worst paths
+On the RTL before the write stage below, ``make synth UNIT=brg_egress``
+gave 48,768 cells, 10,954 um2 and 16 fakeregfile_128x64 macros. The worst
+slack after fanout repair was 346 ps, on the path from ``i_cr_due`` through
+the flit selection and the queue pop to the room registers. On the same netlist after fanout repair, the worst paths
 from the allocation inputs to a register, read with ``report_checks -from``
 on each input, are:
 
