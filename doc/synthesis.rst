@@ -147,13 +147,12 @@ kept is taken from a copy of that stage. Its read is left in the selection
 cycle, with the flit selection in front of the enables of its 16 macros, to
 keep the head flit latency at 4 cycles.
 
-On this RTL ``make synth`` was run on ``brg_egress_buf``,
-``brg_host_tx_front`` and ``brg_host_tx_engine`` alone, with 341 ps, 340 ps
-and 790 ps of slack after fanout repair. ``make synth UNIT=brg_host_tx`` and
-``make synth UNIT=brg_egress`` were not run on it, so the link flops and their
-read select, and the path from the host flit buffers through the port select
-to the egress write stage, have not been timed. Their unit documents give the
-figures.
+On this RTL ``make synth UNIT=brg_host_tx`` gives 144,662 cells, 40 macros
+and 272 ps of slack after fanout repair, and ``make synth`` on
+``brg_egress_buf`` alone gives 341 ps. ``make synth UNIT=brg_egress`` and the
+full design were not run on it, so the path from the host flit buffers through
+the port select to the egress write stage has been timed only against the
+port delays. The unit documents give the figures.
 
 Flop mapping
 ------------

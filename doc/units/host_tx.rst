@@ -595,9 +595,13 @@ UNIT=<module> NUM_CORES=2``. ``brg_host_tx_front`` gives 11,536 cells and
 340 ps of slack after fanout repair, from the response pool counter to
 ``o_room``. ``brg_host_tx_engine`` gives 1,296 cells and 790 ps, from
 ``i_cur_count`` to ``o_go``, and 970 ps from ``i_start_valid`` to a register.
-``make synth UNIT=brg_host_tx`` has not been run on this RTL, so the link
-flops with their read select, and the read data on its way to
-``o_egr_wr_data``, have not been timed.
+``make synth UNIT=brg_host_tx NUM_CORES=2`` gives 144,662 cells, 30,559 um2
+and 40 fakeregfile_128x64 macros, against 122,182 cells and 44 macros before.
+The worst slack after fanout repair is 272 ps, from a response pool counter
+of the front end to ``o_inj_room``. Counted for the flit buffer, the worst
+path from a register to a macro pin has 1,253 ps, from the engine's read
+enable register, and the worst path from a macro to ``o_egr_wr_data`` 1,032
+ps against the 348 ps output delay.
 
 Verification
 ------------
