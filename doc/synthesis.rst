@@ -188,6 +188,27 @@ unchanged (brg_csr: registers, counters and events, Context counters).
 ``make synth UNIT=brg_csr`` then gives 466 ps after fanout repair with no
 failing endpoint, and the add path ends in the sum register with 601 ps.
 
+In brg_host_tx each stream's flit buffer is written from a write stage
+register of the front end and read from a read register of the engine. The
+link to the next flit is kept in flops beside the buffer, so the engine no
+longer forms its next read address from the buffer's read data, and the
+buffer takes 16 macros rather than 18. The engine's output register is gone,
+so the latency of the unit is unchanged. The descriptor RAM is written from
+the enqueue register. Its read is left in the fetch cycle, where the fetch
+arbiter and the address select reach its 4 macros, because a registered
+fetch would slow the refill of a class. In brg_egress the flit RAM is written
+from a write stage register, and a flit selected in the cycle after it was
+kept is taken from a copy of that stage. Its read is left in the selection
+cycle, with the flit selection in front of the enables of its 16 macros, to
+keep the head flit latency at 4 cycles.
+
+On this RTL ``make synth UNIT=brg_host_tx`` gives 144,662 cells, 40 macros
+and 272 ps of slack after fanout repair, and ``make synth`` on
+``brg_egress_buf`` alone gives 341 ps. ``make synth UNIT=brg_egress`` and the
+full design were not run on it, so the path from the host flit buffers through
+the port select to the egress write stage has been timed only against the
+port delays. The unit documents give the figures.
+
 Flop mapping
 ------------
 
