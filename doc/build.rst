@@ -195,22 +195,24 @@ The proofs are not run beside the mutants. When they were, on two cores of a
 loaded machine, the ingress and matching proofs ran past their limit, which
 was then 300 s.
 
-One run of ``.ci/run`` on a clean clone with an empty home folder, on all 8
-cores while a full-design synthesis shared the machine, gave the times below
-with 8 jobs. It ran before the changes to the mutant step described below. The
-aim is about half an hour on two cores. Its processor time of 7,260 s suggests
-about an hour there, which misses the aim (known issues). Release 1.0 took
-1,033 s on two cores, with 2,018 s of processor time.
+The last run of ``.ci/run`` on a clean clone with an empty home folder, on all
+8 cores while a full-design synthesis shared the machine, gave the times below
+with 8 jobs, after the changes to the mutant step described below. It ran 284
+test lines, 153 mutant rows and 6 proofs. The aim is about half an hour on two
+cores. Its processor time of about 6,040 s suggests about 50 minutes there,
+which misses the aim (known issues). The run before the changes to the mutant
+step took 1,768 s with 7,260 s of processor time for 268 test lines and 112
+rows. Release 1.0 took 1,033 s on two cores, with 2,018 s of processor time.
 
 =================  =========  ==============
 Step               Wall time  Processor time
 =================  =========  ==============
-lint               10 s       10 s
-test and coverage  409 s      2,451 s
-elab               35 s       35 s
-mutants            936 s      3,556 s
-formal             378 s      1,208 s
-whole script       1,768 s    7,260 s
+lint               12 s       12 s
+test and coverage  373 s      2,388 s
+elab               20 s       20 s
+mutants            481 s      2,196 s
+formal             414 s      1,425 s
+whole script       1,300 s    6,041 s
 =================  =========  ==============
 
 Two-core figures

@@ -29,10 +29,13 @@ Missed targets
 --------------
 
 - ``.ci/run`` aims at about half an hour on two cores. Its last run took
-  1,768 s on 8 cores with a synthesis sharing the machine, with 7,260 s of
-  processor time, which suggests about an hour on two cores (build document,
-  CI). It was not run on two cores. The mutants (3,556 s of processor time for
-  112 rows) and the tests (2,451 s) take most of it.
+  1,300 s on 8 cores with a synthesis sharing the machine, with 6,041 s of
+  processor time, which suggests about 50 minutes on two cores (build
+  document, Continuous integration). The whole script was not run on two
+  cores. The tests (2,388 s of processor time for 284 runs), the mutants
+  (2,196 s for 153 rows) and the proofs (1,425 s) take most of it, and the
+  testbench builds, made once for the tests and once for the mutants, take
+  about 1,900 s of the first two.
 
 - The layout of brg_ord_tbl has no routed result after three attempts on
   the RTL with registered write ports and 44 macros (``make pnr

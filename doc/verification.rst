@@ -1406,18 +1406,20 @@ points not hit per file.
 =============  ==========  ======  ======  ======
 Measure        Hit         Total   Figure  Target
 =============  ==========  ======  ======  ======
-line points    2,025       2,025   100%    90%
-branch points  1,301       1,302   99.9%   90%
+line points    2,130       2,130   100%    90%
+branch points  1,416       1,420   99.7%   90%
 cover points   98          98      all     all
 =============  ==========  ======  ======  ======
 
-The figures are from one run of ``.ci/run`` on a clean clone. Of the 268 test
-runs of the two lists, 266 passed and wrote their data, and the two known
+The figures are from one run of ``.ci/run`` on a clean clone. Of the 284 test
+runs of the two lists, 282 passed and wrote their data, and the two known
 failures (``mask_overflow`` of the matching unit and of the top) wrote none.
 A line point is a source line of a block that Verilator counts. Three points
-are excluded, on the lines listed below. The one branch point not hit is the
-``if`` on line 58 of ``brg_eject_engine.sv``, in the round-robin pick
-function, which the report names without telling which arm was missed.
+are excluded, on the lines listed below. The four branch points not hit are
+the ``if`` on line 55 of ``brg_eject_engine.sv``, in the round-robin pick
+function, the bypass ``if`` on line 137 of ``brg_ingress_mreq.sv``, and the
+two forward ``if`` statements on lines 182 and 185 of ``brg_mctl_ctx.sv``. The
+report names each without telling which arm was missed.
 
 The tests below were written for points that the other tests missed. Their
 expected values come from the unit documents and the testbench models.

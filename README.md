@@ -98,10 +98,10 @@ stated).
 | ejection efficiency, all traffic of both host streams to one node | none | 97.2% | `make test` (top eject_rate) |
 | ejection stream, backlog of one-beat packets from one port and from four, and with slow matches pending | a beat in every cycle with a complete packet waiting | 1.0000 beats per cycle on each stream, no idle cycle | `make test` (top eject_drain_one_port, eject_drain_one_all, eject_drain_pending) |
 | ejection stream, two-beat packets, and with ack flits on every port | a beat in every cycle with a complete packet waiting | 1.0000 beats per cycle on each stream, no idle cycle | `make test` (top eject_drain_two_port, eject_drain_two_all, eject_acks) |
-| line coverage of the RTL (source lines of procedural blocks) | 90% | 100% of 2,025 | `make coverage` |
-| branch coverage of the RTL | 90% | 99.9%, 1,301 of 1,302, with 3 points excluded with reasons | `make coverage` |
+| line coverage of the RTL (source lines of procedural blocks) | 90% | 100% of 2,130 | `make coverage` |
+| branch coverage of the RTL | 90% | 99.7%, 1,416 of 1,420, with 3 points excluded with reasons | `make coverage` |
 | cover points of the test plan | all hit | 98 of 98 | `make coverage` |
-| mutants, deliberate one-line test bugs | every row killed, at most two waived | 112 rows: 91 killed, 6 proved equivalent, 2 waived, 13 known survivors without a killing test or proof (missed) | `make mutants` |
+| mutants, deliberate one-line test bugs | every row killed, at most two waived | 153 rows: 131 killed, 7 proved equivalent, 2 waived, 13 known survivors without a killing test or proof (missed) | `make mutants` |
 | worst setup slack of the full design at 575 MHz, slow corner, after synthesis | 0 ps or more | +86.71 ps after fanout repair, no failing endpoint, on the RTL before the matching-control and matching-store RAM changes, which were synthesized as a unit only (synthesis document) | `make synth` |
 | layout, routed, no DRC violation, setup and hold met at both corners | each unit | brg_adapt passes; brg_csr misses fast-corner hold by 20 ps, with the earlier fixed port clock latency; brg_ord_tbl has no routed layout in three attempts, the furthest meeting setup after global routing (112 ps, estimated parasitics) before its detailed routing ran out of memory; of the sub-modules of the large units, brg_mctl_decide passes and brg_ingress_parse stops in clock tree synthesis at the hold buffer limit; the others not laid out (missed) | `make pnr UNIT=<unit>` |
 | gate-level check of the synthesized top | passes | not run on version 1.1; on the netlist of release 1.0, `smoke` and `data_random` passed against an RTL peer, and from X every control output was known from reset through 6,000 idle cycles | `make gate` |
