@@ -184,11 +184,14 @@ Weaknesses
   ``eject_acks`` at seed 2 showed three idle cycles of this kind after the
   backlogs had drained. It passes on the current design, which does not
   remove the cause.
-- The full-design synthesis (+86.71 ps) was run before the context counts of
-  the matching control moved into a RAM and before the write stage of the
-  matching stores' bin tables. Those changes were synthesized in
-  ``make synth UNIT=brg_match`` and its sub-modules only (synthesis
-  document, Units changed in version 1.1).
+- The full-design synthesis (+86.71 ps) was run before the registered macro
+  ports: the context counts of the matching control in a RAM, the write
+  stage of the matching stores' bin tables, and the registered writes of the
+  flit buffers of brg_host_tx, brg_egress and brg_ingress and of the CSR
+  counter lanes. Those changes were synthesized unit by unit or by
+  sub-module only (synthesis document, Registered macro ports), and
+  ``make synth UNIT=brg_egress`` and ``make synth UNIT=brg_ingress`` were
+  not run on them.
 - A response starts before its tail only while the other stream holds fewer
   flits than the VC reserve (16) in its port's response queue. When a held
   stream's queued responses fill that reserve and its stalled requests hold

@@ -102,7 +102,7 @@ stated).
 | branch coverage of the RTL | 90% | 99.7%, 1,416 of 1,420, with 3 points excluded with reasons | `make coverage` |
 | cover points of the test plan | all hit | 98 of 98 | `make coverage` |
 | mutants, deliberate one-line test bugs | every row killed, at most two waived | 153 rows: 131 killed, 7 proved equivalent, 2 waived, 13 known survivors without a killing test or proof (missed) | `make mutants` |
-| worst setup slack of the full design at 575 MHz, slow corner, after synthesis | 0 ps or more | +86.71 ps after fanout repair, no failing endpoint, on the RTL before the matching-control and matching-store RAM changes, which were synthesized as a unit only (synthesis document) | `make synth` |
+| worst setup slack of the full design at 575 MHz, slow corner, after synthesis | 0 ps or more | +86.71 ps after fanout repair, no failing endpoint, on the RTL before the registered macro ports, which were synthesized unit by unit only (synthesis document) | `make synth` |
 | layout, routed, no DRC violation, setup and hold met at both corners | each unit | brg_adapt passes; brg_csr misses fast-corner hold by 20 ps, with the earlier fixed port clock latency; brg_ord_tbl has no routed layout in three attempts, the furthest meeting setup after global routing (112 ps, estimated parasitics) before its detailed routing ran out of memory; of the sub-modules of the large units, brg_mctl_decide passes and brg_ingress_parse stops in clock tree synthesis at the hold buffer limit; the others not laid out (missed) | `make pnr UNIT=<unit>` |
 | gate-level check of the synthesized top | passes | not run on version 1.1; on the netlist of release 1.0, `smoke` and `data_random` passed against an RTL peer, and from X every control output was known from reset through 6,000 idle cycles | `make gate` |
 | proofs at the formal configuration | each passes at its stated depth | 6 of 6 pass, the ingress buffer by induction (unbounded) and the others bounded (depths in the verification document) | `make formal` |
@@ -124,11 +124,13 @@ in [doc/known_issues.rst](doc/known_issues.rst).
   40,000 cells, brg_mctl_decide passes and brg_ingress_parse stops at the
   flow's limit of hold buffers. The synthesis figure of the full design has no wire
   delay in it.
-- The full-design synthesis figure predates the move of the matching
-  control's context counts into a RAM and the write stage of the matching
-  stores' bin tables. Each was synthesized alone, with positive slack
-  (`make synth UNIT=brg_match` +355 ps with the stores' change,
-  `make synth UNIT=brg_mctl_ctx` +309 ps with the RAM).
+- The full-design synthesis figure (+86.71 ps) predates the registered
+  macro ports merged since: the matching control's context counts in a RAM,
+  the write stage of the matching stores' bin tables, and the registered
+  writes of the flit buffers of brg_host_tx, brg_egress and brg_ingress and
+  of the CSR counter lanes. Each changed unit or sub-module was synthesized
+  alone with positive slack (synthesis document, Registered macro ports),
+  except brg_egress and brg_ingress as whole units, which were not run.
 - The match rate misses one decision per 4 cycles when masked posts overflow
   the ANY_TAG bank: 0.2493 per cycle in the unit and 0.248 at the top, whose
   two `mask_overflow` tests are known failures. Walks of two indexes then
