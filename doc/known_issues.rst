@@ -157,17 +157,18 @@ Weaknesses
   post of every context for up to three frames until it takes the lock. The
   purge bound of the specification is counted in frames, and a frame can run
   past 18 cycles when walks collide in one bank after overflow placement.
-- The top-level scoreboard fails a test at its end for an expected matching
-  event that never came only for the event kinds it pairs, which leave out
-  MATCH. A MATCH event that the model expects and the design never raises
-  therefore passes the older top tests unless the test checks it. The tag
-  mask tests check it themselves.
+- The top-level ports do not show when a match result reaches the ejection
+  engines, so the message queue tests produce results before, in the same
+  cycle as and after a header reaches its queue head, but cannot tell which
+  case each message met.
 - brg_mctl_ctx checks that no delivery comes without its result only when
   the end-of-purge scanner looks at the context, once in 256 frames, by the
   difference of the result and delivery counts falling in the upper half of
   its 12-bit range. A context with more than 2,047 undelivered results would
-  fail that check as well. While the undelivered count was a flip-flop per
-  context, every delivery was checked against it.
+  fail that check as well, which the ingress buffers (256 flits per port)
+  should keep from happening, by reasoning rather than a test. While the
+  undelivered count was a flip-flop per context, every delivery was checked
+  against it.
 - The specification gives no time bound for HANDOFF_DONE; the top-level
   testbench waits up to 10,000 cycles for an expected matching event.
 - The ejection idle assertion exempts a last beat held for want of room in
