@@ -190,9 +190,8 @@ Weaknesses
   stage of the matching stores' bin tables, and the registered writes of the
   flit buffers of brg_host_tx, brg_egress and brg_ingress and of the CSR
   counter lanes. Those changes were synthesized unit by unit or by
-  sub-module only (synthesis document, Registered macro ports), and
-  ``make synth UNIT=brg_egress`` and ``make synth UNIT=brg_ingress`` were
-  not run on them.
+  sub-module only (synthesis document, Registered macro ports), each with
+  positive slack.
 - A response starts before its tail only while the other stream holds fewer
   flits than the VC reserve (16) in its port's response queue. When a held
   stream's queued responses fill that reserve and its stalled requests hold

@@ -176,7 +176,10 @@ RAM is formed in the cycle from its counts and ``i_mreq_ready`` and reaches
 its four macros (brg_ingress: fabric receive port, Timing).
 ``make synth UNIT=brg_ingress_mreq`` gives 988 ps after fanout repair, from
 ``i_mreq_ready`` to the row register of the RAM's read side. ``make synth
-UNIT=brg_ingress`` has not been run on this RTL.
+UNIT=brg_ingress NUM_CORES=2`` on this RTL gives 103,533 cells, 42 macros
+and 582 ps after fanout repair with no failing endpoint, from
+``i_ej_rd_req`` to a queue head register of the buffer. Its worst path
+between registers has 814 ps.
 
 In brg_csr each counter lane adds in stage 2 and writes both of its RAM copies
 from the sum register in stage 3, so the RAM read data, the forward select
@@ -204,10 +207,13 @@ keep the head flit latency at 4 cycles.
 
 On this RTL ``make synth UNIT=brg_host_tx`` gives 144,662 cells, 40 macros
 and 272 ps of slack after fanout repair, and ``make synth`` on
-``brg_egress_buf`` alone gives 341 ps. ``make synth UNIT=brg_egress`` and the
-full design were not run on it, so the path from the host flit buffers through
-the port select to the egress write stage has been timed only against the
-port delays. The unit documents give the figures.
+``brg_egress_buf`` alone gives 341 ps. ``make synth UNIT=brg_egress
+NUM_CORES=2`` gives 53,840 cells, 16 macros and 262 ps after fanout repair
+with no failing endpoint, from ``i_cr_due`` to the room register of the
+buffer, and 461 ps between registers. The full design was not synthesized on
+this RTL, so the path from the host flit buffers through the port select to
+the egress write stage has been timed only against the port delays. The unit
+documents give the figures.
 
 Flop mapping
 ------------

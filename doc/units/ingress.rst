@@ -445,9 +445,11 @@ macros of that RAM only.
 ``make synth UNIT=brg_ingress_mreq`` gives 1,892 cells, 1,347 um2 and four
 fakeregfile_128x64 macros, with a worst slack of 988 ps after fanout repair,
 from ``i_mreq_ready`` through the read enable to the row register of the RAM's
-read side. ``make synth UNIT=brg_ingress`` has not been run on the RTL with
-the registered flit write and the new match request queue, so the table below
-ends before them.
+read side. ``make synth UNIT=brg_ingress NUM_CORES=2`` on the RTL with the
+registered flit write and the new match request queue gives 103,533 cells, 42
+macros and 582 ps after fanout repair, from ``i_ej_rd_req`` to a queue head
+register, with 814 ps between registers. The table below ends before these
+changes.
 
 .. list-table:: ``make synth UNIT=brg_ingress``
    :header-rows: 1

@@ -129,8 +129,7 @@ in [doc/known_issues.rst](doc/known_issues.rst).
   the write stage of the matching stores' bin tables, and the registered
   writes of the flit buffers of brg_host_tx, brg_egress and brg_ingress and
   of the CSR counter lanes. Each changed unit or sub-module was synthesized
-  alone with positive slack (synthesis document, Registered macro ports),
-  except brg_egress and brg_ingress as whole units, which were not run.
+  alone with positive slack (synthesis document, Registered macro ports).
 - The match rate misses one decision per 4 cycles when masked posts overflow
   the ANY_TAG bank: 0.2493 per cycle in the unit and 0.248 at the top, whose
   two `mask_overflow` tests are known failures. Walks of two indexes then
