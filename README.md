@@ -98,6 +98,7 @@ stated).
 | ejection efficiency, all traffic of both host streams to one node | none | 97.2% | `make test` (top eject_rate) |
 | ejection stream, backlog of one-beat packets from one port and from four, and with slow matches pending | a beat in every cycle with a complete packet waiting | 1.0000 beats per cycle on each stream, no idle cycle | `make test` (top eject_drain_one_port, eject_drain_one_all, eject_drain_pending) |
 | ejection stream, two-beat packets, and with ack flits on every port | a beat in every cycle with a complete packet waiting | 1.0000 beats per cycle on each stream, no idle cycle | `make test` (top eject_drain_two_port, eject_drain_two_all, eject_acks) |
+| ejection stream, backlog of one-beat MPI messages with their results present, from one port and from four | a beat in every cycle with a complete packet waiting | 1.0000 beats per cycle on each stream | `make test` (top eject_msg_rate_port, eject_msg_rate_all) |
 | line coverage of the RTL (source lines of procedural blocks) | 90% | 100% of 2,130 | `make coverage` |
 | branch coverage of the RTL | 90% | 99.7%, 1,416 of 1,420, with 3 points excluded with reasons | `make coverage` |
 | cover points of the test plan | all hit | 98 of 98 | `make coverage` |
