@@ -77,8 +77,10 @@ they are messages, and ejected to the host stream of their source.
 
 ## Measured results
 
-Figures from one run of `.ci/run` on a clean clone (`make test` seed 1 unless
-stated).
+The simulation, coverage, mutant and proof figures are from one run of
+`.ci/run` on a clean clone (`make test` seed 1 unless stated). The synthesis,
+layout and gate-level figures are from the runs of their targets described in
+the synthesis document, which are not part of CI.
 
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
@@ -110,21 +112,25 @@ stated).
 
 ## Known issues
 
-The main open points of this release are below. The full list, with the
+The main open points of this version are below. The full list, with the
 limits of each proof, the weaknesses found in review and the failing tests, is
-in [doc/known_issues.rst](doc/known_issues.rst).
+in [Known issues](doc/known_issues.rst).
 
-- Not a release: of the units, only brg_adapt passes `make pnr`. brg_csr
+- Not a release. `make pnr` passes on the unit brg_adapt and on
+  brg_mctl_decide, a sub-module of brg_match, and on nothing else. brg_csr
   misses fast-corner hold by 20 ps in a layout made before the ports were
   timed from the block's own clock tree at each corner, and has not been laid
   out again. brg_ord_tbl, which now writes its tables from registers with
   four flows to a word (44 macros), has no routed layout in three attempts.
   The furthest met setup after global routing (112 ps at the slow corner with
   estimated parasitics) before its detailed routing ran out of memory.
-  brg_e2e has not been laid out. Of the sub-modules of the units above
-  40,000 cells, brg_mctl_decide passes and brg_ingress_parse stops at the
-  flow's limit of hold buffers. The synthesis figure of the full design has no wire
-  delay in it.
+  brg_e2e has not been laid out. brg_egress, brg_host_tx, brg_ingress,
+  brg_eject and brg_match are above the 40,000 cells that the target takes
+  and have no layout as a whole. Of their sub-modules, brg_ingress_parse
+  stops in clock tree synthesis at the flow's limit of hold buffers,
+  brg_host_tx_front and brg_eject_engine were stopped before the end, and the
+  others have not been laid out. The synthesis figure of the full design has
+  no wire delay in it.
 - The full-design synthesis figure (+86.71 ps) predates the registered
   macro ports merged since: the matching control's context counts in a RAM,
   the write stage of the matching stores' bin tables, and the registered
@@ -154,25 +160,26 @@ make lint test coverage elab mutants formal
 Continuous integration runs these targets with `.ci/run`, which prints the
 wall and processor time of each step. They need Verilator 5.052, slang, Yosys
 with `read_slang`, SymbiYosys with the Bitwuzla solver, Python 3 and GNU make,
-and they use ccache when it is installed. `make -j` builds testbenches and runs
-tests in parallel. `make model` runs the Murphi models of the link protocol
+and they use ccache when it is installed. `.ci/run` also fails unless Icarus
+Verilog and the Yices and Boolector solvers are installed. `make -j` builds
+testbenches and runs tests in parallel. `make model` runs the Murphi models of the link protocol
 and the free pipeline (needs the Debian package rumur). `make synth` runs the
 OpenROAD flow's synthesis on ASAP7 for the whole design or one unit
 (`UNIT=<module>`), and `make pnr` lays out one unit, since the whole design is
 far above the 40,000 cells a layout run takes. None of these three is part of
 CI. The targets, the test list, the pass rules and the CI times are described
-in [doc/build.rst](doc/build.rst).
+in [Build and test flow](doc/build.rst).
 
 ## Documents
 
 | Document | Contents |
 |---|---|
-| [doc/interface.rst](doc/interface.rst) | specification: ports, formats, link protocol, registers, reset, targets |
-| [doc/units/](doc/units/) | microarchitecture of each unit |
-| [doc/design_review.rst](doc/design_review.rst) | review cases, fixes and the tests that cover them |
-| [doc/verification.rst](doc/verification.rst), [doc/verification_match.rst](doc/verification_match.rst) | testbenches, reference models, test lists |
-| [doc/build.rst](doc/build.rst) | make targets, test list format, CI steps and times |
-| [doc/synthesis.rst](doc/synthesis.rst) | synthesis and layout flow, RAM mapping, per-unit timing |
-| [doc/known_issues.rst](doc/known_issues.rst) | features not built, failing tests, missed targets |
+| [Bergamo-RTR interface specification](doc/interface.rst) | specification: ports, formats, link protocol, registers, reset, targets |
+| [Unit documents](doc/units/) | microarchitecture of each unit |
+| [Design review](doc/design_review.rst) | review cases, fixes and the tests that cover them |
+| [Top-level verification](doc/verification.rst), [Matching engine verification](doc/verification_match.rst) | testbenches, reference models, test lists |
+| [Build and test flow](doc/build.rst) | make targets, test list format, CI steps and times |
+| [Synthesis and layout](doc/synthesis.rst) | synthesis and layout flow, RAM mapping, per-unit timing |
+| [Known issues](doc/known_issues.rst) | features not built, failing tests, missed targets |
 
 Software sees the block through the register header `sw/brg_regs.h`.
