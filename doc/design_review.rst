@@ -1,10 +1,9 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it,
-working concrete cases through it. Each fault they could show is listed with
-its failing case, its severity, the fix taken (or the reason for none) and the
-test or run that covers it. Rows 18 to 21 come from a second review of the
+Before design work, the plan was checked by working concrete cases through
+it. Each fault found this way is listed with its failing case, its severity,
+the fix taken (or the reason for none) and the test or run that covers it. Rows 18 to 21 come from a second review of the
 plan, rows 22 to 25 from the Murphi models of the link and the flow
 table, row 26 from a top-level run, and row 27 from the progress rule of the
 matching engine's purge. Rows 28 to 31 come from the review of the tag ignore
@@ -63,8 +62,7 @@ specification. The last column names the tests by their folder below ``dv`` and 
        HANDED_OFF result. A per-context count of undelivered results tracks
        both.
      - unit/match_smoke handoff, purge; unit/match chain_handoff,
-       resume_ctx (known failing, see the known-issues list); top
-       handoff_chain
+       resume_ctx; top handoff_chain
    * - 5
      - A disable with entries present, followed at once by an enable and a
        post; the background purge removes the new post.
@@ -143,7 +141,7 @@ specification. The last column names the tests by their folder below ``dv`` and 
      - A slow port is masked only when it cannot take the packet, and credit
        returns are bounded (16 pending or 8 cycles). The test states packet
        sizes, weights and round trip.
-     - top adaptive (fails its target, see the known-issues list)
+     - top adaptive
    * - 14
      - The host header and payload flit 0 written in one cycle to one write
        port stall the host one beat per packet.
