@@ -22,8 +22,9 @@ Features not yet built
   not in that figure, and the earlier layout of brg_ord_tbl showed that wires
   can decide a path (Missed targets). That run predates the registered
   write ports of brg_ord_tbl and brg_e2e. Paths from ``i_rst_n`` are timed apart
-  (-52 ps), because the reset net reaches every reset gate unbuffered before
-  placement builds its tree.
+  (-52 ps in the full-design ``make synth`` of release 1.0), because the
+  reset net reaches every reset gate unbuffered before placement builds its
+  tree.
 
 Missed targets
 --------------
@@ -272,9 +273,10 @@ Weaknesses
   target's five minutes at a load average of about 22, where it took 559
   seconds on its own.
 - Mutants (``make mutants``, deliberate one-line test bugs in
-  ``dv/mutants/mutants.tsv``). Rows 16, 18, 43, 68, 102 and 104 survive and
-  are proved equivalent to the design by Yosys in every mutant run (reasons in
-  ``dv/mutants/equivalent.tsv``). The proof of row 43 ran out of its 900
+  ``dv/mutants/mutants.tsv``). Rows 16, 18, 43, 68, 102, 104 and 159 survive,
+  and each mutant run proves again with Yosys that they are equivalent to the
+  design (reasons in ``dv/mutants/equivalent.tsv``). All seven were proved
+  in the last run of ``.ci/run``. The proof of row 43 ran out of its 900
   seconds once on a loaded machine, because the wider operation record of the
   tag ignore masks lengthens the proof of brg_mctl, and the proof of row 102
   did the same once at a load average of about 25 and finished in the next
@@ -311,6 +313,11 @@ Weaknesses
   when their bin tables got a write stage, and none of them fell on the new
   lines. Rows 148 to 151 were written by hand for the bypass of that stage,
   and ``dv/mutants/run.py`` found each of them killed by a unit/match test.
+- Rows 152 to 155 were added for the match request queue of brg_ingress,
+  and rows 156 to 161 were drawn with the script from the host injection
+  engine and the egress buffer, when their macro writes were registered. In
+  the last run of ``.ci/run`` row 159 survived and was proved equivalent, and
+  the others were killed.
 
 Failing tests
 -------------
