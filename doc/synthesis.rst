@@ -398,8 +398,8 @@ and the testbench build links the libraries and reads the rest of the netlist.
 The C++ is compiled at ``-O0``.
 
 The netlist below is that of the full design from ``make synth`` on the
-current RTL with the flop map (the 19 ps run below), with 987,010 cells
-including 839 macros. The build machine was shared with other jobs, so the
+RTL of release 1.0 with the flop map (the 19 ps run below), with 987,010
+cells including 839 macros. ``make gate`` has not been run on version 1.1. The build machine was shared with other jobs, so the
 times are only a guide.
 
 .. list-table:: ``make gate`` on the full design
@@ -453,10 +453,11 @@ synthesized again. The rows of brg_e2e, brg_egress, brg_host_tx, brg_ingress
 and brg_match were measured after the cross-unit paths were cut, and the row
 of brg_adapt on RTL that has not changed since, all with the stock flop
 mapping. The row of brg_csr is from the RTL that writes its counter RAMs from
-registers, with the flop map. The row of brg_e2e predates the freed-generation write from
-registers and has not been measured again. The row of brg_ord_tbl is from the
+registers, with the flop map. The row of brg_e2e predates the
+freed-generation write from registers. The row of brg_ord_tbl is from the
 RTL that writes its tables from registers and keeps four entries in a word of
-the count tables, with the flop map. The full design is in the second table.
+the count tables, with the flop map. The full design follows the unit
+tables.
 
 .. list-table:: ``make synth UNIT=<top>``
    :header-rows: 1
@@ -543,7 +544,27 @@ unbuffered net with a fanout of 36. The worst path of ``brg_ord_tbl`` has the
 same slack before and after repair. The worst path of ``brg_match`` runs from an input to an output through
 the unit, so it takes both port budgets.
 
-.. list-table:: ``make synth`` on the full design, worst setup slack (ps) per instance
+The rows of brg_e2e, brg_egress, brg_eject, brg_host_tx, brg_ingress and
+brg_match are not the latest runs of those units. The later figures of
+``make synth UNIT=<unit>``, with slack after fanout repair, are these.
+
+==============  ================================  =========  ======  ==========
+Unit            Section                           Cells      Macros  Slack (ps)
+==============  ================================  =========  ======  ==========
+brg_e2e         Units changed in version 1.1      33,552     100     317
+brg_egress      Registered macro ports            53,840     16      262
+brg_eject       Units changed in version 1.1      78,697     16      201
+brg_host_tx     Registered macro ports            144,662    40      272
+brg_ingress     Registered macro ports            103,533    42      582
+brg_match       Registered macro ports            133,996    311     355
+==============  ================================  =========  ======  ==========
+
+The brg_e2e run has the freed-generation write from registers and the
+coalescer that takes two deliveries per cycle. The brg_eject run has the late
+result select, and brg_eject has not been synthesized alone since the
+registered lookup replaced it.
+
+.. list-table:: ``make synth`` on the full design of release 1.0, worst setup slack (ps) per instance
    :header-rows: 1
 
    * - Instance
@@ -694,10 +715,10 @@ the unit, so it takes both port budgets.
      - 356
      - 318
 
-An instance with none in a column has no path of that class. The full design
-was synthesized before brg_ord_tbl and brg_e2e wrote their tables from
-registers, so the rows of ``u_ord_tbl`` and ``u_e2e`` and the figures below
-are from the earlier RTL of those units. The full design
+An instance with none in a column has no path of that class. This run is on
+the RTL of release 1.0, before brg_ord_tbl and brg_e2e wrote their tables from
+registers, so every row and the figures below are from that RTL. The run on
+version 1.1 is described under Units changed in version 1.1. The full design
 has 987,010 cells, 557,765 um2 and 839 macros (64 fakeram7_2048x39, 1
 fakeram7_256x32, 774 fakeregfile_128x64). It meets 575 MHz with ideal clocks
 and no wires: its worst setup slack after repair is 19 ps, with no failing
@@ -997,7 +1018,7 @@ before the ejection changes of the table's run. A run that added a per-stream
 head selection to the host dispatch gave -94 ps with 1,547 failing endpoints,
 all from the dispatch's S1 register through head selection into the class
 queues, and that selection was taken back. The table above is from the run on
-the current RTL. One more ran to the end on a working copy with unfinished
+the RTL of release 1.0. One more ran to the end on a working copy with unfinished
 edits in the host dispatch (-152 ps) and is not counted. Two runs were stopped
 when the flop map or the RTL changed under them, and one stopped when the disk
 filled. The first gate-level runs with the flop map were made on
