@@ -183,8 +183,9 @@ backpressure and the delivery delay.
 Tests
 -----
 
-Tests are listed in ``dv/unit/match/tests.txt``. Every one of them passes on
-the engine except mask_overflow, which is a known failure (Measurements).
+``make test`` runs the ``unit/match`` lines of ``dv/tests.txt``, which
+``dv/unit/match/tests.txt`` repeats. Every one of them passed in the last run
+of ``.ci/run`` except mask_overflow, which is a known failure (Measurements).
 
 ==================  ============================================================
 Test                Checks
@@ -444,7 +445,9 @@ baseline        the unchanged repository fails the mapped tests
 The run fails unless every row is killed, equivalent, waived or a known
 survivor, and at most two rows may be waived. A survivor needs a new test, or
 a proof that the change is equivalent. The proof is run again on every run
-for each survivor listed in ``dv/mutants/equivalent.tsv``: Yosys reads the
+for each survivor listed in ``dv/mutants/equivalent.tsv``. When the module
+elaborates to the same netlist with and without the row, that is the proof.
+Otherwise Yosys reads the
 named module twice, from the repository and from a copy with the row
 applied, flattens both, maps their memories to flops, and proves every
 matched signal equal with ``equiv_make``, ``equiv_simple -seq 5`` and
@@ -454,4 +457,5 @@ itself splits brg_mctl into about 60,000 partitions, which takes far longer
 than one pass over the flattened module. Until a survivor has a test or a
 proof it is a known survivor, which is reported on every run and does not
 fail it, like a known failing test. Shared builds and rows built alone run
-``MUTANT_JOBS`` at a time (two by default, half the cores in CI).
+``MUTANT_JOBS`` at a time (two by default, and in CI the job count that
+``.ci/run`` gives make).

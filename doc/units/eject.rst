@@ -309,8 +309,9 @@ from input to output, so it is timed with both port budgets of 348 ps, and it
 takes about 700 ps inside the block. ``make synth UNIT=brg_ingress`` gives
 the ingress side of the same path about 820 ps from its input. With a clock
 to output time of about 100 ps at the queue registers, the whole path comes
-to about 1,620 ps of the 1,739 ps period before placement. It has not been
-timed as one path, because no synthesis run holds both units.
+to about 1,620 ps of the 1,739 ps period before placement. No unit run holds
+both units, so the path is timed as one only in the full-design synthesis
+(Synthesis and layout, Units changed in version 1.1).
 
 The late result select (last column, same flow) put the request choice on
 the path to ``o_rd_vc``, because the choice between the two request choices
