@@ -3,7 +3,8 @@ Build and test flow
 
 The design is described by one file list, ``rtl/brg.f``, with paths relative to
 the repository root in compile order. Every target below is run from the
-repository root and writes only below ``build/``.
+repository root and writes its results below ``build/``. ``make mutants``
+makes its copies of the repository in the system's temporary folder.
 
 Make targets
 ------------
