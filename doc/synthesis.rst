@@ -399,8 +399,8 @@ The C++ is compiled at ``-O0``.
 
 The netlist below is that of the full design from ``make synth`` on the
 RTL of release 1.0 with the flop map (the 19 ps run below), with 987,010
-cells including 839 macros. ``make gate`` has not been run on version 1.1. The build machine was shared with other jobs, so the
-times are only a guide.
+cells including 839 macros. ``make gate`` has not been run on version 1.1.
+The build machine was shared with other jobs, so the times are only a guide.
 
 .. list-table:: ``make gate`` on the full design
    :header-rows: 1

@@ -297,7 +297,7 @@ candidates, and the wait count is updated from the packet start.
      - ``i_q_meta`` to ``o_rd_req``
      - ``i_q_meta`` to ``o_rd_vc``
 
-The earlier figures are those of the synthesis manual, measured on an
+The earlier figures are those of the synthesis document, measured on an
 earlier version of the block. The second result table copy per port doubles
 the macros. The compare of an arriving result sits in the lookup stage and
 leaves the worst slack unchanged. The last two columns come from the flow
