@@ -32,6 +32,9 @@ File                            Contents
                                 read from the timing log
 ``syn/pnr_report.tcl``          routed-net count and slack per corner after
                                 layout
+``syn/repair_hold.tcl``         hold repair with a raised buffer limit,
+                                sourced by the flow before clock tree
+                                synthesis and global routing
 ``syn/ram/``                    synthesis RAM wrappers, macro selection
                                 package and macro shells
 ``syn/macros/``                 simulation models of the macros
@@ -281,6 +284,24 @@ utilization is 40% with a placement density of 0.60. Hold is repaired to a
 margin of 30 ps, because the parasitic estimate used during repair differs from
 the extraction after routing. brg_ord_tbl is laid out at a utilization of 30%,
 as described with its layout below, and every other unit with these settings.
+
+Layout settings
+---------------
+
+The hold repair after clock tree synthesis and the one after global routing
+may each insert buffers for up to half the instances of the design
+(``BRG_HOLD_BUFFER_PERCENT`` in ``syn/config.mk``, 50). OpenROAD's
+``repair_timing`` stops at a fifth by default, and the flow does not pass its
+``-max_buffer_percent`` option. ``syn/repair_hold.tcl`` is therefore sourced at
+the start of both steps (``PRE_CTS_TCL`` and ``PRE_GLOBAL_ROUTE_TCL``) and wraps
+``repair_timing`` to add the option, and the log of each step names the limit.
+A flop loaded from an input with no logic between sees only the 20 ps of
+minimum input delay and its wire, so it can need a buffer or more to reach
+the 30 ps margin. A unit with a wide input of this kind, such as
+brg_ingress_parse with 533 such endpoints, reaches the default limit. The
+setting changes only how many buffers the repair may place. The margin, the
+port delays and the checks after routing stay as they are, and a repair that
+reaches the raised limit stops the layout as before.
 
 Running
 -------
@@ -1058,9 +1079,8 @@ tree synthesis. With that margin the hold repair found 6,004 endpoints short,
 inserted 8,146 buffers and stopped at the flow's buffer limit (RSZ-0060), with
 the worst endpoint, ``a_ctx_r`` of a delivery lane of the context counters,
 still 219 ps short of the margin. The first layout, with the 30 ps margin, is
-the best result. The flow has no setting for that limit. OpenROAD's
-``repair_timing`` sets it with ``-max_buffer_percent``, but the flow's scripts
-do not pass that option, so no layout with a margin between 30 and 80 ps was
+the best result. Both layouts ran with the default buffer limit, before it was
+raised (Layout settings), and no layout with a margin between 30 and 80 ps was
 run.
 
 Both layouts of ``brg_csr`` timed the ports against a virtual clock,
@@ -1192,7 +1212,8 @@ stage 1 data and side registers, which load the 512-bit flit input with no
 logic between, so each path has only the 20 ps of minimum input delay and its
 wire. The earlier fixed port clock latency would have added the difference
 between 250 ps and the unit's smaller tree to their hold slack, but this
-sub-module was not laid out with it. The layout of
+sub-module was not laid out with it. The buffer limit has since been raised
+(Layout settings), and the sub-module has not been laid out again. The layout of
 ``brg_host_tx_front`` was stopped at the start of detailed routing, when less
 than 10 GB of memory was free on the machine. Its global route had 10,585
 nets, and the flow's report after it gave 33 ps of setup slack at the slow

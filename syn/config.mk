@@ -83,6 +83,14 @@ endif
 # the extraction after routing by a few picoseconds.
 export HOLD_SLACK_MARGIN ?= 30
 
+# The flow's hold repair stops once it has inserted buffers for a fifth of the
+# instances, which is too few where wide inputs load flops directly (brg_ingress_parse
+# stopped there with 533 endpoints). syn/repair_hold.tcl raises the limit for the
+# repairs after clock tree synthesis and after global routing.
+export BRG_HOLD_BUFFER_PERCENT ?= 50
+export PRE_CTS_TCL = $(BRG_SYN_DIR)/repair_hold.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(BRG_SYN_DIR)/repair_hold.tcl
+
 # flops
 # A flop whose synchronous set or reset acts whatever its enable gets a library gate at
 # its D pin, so that technology mapping cannot merge the reset into the data cone (the
