@@ -150,7 +150,31 @@ and a register there would halve the walk rate and stretch the frame of
 every chain of two. The read enable of a walk start also includes the zero
 test of the length read from the bin table. The free list queues of the
 stores decode their enables from their own counts in ``brg_free_list`` and
-were not changed. The list of every store macro and its drivers is in the Timing section of the matching engine document.
+were not changed. ``brg_fifo_ram`` decides in the cycle of each push whether
+the entry goes to its output stage or to the RAM, and reads the RAM only when
+an output slot is free for the data of the next cycle, so that a pop in every
+cycle sees no bubble. The count compares and the output stage arithmetic
+therefore reach the enables of the 16 macros of each posted bank and the 64
+of the unexpected store.
+
+The read ports of the bin tables and the age list heads are driven from
+brg_mctl in the cycle of the read. In slot 0 the operation's read is
+addressed through the select of the issue arbitration and enabled by the
+arbitration and the room test of the event queue, so that the decision costs
+no cycle from the offer. The purge's header and row lock reads are enabled by
+the lock compares against both operation stages, in the late slot in which
+the lock is taken, and its row scan enables each next read from the zero test
+of the lengths just read from the posted bin macros. The one read enable of
+the four posted tables reaches 64 macros, and that of the unexpected tables
+and the age list heads 50.
+
+The post sequence table (one fakeram7_256x32 in brg_mctl_ctx) is written with
+the stage 2 sequence plus one, so an adder sits in front of its write data.
+No latency target holds the adder there, and an increment registered with the
+stage 2 sequence would remove it without a cycle.
+
+The list of every store macro and its drivers is in the Timing section of the
+matching engine document.
 Synthesized alone with these changes, brg_mpost has 359 ps and brg_munexp
 448 ps of slack after fanout repair (``make synth UNIT=brg_mpost`` and
 ``make synth UNIT=brg_munexp``), with no failing endpoint. In both, the worst
@@ -214,6 +238,23 @@ buffer, and 461 ps between registers. The full design was not synthesized on
 this RTL, so the path from the host flit buffers through the port select to
 the egress write stage has been timed only against the port delays. The unit
 documents give the figures.
+
+In brg_e2e the record and scan tables (32 macros each) and both copies of the
+freed-generation table (2 macros each) are written from registers, and the
+recycled queue (32 macros) is pushed from a register. Three groups of read
+and queue enables keep logic in front of them. The F0 read of the record
+table and of the free pipeline copy of the freed-generation table waits for
+F1 to complete, so the live and generation compares on the read data of those
+tables and the room of the event queue reach the read enables of 34 macros.
+Nothing requires the read to wait, because a stalled F1 keeps its record and
+word in registers of its own, and an enable from the candidate and ack valid
+bits alone would take the compares off it. The scanner's step adds the stage
+1 valid bit to the candidate count and compares the sum with the queue depth
+in the cycle of the read, so that the scanner waits only while its queue
+could overflow, and that step enables the other 34 macros. The recycled queue
+is a ``brg_fifo_ram``, whose enables follow its counts and the pop of the
+offer refill in the same cycle, as in the free lists of the matching stores
+(brg_e2e: end-to-end tracking, Timing).
 
 Flop mapping
 ------------

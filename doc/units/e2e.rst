@@ -310,6 +310,33 @@ fanout repair, read with ``report_checks -from i_id_take``, the worst path
 from ``i_id_take`` ends at the offered ID register, 6 cells and 243 ps after
 the input, fanout buffers included. That reading was not repeated.
 
+The record, scan and freed-generation tables are written from registers, and
+the recycled queue is pushed from the F2 register. Three read and queue paths
+still have logic in front of macro enables (Synthesis and layout, Registered
+macro ports).
+
+================================  ======  ======================================
+Path                              Macros  Logic in front of the enable
+================================  ======  ======================================
+F0 read of the record table and   34      F1 completion, with the live and
+the free pipeline copy                    generation compares on the read data
+                                          of both tables and the event room
+scanner read of the scan table    34      scan step, the candidate count plus
+and its copy                              the stage 1 valid bit against the
+                                          queue depth
+recycled queue, write and read    32      ``brg_fifo_ram`` counts and the pop of
+                                          the offer refill
+================================  ======  ======================================
+
+The F0 read need not wait for F1, because a stalled F1 takes its record and
+word from its own hold registers, so an enable from the candidate and ack
+valid bits alone would give the same results. The scanner step is decided in
+the cycle of the read, so that the scanner waits only while its queue could
+overflow. ``brg_fifo_ram`` decides in the cycle of each push whether the
+entry goes to its output stage or to the RAM, and reads the RAM only when an
+output slot is free for the data of the next cycle, so that a pop in every
+cycle sees no bubble.
+
 Murphi models
 -------------
 

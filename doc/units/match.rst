@@ -652,9 +652,9 @@ brg_munexp. Macro counts are those of the synthesis RAM wrappers.
 Table                  Macros   Write port                      Read address and enable
 =====================  =======  ==============================  ==============================
 posted bins            4 x 16   write stage registers           brg_mctl, issued record or
-                                                                purge row
+                                                                purge row (exception)
 unexpected bins and    3 x 16,  write stage registers           brg_mctl, issued record, late
-age list heads         2                                        rows or purge
+age list heads         2                                        rows or purge (exception)
 posted key             4 x 5    data from stage 2 registers,    walker pointer through the
                                 pointer from the place          bank arbitration (exception)
                                 register, in slot 3
@@ -687,7 +687,7 @@ cycle before an allocation and the register holds the current pointer, which
 an assertion checks at every allocation. The free list selects are thereby
 off the key, next and prev write ports.
 
-Two groups of paths keep RAM data or compares in front of macro ports.
+Three groups of paths keep RAM data or compares in front of macro ports.
 
 * Entry array writes. The key, next and prev arrays are single-port macros,
   and every cycle of the frame uses them. Slot 0 is the purge's read or
@@ -707,9 +707,29 @@ Two groups of paths keep RAM data or compares in front of macro ports.
   includes the zero test of the length read from the bin table. A register
   on this path would take two cycles per entry, so a chain of two would no
   longer fit slots 1 and 2 and every such walk would stretch its frame.
+* Bin reads. The read enable and rows of the bin tables and the age list
+  heads come from brg_mctl in the cycle of the read. In slot 0 the issue
+  arbitration selects the registered record and, with the room test of the
+  event queue, enables the read, so that the decision costs no cycle from the
+  offer (see the issue decision above). The purge's header and row lock reads
+  are enabled by the lock compares against both operation stages in the late
+  slot in which the lock is taken, and its row scan enables each next read
+  from the zero test of the lengths just read from the posted bin macros. One
+  enable reaches the 64 macros of the posted tables, and one the 50 of the
+  unexpected tables and the age list heads.
 
 The free list queues sit in ``brg_free_list``, whose enables are decoded from
-its own counts, and were left as they are.
+its own counts, and were left as they are. ``brg_fifo_ram`` decides in the
+cycle of each push whether the entry goes to its output stage or to the RAM,
+and reads the RAM only when an output slot is free for the data of the next
+cycle, so that an allocation in every cycle sees no bubble. The count compares
+and the output stage arithmetic therefore reach the enables of 16 macros in
+each posted bank and of 64 in the unexpected store.
+
+The post sequence table (one fakeram7_256x32) is written with the stage 2
+sequence plus one, so an adder sits in front of its write data. No latency
+target holds the adder there, and an increment registered with the stage 2
+sequence would remove it without a cycle.
 
 Each store was synthesized alone after these changes, with the port budgets
 standing for brg_mctl. Neither has a failing endpoint. In both the worst path
