@@ -134,6 +134,7 @@ fabric sends INIT_ACK, a congestion hint changed at random, the return of one
 port cut to a quarter, and a restart of the fabric end of a link. Unordered
 data packets toward one instance can be forced onto one port, and the
 fabric's delays and the nodes' line rate and ack delay are set per test.
+The faults of the fabric tests below are described with them.
 
 Checks made by the fabric on every flit an instance sends:
 
@@ -718,6 +719,103 @@ The top bind file samples the HANDOFF reason of every HANDOFF event (chain,
 posted full, unexpected full, age walk) and every POST and CANCEL taken, by
 op, any_src and mask kind (zero, partial, a mask field of all ones, any_tag),
 4 and 16 points. All 20 were hit in the run above.
+
+Fabric faults and credits
+-------------------------
+
+The tests below cover the receive checks of the Receive path section, the
+credits and INIT of the Fabric link section, and the range of contexts. For
+them the fabric model can also:
+
+* apply a fault to one marked packet toward an instance, or to packets drawn
+  at random: a header CRC bit flipped, the destination NID changed with a
+  correct CRC, the packet cut after its first k flits (the next head of the
+  VC on that port then closes it), or its head left out so that its body flits
+  arrive with no packet open,
+* send the next ack flit toward an instance with its header CRC or dst_nid
+  changed, or without its head or tail bit,
+* give any free space per VC and shared in its INIT instead of 16 and 208,
+  and check every flit against the values it gave,
+* send a fresh INIT (sequence 1 to 15) with new values at any time, and hold
+  the credit returns of one VC of a link,
+* restart its end of a link while a packet toward the instance is in
+  mid-flight, and count that packet as cut.
+
+In these tests the scoreboard expects one ERROR for each fault, with the VC
+in bits 1:0 of the detail and, for a data header, the header's src_nid in
+bits 21:2. A cut packet and one closed by the restart must be delivered with
+tuser set and time out at the sender. A packet whose head was left out or
+whose header was corrupted must never be delivered and must time out, and so
+must the packets that a dropped ack flit names. A packet that the fabric end
+was receiving when it sent an INIT is counted as lost and must time out. At
+the end of each test the port counters RX_PKT, RX_ACK, CRC_ERR, NID_ERR,
+FRAMING, OVERRUN, TX_PKT, TX_ACK and TX_CTRL of every port of both instances
+must equal what the fabric sent and took on that port.
+
+==================  ===========================================================
+Test                Stimulus and checks
+==================  ===========================================================
+rx_hdr_err          Header CRC and destination faults on packets of 0 to 4,096
+                    bytes on the request and the response VC in both
+                    directions, each between good packets of both VCs. Then
+                    context 110 of B takes an exact, an ANY_SOURCE and an
+                    ANY_TAG post, four messages eligible for them arrive with a
+                    header fault, and three good messages must then be MATCHED
+                    with the three cookies. Last, one ack flit with a CRC fault
+                    and one with a dst_nid fault toward each instance. Every
+                    faulted packet must time out undelivered, every good one
+                    must be delivered and acked, HDR_CRC and DST_NID must be
+                    raised 5 times each at A and 7 times each at B, and
+                    ERR_COUNT must equal the ERROR events taken.
+rx_framing          Twelve packets cut after 1, 2 or 40 flits on the request
+                    and the response VC in both directions, each on a port
+                    forced by the test and closed by a later head of its VC.
+                    Eight packets of 2 and 65 flits sent without their head,
+                    each followed by a good packet of that VC. A message cut
+                    after its head must be MATCHED with the waiting post and
+                    the next message of its key UNEXPECTED; a cut message with
+                    no post is UNEXPECTED and a later post takes it with a
+                    MATCH event; a message without its head reaches no
+                    matching, so a later post is stored and the next message
+                    MATCHED. Then ack flits without head and without tail
+                    toward each instance, and a restart of the fabric end of
+                    a port of B while a 4 KiB response is on it.
+credit_vc           The fabric gives random free space in every INIT, with one
+                    port of A given no reserved credit and one no shared
+                    credit, and 300 packets must be delivered and acked. Then
+                    twelve fresh INITs with new values under 300 more packets.
+                    Then A's links give 16 reserved credits per data VC, one
+                    ack credit and no shared credit, and the returns of one VC
+                    are held on all four ports for 4,700 cycles, for each VC
+                    in turn, while A sends 40 requests and 30 responses and B
+                    sends 40 packets 80 cycles apart. The held VC must stall
+                    and the other VCs of A must not: with requests held every
+                    response is delivered and every packet of B acked, with
+                    responses held every request is delivered, with acks held
+                    every request and response is delivered.
+match_ctx_range     Contexts 7 and 255 of B are enabled with posts. POST,
+                    CANCEL, CTX_ENABLE, CTX_DISABLE and RESUME_CTX for contexts
+                    263, 0x8007, 0x1FF and 0xFFFF must raise POST_REJECTED,
+                    CANCEL_MISS and ERROR CTX_STATE, and messages to them must
+                    be NOT_MATCHED. A MSG of a response class gets status NONE
+                    and takes no post, also with CLASS_VC inverted to 0x0F,
+                    under which a class 6 MSG is MATCHED. The posts of contexts
+                    7 and 255 must then match, and their counters, state and
+                    next post sequence must equal the model's.
+fabric_random       Random INIT values on every link, then eight rounds. Each
+                    round posts for the headers stored in the round before,
+                    cancels the posts whose message was lost, misses one
+                    cancel, and places 30 messages of keys that name one
+                    message each, most behind an exact, ANY_SOURCE, ANY_TAG or
+                    masked post. The messages are sent among 40 DATA packets
+                    in both directions while the fabric applies faults to
+                    4% of the packets toward A and 6% toward B and 3% of the
+                    ack flits, and one link event is applied: a per-VC hold of
+                    500 to 2,000 cycles, a fresh INIT with new values, or a
+                    restart of a fabric end. Every fault kind must be applied
+                    at least twice, and at least 100 messages MATCHED, 20
+                    UNEXPECTED and 20 MATCH events must be seen.
+==================  ===========================================================
 
 Performance figures
 -------------------

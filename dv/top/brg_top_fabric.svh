@@ -1,3 +1,12 @@
+// faults the fabric applies to one packet or ack flit toward an instance
+localparam int FAULT_NONE = 0;
+localparam int FAULT_CRC = 1;
+localparam int FAULT_NID = 2;
+localparam int FAULT_CUT = 3;
+localparam int FAULT_ORPHAN = 4;
+localparam int FAULT_ACK_NO_HEAD = 5;
+localparam int FAULT_ACK_NO_TAIL = 6;
+
 // a packet held by the fabric between two links
 class brg_fab_pkt;
   bit [511:0] flits[$];
@@ -46,6 +55,11 @@ class brg_fab_link;
   brg_fab_pkt open[M_VCS];
   int rtt;
 
+  // free space the fabric gives in its INIT, and returns held back per VC
+  int cap_rsv[M_VCS];
+  int cap_sh;
+  bit hold_vc[M_VCS];
+
   // send side: credits from the Bergamo ingress
   bit eg_applied;
   bit eg_confirmed;
@@ -79,6 +93,20 @@ class brg_fab_link;
   // faults
   int overrun;
   bit cut_on_overrun;
+
+  // a packet toward Bergamo cut before its tail stays open there until the next head of its
+  // VC, and the flits counted by the fabric as sent toward Bergamo
+  bit open_cut[M_VCS];
+  bit orphan_open[M_VCS];
+  int cut_at[M_VCS];
+  brg_pkt cut_pkts[$];
+  longint sent_heads;
+  longint sent_acks;
+  longint sent_crc;
+  longint sent_nid;
+  longint sent_framing;
+  longint heads_from_dut;
+  longint acks_from_dut;
 
   // the Bergamo egress has had no INIT since its link came up or it was reset
   bit strict_init;
@@ -132,6 +160,8 @@ class brg_fab_link;
     duty = 2000;
     rtt = 345;
     answer_delay = 48;
+    for (int v = 0; v < M_VCS; v++) cap_rsv[v] = M_RSV_CREDITS;
+    cap_sh = M_SHARED_CREDITS;
     in_seq = 0;
     dut_first_init = 1;
     clear();
@@ -187,7 +217,11 @@ class brg_fab_link;
   endfunction
 
   function void drop_open();
-    for (int v = 0; v < M_VCS; v++) open[v] = null;
+    for (int v = 0; v < M_VCS; v++) begin
+      if (sb.track_lost && open[v] != null && !open[v].is_ack && open[v].from_side < 2)
+        sb.on_lost(open[v].from_side, open[v].flits[0]);
+      open[v] = null;
+    end
   endfunction
 
   // sequence 0 asks the Bergamo end to start over, a fresh INIT uses 1 to 15
@@ -223,6 +257,11 @@ class brg_fab_link;
     up = 1;
     start_init(0);
     strict_init = 1;
+  endfunction
+
+  // a fresh INIT of the fabric end with the free space it gives now
+  function void reinit();
+    start_init(1);
   endfunction
 
   // the fabric end restarts: the Bergamo egress keeps its old credits until our INIT arrives
@@ -389,6 +428,8 @@ class brg_fab_link;
     flits_from_dut++;
     v = int'(sd.vc);
     if (v < M_VCS) vc_flits_from_dut[v]++;
+    if (v == VC_ACK) acks_from_dut++;
+    else if (sd.head) heads_from_dut++;
     if (v >= M_VCS) begin
       sb.fail($sformatf("%s: data flit on VC %0d", name(), v));
       return;
@@ -416,16 +457,18 @@ class brg_fab_link;
 
     // credit check against own accounting
     if (sd.pool == 0) begin
-      if (in_used_rsv[v] >= M_RSV_CREDITS)
-        sb.fail($sformatf("%s: reserved credit overrun on VC %0d", name(), v));
+      if (in_used_rsv[v] >= cap_rsv[v])
+        sb.fail($sformatf("%s: reserved credit overrun on VC %0d (%0d given)", name(), v,
+                          cap_rsv[v]));
       in_used_rsv[v]++;
     end else begin
-      if (in_used_sh >= M_SHARED_CREDITS) sb.fail($sformatf("%s: shared credit overrun", name()));
-      if (in_used_rsv[v] < M_RSV_CREDITS && cycle - last_rsv_ret[v] > 32)
+      if (in_used_sh >= cap_sh)
+        sb.fail($sformatf("%s: shared credit overrun (%0d given)", name(), cap_sh));
+      if (in_used_rsv[v] < cap_rsv[v] && cycle - last_rsv_ret[v] > 32)
         sb.fail($sformatf(
                 "%s: shared credit spent with %0d reserved credits of VC %0d left",
                 name(),
-                M_RSV_CREDITS - in_used_rsv[v],
+                cap_rsv[v] - in_used_rsv[v],
                 v
                 ));
       in_used_sh++;
@@ -476,18 +519,24 @@ class brg_fab_link;
   endfunction
 
   function void release_returns(longint cycle);
-    while (!hold_returns && ret_time.size() > 0 && ret_time[0] <= cycle) begin
+    int i;
+    i = 0;
+    while (!hold_returns && i < ret_time.size() && ret_time[i] <= cycle) begin
+      if (hold_vc[ret_vc[i]]) begin
+        i++;
+        continue;
+      end
       if (quarter) begin
         if (quarter_acc < 2944) break;
         quarter_acc -= 2944;
       end
       if (pend_rsv[0] == 0 && pend_rsv[1] == 0 && pend_rsv[2] == 0 && pend_sh == 0)
         pend_since = cycle;
-      if (ret_pool[0]) pend_sh++;
-      else pend_rsv[ret_vc[0]]++;
-      void'(ret_time.pop_front());
-      void'(ret_vc.pop_front());
-      void'(ret_pool.pop_front());
+      if (ret_pool[i]) pend_sh++;
+      else pend_rsv[ret_vc[i]]++;
+      ret_time.delete(i);
+      ret_vc.delete(i);
+      ret_pool.delete(i);
     end
     if (quarter && quarter_acc < 2944) quarter_acc += 500;
   endfunction
@@ -505,6 +554,9 @@ class brg_fab_link;
     bit ctrl_due;
     bit ack_now;
     bit flit_overrun_cut;
+    int fault;
+    int keep;
+    int ack_fault;
 
     flit_overrun_cut = 0;
     if (in_wait_ack && in_init_out && cycle - in_init_sent >= 1024) in_init_due = 1;
@@ -525,11 +577,11 @@ class brg_fab_link;
         c.init = 1;
         c.init_seq = in_seq;
         for (int v = 0; v < M_VCS; v++) begin
-          c.ret_rsv[v] = 9'(M_RSV_CREDITS);
+          c.ret_rsv[v] = 9'(cap_rsv[v]);
           in_used_rsv[v] = 0;
           pend_rsv[v] = 0;
         end
-        c.ret_shared = 9'(M_SHARED_CREDITS);
+        c.ret_shared = 9'(cap_sh);
         in_used_sh = 0;
         pend_sh = 0;
         ret_time.delete();
@@ -592,6 +644,20 @@ class brg_fab_link;
     if (pick < 0) return 0;
     if (pick != VC_ACK) rr = 1 - pick;
 
+    // faults of a marked packet, taken at its head
+    fault = FAULT_NONE;
+    if (idx[pick] == 0 && pick != VC_ACK) begin
+      fault = fab.take_fault(this, q[pick][0], pick, keep);
+      if (fault == FAULT_CUT) cut_at[pick] = keep;
+      if (fault == FAULT_ORPHAN) begin
+        // the head is never sent, its body flits arrive with no packet open
+        idx[pick] = 1;
+        orphan_open[pick] = 1;
+        sb.on_orphan(side, port, pick, q[pick][0].from_side, q[pick][0].flits[0]);
+        sent_framing++;
+      end
+    end
+
     flit = q[pick][0].flits[idx[pick]];
     sd.ctrl = 0;
     sd.vc = 2'(pick);
@@ -615,30 +681,93 @@ class brg_fab_link;
       out_sh++;
     end
     if (sd.head && !q[pick][0].is_ack) begin
-      if (fab.corrupt_crc[side] > 0) begin
-        fab.corrupt_crc[side]--;
+      open_cut[pick] = 0;
+      if (fault == FAULT_CRC || (fault == FAULT_NONE && fab.corrupt_crc[side] > 0)) begin
+        if (fault == FAULT_NONE) fab.corrupt_crc[side]--;
         flit[256] = !flit[256];
-        sb.on_corrupt(flit, side, ERR_HDR_CRC, port);
-      end else if (fab.corrupt_nid[side] > 0) begin
-        fab.corrupt_nid[side]--;
-        sb.on_corrupt(flit, side, ERR_DST_NID, port);
+        sb.on_corrupt(flit, side, ERR_HDR_CRC, port, pick);
+        sent_crc++;
+      end else if (fault == FAULT_NID || (fault == FAULT_NONE && fab.corrupt_nid[side] > 0)) begin
+        if (fault == FAULT_NONE) fab.corrupt_nid[side]--;
+        sb.on_corrupt(flit, side, ERR_DST_NID, port, pick);
         flit[128] = !flit[128];
         flit = with_crc(flit[255:0]);
+        sent_nid++;
+      end else begin
+        sent_heads++;
       end
+    end
+
+    // ack flits with a header fault or without head or tail; their pairs are lost
+    if (pick == VC_ACK) begin
+      ack_fault = fab.take_ack_fault(side);
+      if (ack_fault != FAULT_NONE) sb.on_ack_lost(side, flit);
+      case (ack_fault)
+        FAULT_CRC: begin
+          flit[256] = !flit[256];
+          sb.expect_rx_error(side, ERR_HDR_CRC, port, VC_ACK);
+          sent_crc++;
+        end
+        FAULT_NID: begin
+          flit[152] = !flit[152];
+          flit = with_crc(flit[255:0]);
+          sb.expect_rx_error(side, ERR_DST_NID, port, VC_ACK);
+          sent_nid++;
+        end
+        FAULT_ACK_NO_HEAD, FAULT_ACK_NO_TAIL: begin
+          if (ack_fault == FAULT_ACK_NO_HEAD) sd.head = 0;
+          else sd.tail = 0;
+          sb.expect_rx_error(side, ERR_FRAMING, port, VC_ACK);
+          sent_framing++;
+        end
+        default: sent_acks++;
+      endcase
     end
     if (sd.head && !q[pick][0].is_ack) sb.on_rx_header(side, port, flit, cycle + 1);
     side_bits = side_pack(sd);
     flits_to_dut++;
     idx[pick]++;
-    if (flit_overrun_cut) begin
+    if (cut_at[pick] > 0 && idx[pick] == cut_at[pick] && !flit_overrun_cut) begin
+      // the rest of the packet is never sent, and the next head of the VC closes it
+      cut_at[pick] = 0;
+      open_cut[pick] = 1;
+      sb.on_cut(side, port, q[pick][0].from_side, q[pick][0].flits[0], pick);
+      sent_framing++;
+      void'(q[pick].pop_front());
+      idx[pick] = 0;
+    end else if (flit_overrun_cut) begin
       // the rest of a packet cut by an overrun is not sent
       void'(q[pick].pop_front());
       idx[pick] = 0;
     end else if (idx[pick] == q[pick][0].flits.size()) begin
       void'(q[pick].pop_front());
       idx[pick] = 0;
+      orphan_open[pick] = 0;
     end
     return 1;
+  endfunction
+
+  // a restart of the fabric end closes the packets that Bergamo holds open
+  function void restart_tracked(longint cycle);
+    for (int v = 0; v < VC_ACK; v++) begin
+      if (idx[v] > 0 && !orphan_open[v]) begin
+        sb.on_cut(side, port, q[v][0].from_side, q[v][0].flits[0], v);
+        sent_framing++;
+      end
+      open_cut[v] = 0;
+      orphan_open[v] = 0;
+      cut_at[v] = 0;
+    end
+    drop_open();
+    restart(cycle);
+  endfunction
+
+  // cut packets of this link that Bergamo has not delivered yet
+  function int cuts_waiting();
+    int n;
+    n = 0;
+    foreach (cut_pkts[i]) if (!cut_pkts[i].delivered) n++;
+    return n;
   endfunction
 
   function bit can_send(int v);
@@ -657,6 +786,7 @@ endclass
 
 // remote endpoints behind the fabric, node 0 being the third node C
 localparam int FAB_NODES = 16;
+
 
 // a remote endpoint: takes packets at its line rate and acks them in coalesced ack flits
 class brg_fab_node;
@@ -778,6 +908,15 @@ class brg_top_fabric;
   int force_port[2];
   int node_ack_delay;
 
+  // faults marked per packet serial or per ack flit toward an instance, or drawn at random
+  int fault_kind[int];
+  int fault_keep[int];
+  int ack_faults[2][$];
+  int rand_fault_pct[2];
+  int rand_ack_fault_pct[2];
+  int faults_skipped;
+  int faults_applied[8];
+
   function new(virtual brg_top_if vif_a, virtual brg_top_if vif_b, brg_top_sb board);
     sb = board;
     vif[0] = vif_a;
@@ -796,6 +935,54 @@ class brg_top_fabric;
 
   function void on_reset(int s);
     for (int p = 0; p < M_PORTS; p++) link[s][p].peer_reset();
+  endfunction
+
+  // the fault to apply to a data packet whose head is about to leave toward an instance
+  function int take_fault(brg_fab_link l, brg_fab_pkt pkt, int v, output int keep);
+    brg_pkt p;
+    int kind;
+    bit marked;
+    keep = 0;
+    if (pkt.is_ack || pkt.from_side > 1) return FAULT_NONE;
+    p = sb.find_inflight(pkt.from_side, hdr_unpack(pkt.flits[0][255:0]));
+    if (p == null) return FAULT_NONE;
+    kind = FAULT_NONE;
+    marked = fault_kind.exists(p.serial);
+    if (marked) begin
+      kind = fault_kind[p.serial];
+      keep = fault_keep[p.serial];
+      fault_kind.delete(p.serial);
+    end else if (rand_fault_pct[l.side] > 0 && $urandom_range(99) < rand_fault_pct[l.side]) begin
+      kind = $urandom_range(FAULT_ORPHAN, FAULT_CRC);
+      keep = $urandom_range(pkt.flits.size() - 1, 1);
+    end
+
+    // a cut leaves out a body flit, an orphan sends one, and neither follows an open cut
+    if ((kind == FAULT_CUT || kind == FAULT_ORPHAN) && pkt.flits.size() < 2) kind = FAULT_NONE;
+    if (kind == FAULT_ORPHAN && l.open_cut[v]) kind = FAULT_NONE;
+    if (kind == FAULT_CUT && l.cuts_waiting() >= 4) kind = FAULT_NONE;
+    if (kind == FAULT_NONE) begin
+      if (marked) faults_skipped++;
+      return FAULT_NONE;
+    end
+    if (kind == FAULT_CUT) begin
+      if (keep < 1) keep = 1;
+      if (keep > pkt.flits.size() - 1) keep = pkt.flits.size() - 1;
+      l.cut_pkts.push_back(p);
+    end
+    faults_applied[kind]++;
+    return kind;
+  endfunction
+
+  function int take_ack_fault(int s);
+    int kinds[4] = '{FAULT_CRC, FAULT_NID, FAULT_ACK_NO_HEAD, FAULT_ACK_NO_TAIL};
+    int kind;
+    kind = FAULT_NONE;
+    if (ack_faults[s].size() > 0) kind = ack_faults[s].pop_front();
+    else if (rand_ack_fault_pct[s] > 0 && $urandom_range(99) < rand_ack_fault_pct[s])
+      kind = kinds[$urandom_range(3)];
+    if (kind != FAULT_NONE) faults_applied[kind]++;
+    return kind;
   endfunction
 
   function void set_link(int s, int p, bit up, longint cycle);

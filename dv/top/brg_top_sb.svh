@@ -56,6 +56,8 @@ class brg_top_sb;
     int       inst;
     bit [7:0] code;
     int       port;
+    int       vc;
+    longint   src_nid;
   } rx_err_t;
   rx_err_t rx_expect[$];
   bit [127:0] early_events[2][$];
@@ -65,6 +67,13 @@ class brg_top_sb;
   bit allow_loss;
   bit allow_drop;
   bit allow_rx_err[256];
+
+  // the ERROR detail of a port error names its VC and the header's source NID, and a packet
+  // the fabric drops in mid-packet is lost and must time out
+  bit check_detail;
+  bit track_lost;
+  int lost_in_fabric;
+  int acks_lost;
 
   // results
   int fails;
@@ -285,21 +294,52 @@ class brg_top_sb;
     end
   endfunction
 
-  function void on_corrupt(bit [511:0] flit, int inst, bit [7:0] code, int port);
+  function void on_corrupt(bit [511:0] flit, int inst, bit [7:0] code, int port, int vc = -1);
     hdr_t h;
     brg_pkt p;
-    rx_err_t r;
     h = hdr_unpack(flit[255:0]);
     p = find_inflight(side_of(h.src_nid), h);
     if (p != null) p.corrupt = 1;
-    r.inst = inst;
-    r.code = code;
-    r.port = port;
-    rx_expect.push_back(r);
+    expect_rx_error(inst, code, port, vc, check_detail ? longint'(h.src_nid) : -1);
+  endfunction
+
+  // body flits of a packet whose head the fabric left out: FRAMING, and the packet is lost
+  function void on_orphan(int inst, int port, int vc, int from, bit [511:0] head);
+    brg_pkt p;
+    p = find_inflight(from, hdr_unpack(head[255:0]));
+    if (p == null) begin
+      fail($sformatf("inst %0d port %0d: the packet sent without its head is unknown", inst, port));
+      return;
+    end
+    p.corrupt = 1;
+    expect_rx_error(inst, ERR_FRAMING, port, vc);
+  endfunction
+
+  // an ack flit dropped by the receiving instance: the packets it names time out
+  function void on_ack_lost(int inst, bit [511:0] flit);
+    ack_t a;
+    a = ack_unpack(flit[255:0]);
+    for (int i = 0; i < a.count && i < 8; i++) begin
+      longint k;
+      k = id_key(inst, a.pkt_id[i], a.gen[i]);
+      if (sent_by_id.exists(k)) sent_by_id[k].expect_timeout = 1;
+      else fail($sformatf("inst %0d: a dropped ack flit names ID %0d gen %0d, never sent", inst,
+                          a.pkt_id[i], a.gen[i]));
+      acks_lost++;
+    end
+  endfunction
+
+  // a packet of an instance that the fabric end dropped in mid-packet at an INIT
+  function void on_lost(int from, bit [511:0] head);
+    brg_pkt p;
+    p = find_inflight(from, hdr_unpack(head[255:0]));
+    if (p == null) return;
+    p.corrupt = 1;
+    lost_in_fabric++;
   endfunction
 
   // a packet cut by an overrun body flit: closed as a framing error and never acked
-  function void on_cut(int inst, int port, int from, bit [511:0] head);
+  function void on_cut(int inst, int port, int from, bit [511:0] head, int vc = -1);
     brg_pkt p;
     p = find_inflight(from, hdr_unpack(head[255:0]));
     if (p == null) begin
@@ -308,15 +348,18 @@ class brg_top_sb;
     end
     p.cut = 1;
     p.expect_timeout = 1;
-    expect_rx_error(inst, ERR_FRAMING, port);
+    expect_rx_error(inst, ERR_FRAMING, port, vc);
     $display("overrun: %s cut on port %0d of inst %0d", p.describe(), port, inst);
   endfunction
 
-  function void expect_rx_error(int inst, bit [7:0] code, int port);
+  function void expect_rx_error(int inst, bit [7:0] code, int port, int vc = -1,
+                               longint src_nid = -1);
     rx_err_t r;
     r.inst = inst;
     r.code = code;
     r.port = port;
+    r.vc = check_detail ? vc : -1;
+    r.src_nid = src_nid;
     rx_expect.push_back(r);
   endfunction
 
@@ -957,13 +1000,18 @@ class brg_top_sb;
         port_err_events[inst]++;
         if (code == ERR_FRAMING) framing_events[inst]++;
         hit = -1;
+        // detail: VC in bits 1:0, source NID of a header in bits 21:2
         foreach (rx_expect[i])
-        if (rx_expect[i].inst == inst && rx_expect[i].code == code && rx_expect[i].port == int'(source)) begin
+        if (rx_expect[i].inst == inst && rx_expect[i].code == code &&
+            rx_expect[i].port == int'(source) &&
+            (rx_expect[i].vc < 0 || rx_expect[i].vc == int'(rec[29:28])) &&
+            (rx_expect[i].src_nid < 0 || rx_expect[i].src_nid == longint'(rec[49:30]))) begin
           hit = i;
           break;
         end
         if (hit >= 0) rx_expect.delete(hit);
-        else if (!allow_rx_err[code]) fail($sformatf("%s: not expected", who));
+        else if (!allow_rx_err[code])
+          fail($sformatf("%s: not expected (VC %0d, source NID %h)", who, rec[29:28], rec[49:30]));
       end
       ERR_BAD_COMMAND, ERR_CTX_STATE: begin
         early_events[inst].push_back(rec);
@@ -1099,10 +1147,12 @@ class brg_top_sb;
       list_events(i, int'(matcher[i].ref_model.events[k].ctx));
     foreach (rx_expect[i])
     fail($sformatf(
-         "inst %0d: expected ERROR code %0d on port %0d never raised",
+         "inst %0d: expected ERROR code %0d on port %0d (VC %0d, source NID %h) never raised",
          rx_expect[i].inst,
          rx_expect[i].code,
-         rx_expect[i].port
+         rx_expect[i].port,
+         rx_expect[i].vc,
+         rx_expect[i].src_nid
          ));
   endfunction
 
