@@ -291,7 +291,8 @@ the scoreboard. Run with a hidden MATCH (``match_exact``), PORT_UP
 (``smoke``) and ERROR (``errors``), each of these checks failed its test, as
 it should.
 With them every top-level test of the list passes except ``mask_overflow``,
-which is listed as known failing for its match rate.
+which is listed as known failing for its match rate, and ``rx_close_limit``,
+listed as known failing for the head it keeps behind a pending close.
 
 A test passes only when the scoreboard has no failure, has made at least one
 check, and every claim of the test was met (for example, that every port
@@ -780,6 +781,13 @@ rx_framing          Twelve packets cut after 1, 2 or 40 flits on the request
                     MATCHED. Then ack flits without head and without tail
                     toward each instance, and a restart of the fabric end of
                     a port of B while a 4 KiB response is on it.
+rx_close_limit      B holds stream 0 while nine packets for it are cut after ten
+                    flits on one port, each closed by the next. The ninth close
+                    finds all eight synthetic tails of the port waiting, so the
+                    next two heads of the VC must be dropped with FRAMING and
+                    never delivered. Once the stream is released and the first
+                    cut packet is taken, the ninth is closed (FRAMING) and a
+                    further packet of the VC must be delivered and acked.
 credit_vc           The fabric gives random free space in every INIT, with one
                     port of A given no reserved credit and one no shared
                     credit, and 300 packets must be delivered and acked. Then
@@ -802,7 +810,7 @@ match_ctx_range     Contexts 7 and 255 of B are enabled with posts. POST,
                     under which a class 6 MSG is MATCHED. The posts of contexts
                     7 and 255 must then match, and their counters, state and
                     next post sequence must equal the model's.
-fabric_random       Random INIT values on every link, then eight rounds. Each
+fabric_random       Random INIT values on every link, then twelve rounds. Each
                     round posts for the headers stored in the round before,
                     cancels the posts whose message was lost, misses one
                     cancel, and places 30 messages of keys that name one
@@ -816,6 +824,38 @@ fabric_random       Random INIT values on every link, then eight rounds. Each
                     at least twice, and at least 100 messages MATCHED, 20
                     UNEXPECTED and 20 MATCH events must be seen.
 ==================  ===========================================================
+
+The figures below are from ``make build/sim/top/<test>.<seed>.result`` on the
+current design. The time is the processor time of the run on a shared machine.
+
+==================  ====  ======  =====  ==========================================
+Test                Seed  Result  Time   Log
+==================  ====  ======  =====  ==========================================
+rx_hdr_err          1     pass    12 s
+rx_framing          1     pass    22 s   14 cut, 9 without head
+rx_close_limit      1     fail    5 s    the head needing the ninth close was
+                                         stored and delivered, the next one was
+                                         dropped (Known issues)
+credit_vc           1     pass    18 s   35 of 40 requests waiting with the request
+                                         VC held, none of 30 responses delivered
+                                         with the response VC held, 4 of 40 packets
+                                         of B acked with the ack VC held
+match_ctx_range     1     pass    3 s
+fabric_random       1     pass    18 s   17 CRC, 19 DST_NID, 8 cut, 9 without
+                                         head, 12 ack flit faults, 298 MATCHED,
+                                         59 UNEXPECTED
+fabric_random       2     pass    15 s   22 CRC, 20 DST_NID, 15 cut, 10 without
+                                         head, 12 ack flit faults, 285 MATCHED,
+                                         62 UNEXPECTED
+==================  ====  ======  =====  ==========================================
+
+Each check was also seen to fail on a wrong expectation, with a temporary
+edit of the testbench that was then taken back: ``credit_vc`` failed with
+reserved credit overruns when the fabric allowed one credit fewer than it
+gave, ``rx_hdr_err`` failed when the expected VC of each ERROR detail was
+inverted, and ``rx_framing`` failed when the expected FRAMING count of each
+port was one higher. ``match_ctx_range`` failed with ``+lose_event=9``, which
+hides a CANCEL_MISS.
 
 Performance figures
 -------------------
@@ -1645,6 +1685,9 @@ Not covered
 The following are not checked by the top-level tests yet:
 
 * an overrun on the shared pool, and an overrun head flit,
+* a flit on VC 3 (the ingress unit test ``ack_checks`` sends one), and the
+  faults of the fabric tests together with link events, whose discarded ack
+  records the ports do not show,
 * the match-rate target at the top level for posts without masks
   (``mask_rate`` and ``mask_overflow`` measure it with masked posts),
 * the cycle in which a match result reaches the ejection engine, which the

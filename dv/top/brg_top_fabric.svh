@@ -917,6 +917,9 @@ class brg_top_fabric;
   int faults_skipped;
   int faults_applied[8];
 
+  // cut packets of one link left undelivered, kept below the eight synthetic tails of a port
+  int cut_limit;
+
   function new(virtual brg_top_if vif_a, virtual brg_top_if vif_b, brg_top_sb board);
     sb = board;
     vif[0] = vif_a;
@@ -929,6 +932,7 @@ class brg_top_fabric;
     c_nid = 20'h01B23;
     force_port = '{-1, -1};
     node_ack_delay = 345;
+    cut_limit = 4;
     node[0] = new(sb, 0, c_nid);
     for (int k = 1; k < FAB_NODES; k++) node[k] = new(sb, k, 20'h02000 + 20'(k * 'h135));
   endfunction
@@ -960,7 +964,7 @@ class brg_top_fabric;
     // a cut leaves out a body flit, an orphan sends one, and neither follows an open cut
     if ((kind == FAULT_CUT || kind == FAULT_ORPHAN) && pkt.flits.size() < 2) kind = FAULT_NONE;
     if (kind == FAULT_ORPHAN && l.open_cut[v]) kind = FAULT_NONE;
-    if (kind == FAULT_CUT && l.cuts_waiting() >= 4) kind = FAULT_NONE;
+    if (kind == FAULT_CUT && l.cuts_waiting() >= cut_limit) kind = FAULT_NONE;
     if (kind == FAULT_NONE) begin
       if (marked) faults_skipped++;
       return FAULT_NONE;

@@ -349,7 +349,7 @@ class brg_top_sb;
     p.cut = 1;
     p.expect_timeout = 1;
     expect_rx_error(inst, ERR_FRAMING, port, vc);
-    $display("overrun: %s cut on port %0d of inst %0d", p.describe(), port, inst);
+    $display("cut: %s on port %0d of inst %0d", p.describe(), port, inst);
   endfunction
 
   function void expect_rx_error(int inst, bit [7:0] code, int port, int vc = -1,

@@ -225,6 +225,7 @@ class brg_top_tests;
       "credit_vc": credit_vc();
       "match_ctx_range": match_ctx_range();
       "fabric_random": fabric_random();
+      "rx_close_limit": rx_close_limit();
       default: begin
         $display("FAIL unknown test %s", test);
         $fatal(1, "unknown test");

@@ -41,6 +41,16 @@
          "fault %0d applied %0d times, %0d expected", kind, env.fab.faults_applied[kind], target));
   endtask
 
+  task fb_wait_delivered(brg_pkt p, int limit = 40000);
+    int waited;
+    waited = 0;
+    while (!p.delivered && waited < limit) begin
+      env.wait_cycles(10);
+      waited += 10;
+    end
+    need(p.delivered, $sformatf("%s not delivered in %0d cycles", p.describe(), limit));
+  endtask
+
   // wait until a cut packet is left open on a VC of a link
   task fb_wait_cut(brg_fab_link l, int vc);
     int waited;
@@ -265,9 +275,10 @@
         cut.push_back(fb_data(src, k % 2, cls, len, FAULT_CUT, keeps[k%3]));
         fb_wait_cut(env.fab.link[1-src][port], cls < 4 ? VC_REQ : VC_RSP);
         env.wait_cycles($urandom_range(200));
-        void'(fb_data(src, 1 - k % 2, cls, random_len()));
+        p = fb_data(src, 1 - k % 2, cls, random_len());
         void'(fb_data(src, k % 2, 7 - cls, random_len()));
-        env.drain(60000);
+        fb_wait_delivered(p);
+        fb_wait_delivered(cut[cut.size()-1]);
       end
     end
 
@@ -280,10 +291,11 @@
         env.fab.force_port[1-src] = port;
         orphan.push_back(fb_data(src, k % 2, cls, (k % 2 == 0) ? 65 : 4096, FAULT_ORPHAN));
         fb_wait_fault(FAULT_ORPHAN, 1);
-        void'(fb_data(src, k % 2, cls, random_len()));
-        env.drain(60000);
+        p = fb_data(src, k % 2, cls, random_len());
+        fb_wait_delivered(p);
       end
     end
+    env.drain(80000);
 
     // messages: a cut one keeps its match result
     enable_ctx(1, FB_CTX + 1);
@@ -591,12 +603,12 @@
     int statuses[5];
     int events[3];
     bit [31:0] cookie;
-    rounds = 8;
+    rounds = 12;
     uid = 0;
     cookie = 32'hF000_0000;
     kinds = '{0, 0, 0, 0, 0};
     events = '{0, 0, 0};
-    env.timeout_ticks = 24;
+    env.timeout_ticks = 16;
     for (int i = 0; i < 2; i++)
       for (int p = 0; p < M_PORTS; p++) begin
         fb_draw_caps(env.fab.link[i][p]);
@@ -666,9 +678,15 @@
       end
       fb_settle_commands(1);
 
-      // traffic with faults drawn by the fabric, and one link event per round
+      // traffic with faults drawn by the fabric, one fault of each kind in turn on a packet
+      // and an ack flit toward each instance, and one link event per round
       env.fab.rand_fault_pct = '{4, 6};
-      env.fab.rand_ack_fault_pct = '{3, 3};
+      for (int i = 0; i < 2; i++) begin
+        int ack_kinds[4] = '{FAULT_CRC, FAULT_NID, FAULT_ACK_NO_HEAD, FAULT_ACK_NO_TAIL};
+        env.fab.ack_faults[i].push_back(ack_kinds[(r+2*i)%4]);
+        void'(fb_data(1 - i, $urandom_range(1), $urandom_range(7), $urandom_range(2048, 128),
+                      FAULT_CRC + (r + i) % 4, $urandom_range(3, 1)));
+      end
       for (int n = 0; n < 70; n++) begin
         if (n % 7 < 3) begin
           fb_plan_t q;
@@ -712,14 +730,29 @@
         if (n % 10 == 9) env.wait_cycles($urandom_range(150));
       end
       env.fab.rand_fault_pct = '{0, 0};
-      env.fab.rand_ack_fault_pct = '{0, 0};
       fb_close_cuts();
-      env.drain(200000);
+
+      // every message of the round delivered, or known lost
+      begin
+        int open;
+        int waited;
+        waited = 0;
+        do begin
+          env.wait_cycles(100);
+          waited += 100;
+          open = 0;
+          foreach (plans[k])
+            if (!(plans[k].p.delivered || plans[k].p.corrupt || plans[k].p.outcome != OUT_NONE))
+              open++;
+        end while (open > 0 && waited < 100000);
+        need(open == 0, $sformatf("round %0d: %0d messages neither delivered nor lost", r, open));
+      end
 
       foreach (plans[k]) begin
         if (plans[k].p.delivered && plans[k].p.seen_status == ST_UNEXPECTED)
           stored.push_back(plans[k]);
         else if (!plans[k].p.delivered && plans[k].kind < 4) waiting.push_back(plans[k]);
+        kinds[plans[k].kind]++;
       end
       $display("fabric_random: round %0d done at cycle %0d, %0d headers stored, %0d posts left",
                r, env.cycle, stored.size(), waiting.size());
@@ -754,6 +787,72 @@
          sb.ev_count[1][EV_MATCH] >= 20, "too few matched or stored messages");
     need(sb.ev_count[1][EV_CANCEL_DONE] >= 1 && sb.ev_count[1][EV_CANCEL_MISS] >= rounds,
          "too few cancels done or missed");
+    fb_check_counters();
+    finish();
+  endtask
+
+  // nine packets cut on one port while their stream is held: the ninth close finds no
+  // free synthetic tail, so the heads behind it are dropped until an ejection frees one
+  task rx_close_limit();
+    brg_pkt cut[$];
+    brg_pkt lost[$];
+    brg_pkt p;
+    brg_fab_link l;
+    int cls;
+    int port;
+    env.timeout_ticks = 8;
+    env.bringup();
+    sb.allow_timeout = 1;
+    sb.check_detail = 1;
+    cls = -1;
+    for (int c = 3; c >= 0; c--) if (stream_hash(sb.nid[0], 3'(c)) == 0) cls = c;
+    need(cls >= 0, "no request class of A lands on stream 0 of B");
+    if (cls < 0) cls = 0;
+    port = $urandom_range(M_PORTS - 1);
+    l = env.fab.link[1][port];
+    env.fab.force_port[1] = port;
+    env.fab.cut_limit = 9;
+    env.ej[1].mode[0] = 1;
+
+    // each cut packet keeps ten flits, more than the prefetch of the held stream takes
+    for (int n = 0; n < 9; n++) begin
+      cut.push_back(fb_data(0, n % 2, cls, 4096, FAULT_CUT, 10));
+      fb_wait_cut(l, VC_REQ);
+      env.wait_cycles(50);
+    end
+
+    // the head that needs the ninth close, and one more, are dropped as framing
+    for (int n = 0; n < 2; n++) begin
+      int sent;
+      p = fb_data(0, n % 2, cls, 128);
+      p.corrupt = 1;
+      lost.push_back(p);
+      sb.expect_rx_error(1, ERR_FRAMING, port, VC_REQ);
+      sent = int'(l.flits_to_dut);
+      for (int w = 0; w < 20000 && (l.q[VC_REQ].size() > 0 || l.idx[VC_REQ] > 0 ||
+                                    int'(l.flits_to_dut) == sent); w += 5)
+        env.wait_cycles(5);
+      need(l.q[VC_REQ].size() == 0 && l.idx[VC_REQ] == 0, $sformatf(
+           "%s did not leave the fabric", p.describe()));
+      l.sent_heads--;
+      l.sent_framing++;
+      env.wait_cycles(100);
+    end
+    need(!cut[0].delivered, "the first cut packet left a held stream");
+    need(env.fab.faults_skipped == 0, "a marked fault was not applied");
+
+    // an ejection frees a synthetic tail, the pending close is made, and the VC works again
+    env.ej[1].mode[0] = 2;
+    fb_wait_delivered(cut[0]);
+    env.wait_cycles(200);
+    p = fb_data(0, 0, cls, 700);
+    fb_wait_delivered(p);
+    env.fab.force_port[1] = -1;
+    env.drain(60000);
+    foreach (cut[i]) fb_expect_framed(cut[i], $sformatf("cut %s", cut[i].describe()));
+    foreach (lost[i]) fb_expect_lost(lost[i], $sformatf("%s behind the pending close",
+                                                         lost[i].describe()));
+    need(p.outcome == OUT_ACK && !p.framing, "the packet after the pending close was not acked");
     fb_check_counters();
     finish();
   endtask
