@@ -646,6 +646,15 @@ requests are then waiting. It runs two rounds, so that the pointers of the
 queue's RAM wrap. Every request must reach the brg_mctl side once, in order
 and with its fields, and every credit must be back at the peer at the end.
 
+The test ``mreq_pair`` runs 60 rounds on port 0, each of 30 single-flit
+messages sent in about a third of the cycles. ``i_mreq_ready`` is held low for
+20 to 39 cycles and is then high in every cycle, so the queue drains while
+messages still arrive. When the last request leaves the RAM and a push comes
+in the cycle after that read, with none in the two cycles before, the read
+data and the push reach the output stage in one cycle, the push behind the
+read. The test fails unless that cycle occurred, and every request must reach
+the brg_mctl side once, in order and with its fields.
+
 The proofs of ``make formal`` that cover this unit were run one at a time
 with ``make build/formal/<proof>.result`` on the RTL that writes the flit RAM
 from its register, on a machine shared with other jobs. The proof harness of

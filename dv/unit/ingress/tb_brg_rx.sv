@@ -280,6 +280,8 @@ module tb_brg_rx;
     int ack_ready_pct = 100;
     bit ack_hold[P];
     bit mreq_hold[P];
+    // brg_mctl takes a match request in every cycle it is not held
+    bit mreq_every[P];
 
     // header construction
     function automatic logic [FLIT_W-1:0] seal(logic [HDR_FIELDS_W-1:0] fields);
@@ -981,7 +983,7 @@ module tb_brg_rx;
           mres_at.push_back(cycle + longint'($urandom % (m.mres_delay_max + 1)));
         end
       end
-      mreq_ready[p] <= !m.mreq_hold[p] && ($urandom % 4) != 0;
+      mreq_ready[p] <= !m.mreq_hold[p] && (m.mreq_every[p] || ($urandom % 4) != 0);
     end
     mres_valid <= 1'b0;
     if (mres_q.size() != 0 && mres_at[0] <= cycle) begin

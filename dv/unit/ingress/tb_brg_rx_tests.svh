@@ -1132,6 +1132,7 @@ task automatic run_test(string name);
     "ack_checks": test_ack_checks();
     "req_wait": test_req_wait();
     "mreq_hold": test_mreq_hold();
+    "mreq_pair": test_mreq_pair();
     "ack_rate": test_ack_rate();
     "ack_fill": test_ack_fill();
     "ack_link_down": test_ack_link_down();

@@ -81,3 +81,37 @@ task automatic test_ack_checks();
   check_credits(3, "ack_checks");
   m.final_checks(link_up);
 endtask
+
+// cycles in which the match request queue of port 0 fills its output stage
+// from a RAM read and a bypassed push at once
+int mreq_pair_fills = 0;
+
+always @(posedge clk) begin
+  if (rst_n && g_ingress[0].u_ingress.u_pkt.u_mreq.read_pending_r &&
+      g_ingress[0].u_ingress.u_pkt.u_mreq.bypass)
+    mreq_pair_fills++;
+end
+
+// brg_mctl holds the match requests of port 0 for a while, then takes one in
+// every cycle, while single-flit messages keep arriving in about a third of
+// the cycles. When the RAM runs empty, a push right behind the last RAM read
+// goes to the output stage in the same cycle as that read's data, and must
+// leave after it.
+task automatic test_mreq_pair();
+  start();
+  m.send_pct[0] = 35;
+  m.mreq_every[0] = 1'b1;
+  for (int round = 0; round < 60; round++) begin
+    for (int i = 0; i < 30; i++) m.send_pkt(0, VC_REQ, $urandom % S, 1, 0);
+    m.mreq_hold[0] = 1'b1;
+    wait_cycles(20 + $urandom % 20);
+    m.mreq_hold[0] = 1'b0;
+    while (!m.sender_idle()) @(posedge clk);
+  end
+  drain();
+  if (mreq_pair_fills == 0)
+    m.fail("mreq_pair: no RAM read and bypassed push filled the output stage together");
+  $display("mreq_pair: %0d messages, %0d paired fills", m.n_pkts, mreq_pair_fills);
+  check_credits(0, "mreq_pair");
+  m.final_checks(link_up);
+endtask
