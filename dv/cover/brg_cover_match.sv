@@ -235,3 +235,105 @@ bind brg_mctl brg_cover_mask u_cover_mask (
     .post_found(i_unexp_cand_found),
     .walk_over (i_unexp_walk_over)
 );
+
+module brg_cover_ctx (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic upd,
+    input logic upd_wr,
+    input logic upd_last,
+    input logic scan,
+    input logic scan_wr,
+    input logic scan_last
+);
+
+  // where a count word is taken from, the table or a write still on its way
+  covergroup cg_count_source with function sample (logic [1:0] source);
+    cp_source: coverpoint source {
+      bins stored = {2'd0};
+      bins write = {2'd1};
+      bins last_write = {2'd2};
+    }
+  endgroup
+
+  cg_count_source cover_count_source = new;
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n) begin
+      if (upd) begin
+        cover_count_source.sample(upd_wr ? 2'd1 : upd_last ? 2'd2 : 2'd0);
+      end
+      if (scan) begin
+        cover_count_source.sample(scan_wr ? 2'd1 : scan_last ? 2'd2 : 2'd0);
+      end
+    end
+  end
+
+endmodule
+
+bind brg_mctl_ctx brg_cover_ctx u_cover_ctx (
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .upd      (upd_r),
+    .upd_wr   (wr_r && (wr_ctx_r == upd_ctx_r)),
+    .upd_last (last_r && (last_ctx_r == upd_ctx_r)),
+    .scan     (i_scan_allow && !init_busy_r),
+    .scan_wr  (wr_r && (wr_ctx_r == scan_ctx_r)),
+    .scan_last(last_r && (last_ctx_r == scan_ctx_r))
+);
+
+module brg_cover_ctx_range
+  import brg_pkg::*;
+(
+    input logic                       i_clk,
+    input logic                       i_rst_n,
+    input logic  [NUM_PORTS-1:0]      mreq_take,
+    input mreq_t [NUM_PORTS-1:0]      mreq,
+    input logic                       cmd_take,
+    input logic  [   RCMD_W-1:0]      cmd_data
+);
+
+  rcmd_t cmd;
+
+  assign cmd = rcmd_t'(cmd_data);
+
+  // operations on a context past the last one
+  covergroup cg_ctx_range with function sample (logic [1:0] kind);
+    cp_kind: coverpoint kind {
+      bins message = {2'd0};
+      bins post = {2'd1};
+      bins cancel = {2'd2};
+      bins state_command = {2'd3};
+    }
+  endgroup
+
+  cg_ctx_range cover_ctx_range = new;
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (mreq_take[p] && (32'(mreq[p].ctx) >= NUM_CTX)) begin
+          cover_ctx_range.sample(2'd0);
+        end
+      end
+      if (cmd_take && (32'(cmd.ctx) >= NUM_CTX)) begin
+        case (cmd.op)
+          RCMD_POST: cover_ctx_range.sample(2'd1);
+          RCMD_CANCEL: cover_ctx_range.sample(2'd2);
+          RCMD_CTX_ENABLE, RCMD_CTX_DISABLE, RCMD_RESUME_CTX: cover_ctx_range.sample(2'd3);
+          default: ;
+        endcase
+      end
+    end
+  end
+
+endmodule
+
+bind brg_match brg_cover_ctx_range u_cover_ctx_range (
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .mreq_take(i_mreq_valid & o_mreq_ready),
+    .mreq     (i_mreq),
+    .cmd_take (i_cmd_tvalid && o_cmd_tready),
+    .cmd_data (i_cmd_tdata)
+);

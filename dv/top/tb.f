@@ -9,3 +9,5 @@ dv/top/brg_top_tb.sv
 dv/cover/brg_cover_top.sv
 dv/cover/brg_cover_egress.sv
 dv/cover/brg_cover_match.sv
+dv/cover/brg_cover_eject.sv
+dv/cover/brg_cover_ingress.sv

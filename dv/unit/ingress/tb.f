@@ -8,6 +8,8 @@ rtl/lib/brg_free_list.sv
 -f rtl/eject/eject.f
 +incdir+dv/unit/ingress
 dv/unit/ingress/tb_brg_rx.sv
+dv/cover/brg_cover_eject.sv
+dv/cover/brg_cover_ingress.sv
 formal/sva/brg_ingress_buf_sva.sv
 formal/sva/brg_eject_sva.sv
 formal/sva/brg_credit_sva.sv
