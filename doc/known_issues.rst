@@ -311,6 +311,15 @@ Weaknesses
   when their bin tables got a write stage, and none of them fell on the new
   lines. Rows 148 to 151 were written by hand for the bypass of that stage,
   and ``dv/mutants/run.py`` found each of them killed by a unit/match test.
+- Verilator 5.052 does not count the arm of an ``if`` whose body returns
+  from a function, so such an arm reads zero however often it is taken. The
+  three arms of this kind in the RTL (the round-robin pick of the ejection
+  engine and the two forward arms of the count table in brg_mctl_ctx) are
+  excluded from branch coverage, and covergroups in ``dv/cover`` count the
+  same conditions in their place. An exclusion covers a whole line, so the
+  other arm of each of those ``if`` statements is dropped from the figure as
+  well, and the covergroups sample only the cycles in which the result is
+  used.
 
 Failing tests
 -------------
