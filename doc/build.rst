@@ -139,6 +139,10 @@ as file, line or line range, and reason, one per line. A cover point is
 excluded with ``cover`` in the first column and a regular expression over its
 name in the second. Every exclusion needs its reason.
 
+Verilator does not count the arm of an ``if`` whose body returns from a
+function. Such an arm is listed in the same file, and its reason names the
+covergroup in ``dv/cover`` that counts the same condition in its place.
+
 Mutants
 -------
 

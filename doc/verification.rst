@@ -1407,19 +1407,29 @@ points not hit per file.
 Measure        Hit         Total   Figure  Target
 =============  ==========  ======  ======  ======
 line points    2,130       2,130   100%    90%
-branch points  1,416       1,420   99.7%   90%
-cover points   98          98      all     all
+branch points  1,414       1,414   100%    90%
+cover points   118         118     all     all
 =============  ==========  ======  ======  ======
 
-The figures are from one run of ``.ci/run`` on a clean clone. Of the 284 test
-runs of the two lists, 282 passed and wrote their data, and the two known
-failures (``mask_overflow`` of the matching unit and of the top) wrote none.
-A line point is a source line of a block that Verilator counts. Three points
-are excluded, on the lines listed below. The four branch points not hit are
-the ``if`` on line 55 of ``brg_eject_engine.sv``, in the round-robin pick
-function, the bypass ``if`` on line 137 of ``brg_ingress_mreq.sv``, and the
-two forward ``if`` statements on lines 182 and 185 of ``brg_mctl_ctx.sv``. The
-report names each without telling which arm was missed.
+The figures are from one run of ``make -j2 test coverage`` in a clean build
+folder. Of the 285 test runs of the two lists, 283 passed and wrote their
+data, and the two known failures (``mask_overflow`` of the matching unit and
+of the top) wrote none. A line point is a source line of a block that
+Verilator counts. Nine points are excluded, on the six lines listed below.
+
+Three of those lines hold an ``if`` whose body returns from a function: the
+round-robin pick of the ejection engine (line 55 of
+``brg_eject_engine.sv``) and the two forward arms of the count table (lines
+182 and 185 of ``brg_mctl_ctx.sv``). Verilator 5.052 removes the counter of
+such an arm, so the three arms read zero in every test. The covergroups
+``cg_req_pick`` and ``cg_count_source`` below count the same conditions in
+their place, and in the run above they saw 111,234 request picks ahead of the
+pointer, 122,709 count words forwarded from the write register and 6,760 from
+the write before it. The bypass arm on line 137 of ``brg_ingress_mreq.sv`` is
+taken only when the last request leaves the RAM and a push follows in the
+next cycle with none in the two cycles before, and brg_mctl has taken two
+requests within those three cycles. The test ``unit/ingress mreq_pair``
+reaches it 17 times, and no other test does.
 
 The tests below were written for points that the other tests missed. Their
 expected values come from the unit documents and the testbench models.
@@ -1448,6 +1458,17 @@ unit/ingress ack_checks      An ack flit that claims the exhausted shared pool
                              (dropped, returned, FRAMING) and a flit on VC 3
                              (dropped, FRAMING), as the ingress unit document
                              gives them
+unit/ingress mreq_pair       Match requests of port 0 held for 20 to 39
+                             cycles and then taken in every cycle, while
+                             single-flit messages arrive in about a third of
+                             the cycles, for 60 rounds. The RAM data and a
+                             bypassed push must fill the output stage in one
+                             cycle at least once, and every request must
+                             leave once, in order and with its fields. With
+                             the push written to the head instead of the
+                             tail in that cycle (a fault planted in a copy),
+                             this test fails and ``basic``, ``chaos`` and
+                             ``mreq_hold`` pass.
 ===========================  =================================================
 
 Points that no legal stimulus reaches are excluded in
@@ -1467,7 +1488,40 @@ brg_mctl_purge       The arm that ends the posted sweep at the last row with
                      entries left. The sweep ends there only when the context
                      holds no entry, as its assertion checks in every test, so
                      the arm ahead of it always takes that cycle.
+brg_eject_engine     The ``if`` of the round-robin pick, whose arm returns and
+                     is not counted by Verilator. ``cg_req_pick`` counts both
+                     outcomes.
+brg_mctl_ctx         The two forward ``if`` statements of the count table,
+                     whose arms return and are not counted by Verilator.
+                     ``cg_count_source`` counts each source of a count word.
 ===================  ==========================================================
+
+The covergroups below were added with the exclusions above and for corner
+cases of the Receive path and Matching sections of the specification that
+had no cover point. Each bin was hit in the run above.
+
+====================  ===================  ==================================
+Covergroup            Bound to             Bins
+====================  ===================  ==================================
+``cg_req_pick``       brg_eject_engine     request pick ahead of the pointer,
+                                           and wrapped to the lowest port
+``cg_start``          brg_eject_engine     packet start: complete response,
+                                           response ahead of its tail with
+                                           the other stream's queue empty or
+                                           by the reserve rule, complete
+                                           request, request ahead of its tail
+``cg_req_wait``       brg_eject_engine     request wait bound reached
+``cg_close``          brg_ingress_pkt      synthetic tail after an overrun
+                                           body, a head where a body was
+                                           expected, a link drop and a peer
+                                           restart, and a close waiting for a
+                                           free synthetic tail
+``cg_count_source``   brg_mctl_ctx         count word from the table, from
+                                           the write register and from the
+                                           write before it
+``cg_ctx_range``      brg_match            message, POST, CANCEL and state
+                                           command for a context past 255
+====================  ===================  ==================================
 
 Mutants
 -------

@@ -100,8 +100,8 @@ stated).
 | ejection stream, two-beat packets, and with ack flits on every port | a beat in every cycle with a complete packet waiting | 1.0000 beats per cycle on each stream, no idle cycle | `make test` (top eject_drain_two_port, eject_drain_two_all, eject_acks) |
 | ejection stream, backlog of one-beat MPI messages with their results present, from one port and from four | a beat in every cycle with a complete packet waiting | 1.0000 beats per cycle on each stream | `make test` (top eject_msg_rate_port, eject_msg_rate_all) |
 | line coverage of the RTL (source lines of procedural blocks) | 90% | 100% of 2,130 | `make coverage` |
-| branch coverage of the RTL | 90% | 99.7%, 1,416 of 1,420, with 3 points excluded with reasons | `make coverage` |
-| cover points of the test plan | all hit | 98 of 98 | `make coverage` |
+| branch coverage of the RTL | 90% | 100%, 1,414 of 1,414, with 9 points excluded with reasons (6 of them on the three lines whose `if` arm returns from a function, which Verilator 5.052 does not count and covergroups count instead) | `make coverage` |
+| cover points of the test plan | all hit | 118 of 118 | `make coverage` |
 | mutants, deliberate one-line test bugs | every row killed, at most two waived | 153 rows: 131 killed, 7 proved equivalent, 2 waived, 13 known survivors without a killing test or proof (missed) | `make mutants` |
 | worst setup slack of the full design at 575 MHz, slow corner, after synthesis | 0 ps or more | +86.71 ps after fanout repair, no failing endpoint, on the RTL before the registered macro ports, which were synthesized unit by unit only (synthesis document) | `make synth` |
 | layout, routed, no DRC violation, setup and hold met at both corners | each unit | brg_adapt passes; brg_csr misses fast-corner hold by 20 ps, with the earlier fixed port clock latency; brg_ord_tbl has no routed layout in three attempts, the furthest meeting setup after global routing (112 ps, estimated parasitics) before its detailed routing ran out of memory; of the sub-modules of the large units, brg_mctl_decide passes and brg_ingress_parse stops in clock tree synthesis at the hold buffer limit; the others not laid out (missed) | `make pnr UNIT=<unit>` |
