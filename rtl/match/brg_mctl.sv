@@ -267,6 +267,7 @@ module brg_mctl
   pbin_t [NUM_INDEX-1:0] s2_pbin_r;
   ubin_t [NUM_LIST-1:0] s2_ubin_r;
   logic [SEQ_W-1:0] s2_seq_r;
+  logic [SEQ_W-1:0] s2_seq_inc_r;
 
   // purge
   logic purge_lock_valid;
@@ -791,7 +792,7 @@ module brg_mctl
   assign entry_dec = (at_write && (do_post_unlink_r || do_unexp_unlink_r)) || purge_entry_dec;
   // an enable writes the sequence in slot 1, in the cycle its state is written
   assign seq_wr_en = (at_write && do_post_append_r) || (at_walk && do_enable_r);
-  assign seq_wr_data = do_enable_r ? s2_r.op.cookie : s2_seq_r + 1'b1;
+  assign seq_wr_data = do_enable_r ? s2_r.op.cookie : s2_seq_inc_r;
   assign scan_allow = at_late && run_ok && evt_room;
 
   brg_mctl_ctx #(
@@ -865,10 +866,11 @@ module brg_mctl
       s1_r <= issue_rec;
     end
     if (at_write) begin
-      s2_r      <= s1_r;
-      s2_pbin_r <= s1_pbin_r;
-      s2_ubin_r <= s1_ubin_r;
-      s2_seq_r  <= s1_seq_r;
+      s2_r         <= s1_r;
+      s2_pbin_r    <= s1_pbin_r;
+      s2_ubin_r    <= s1_ubin_r;
+      s2_seq_r     <= s1_seq_r;
+      s2_seq_inc_r <= s1_seq_r + 1'b1;
     end
   end
 
