@@ -136,6 +136,7 @@ module brg_e2e_track
   logic                                                  sel_timeout;
   logic                                                  sel_ack;
   logic                                                  sel_valid;
+  logic                                                  sel_read;
   logic         [                ID_W-1:0]               sel_id;
   logic         [               GEN_W-1:0]               sel_gen;
   rec_entry_t                                            rec_rdata;
@@ -314,7 +315,7 @@ module brg_e2e_track
       .i_wr_en  (aprev_valid_r),
       .i_wr_addr(aprev_id_r),
       .i_wr_data(aprev_entry_r),
-      .i_rd_en  (sel_valid),
+      .i_rd_en  (sel_read),
       .i_rd_addr(sel_id),
       .o_rd_data(rec_rdata)
   );
@@ -346,7 +347,7 @@ module brg_e2e_track
       .i_wr_en  (free_wr_en),
       .i_wr_addr(free_wr_addr),
       .i_wr_data(free_wr_data),
-      .i_rd_en  (sel_valid),
+      .i_rd_en  (sel_read),
       .i_rd_addr(sel_id[ID_W-1:FREE_LANE_W]),
       .o_rd_data(free_f1_rdata)
   );
@@ -408,6 +409,11 @@ module brg_e2e_track
   assign sel_id = cand_valid ? cand_head.id : i_ack_pair.pkt_id[ID_W-1:0];
   assign sel_gen = cand_valid ? cand_head.gen : i_ack_pair.gen;
   assign o_ack_ready = sel_ack;
+
+  // The record and word reads do not wait for F1, so that no compare on read
+  // data reaches their enables. A read made while F1 stalls is not used,
+  // because in the cycle after a stall F1 takes its hold registers.
+  assign sel_read = cand_valid || i_ack_valid;
 
   // an ID outside the pool is never live
   assign sel_in_pool = cand_valid || 32'(i_ack_pair.pkt_id) < NUM_IDS;
@@ -691,7 +697,7 @@ module brg_e2e_track
   else $error("brg_e2e_track: one ID offered twice");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      init_busy_r |-> !o_id_valid && !sel_valid && !scan_step)
+      init_busy_r |-> !o_id_valid && !sel_read && !scan_step)
   else $error("brg_e2e_track: activity during the init sweep");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) recycled_push |-> recycled_ready)
@@ -706,6 +712,13 @@ module brg_e2e_track
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       f1_valid_r && !f1_complete |=> !(aprev_valid_r && aprev_id_r == f1_id_r))
   else $error("brg_e2e_track: stalled ID allocated");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) f1_valid_r && !f1_hold_r |-> $past(
+      sel_read
+  ) && $past(
+      sel_id
+  ) == f1_id_r)
+  else $error("brg_e2e_track: stage 1 read data is not that of ID %0d", f1_id_r);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) scan_cand |-> cand_push_ready)
   else $error("brg_e2e_track: timeout candidate queue overflow");
