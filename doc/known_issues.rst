@@ -256,12 +256,10 @@ Weaknesses
   Registered macro ports). The read enables of the matching stores' bin
   tables follow the issue arbitration, the purge's lock compares and its
   row scan's zero test of bin read data (64 and 50 macros). In brg_e2e the
-  F0 read enable follows the live and generation compares of F1 (34
-  macros), and the scanner's read enable an add and compare of the
-  candidate count (34 macros). The enables of every ``brg_fifo_ram`` follow
-  its counts and the push and pop of the cycle (the recycled queue of
-  brg_e2e, 32 macros, and the free lists of the stores, 16 per posted bank
-  and 64). The post sequence table is written through an adder. None of
+  scanner's read enable follows an add and compare of the candidate count
+  (34 macros). The enables of every ``brg_fifo_ram`` follow its counts and
+  the push and pop of the cycle (the recycled queue of brg_e2e, 32 macros,
+  and the free lists of the stores, 16 per posted bank and 64). None of
   these has been laid out.
 - The flits that the host engines send to the egress ports now leave the
   host flit buffers without a register and are registered in the egress

@@ -172,9 +172,10 @@ the four posted tables reaches 64 macros, and that of the unexpected tables
 and the age list heads 50.
 
 The post sequence table (one fakeram7_256x32 in brg_mctl_ctx) is written with
-the stage 2 sequence plus one, so an adder sits in front of its write data.
-No latency target holds the adder there, and an increment registered with the
-stage 2 sequence would remove it without a cycle.
+the stage 2 sequence plus one. The increment is taken from the stage 1
+sequence and registered beside the stage 2 sequence, so the write data comes
+from that register or from the cookie of a context enable, and the write
+stays in the same slot.
 
 The list of every store macro and its drivers is in the Timing section of the
 matching engine document.
@@ -186,7 +187,8 @@ macro to the address of the key macros (651 ps and 496 ps).
 ``make synth UNIT=brg_match NUM_CORES=2`` on the same RTL gives 133,996
 cells and 355 ps after fanout repair with no failing endpoint, on the path
 from ``i_run`` through the bin row of the issue decision to the bypass
-register of a posted bin table.
+register of a posted bin table. That run predates the registered sequence
+increment, and brg_match has not been synthesized since.
 
 In brg_ingress the two flit RAM copies (32 macros), the ack record queue (6)
 and the match request queue (4) are written from registers. Each write enable
@@ -244,20 +246,20 @@ documents give the figures.
 
 In brg_e2e the record and scan tables (32 macros each) and both copies of the
 freed-generation table (2 macros each) are written from registers, and the
-recycled queue (32 macros) is pushed from a register. Three groups of read
-and queue enables keep logic in front of them. The F0 read of the record
-table and of the free pipeline copy of the freed-generation table waits for
-F1 to complete, so the live and generation compares on the read data of those
-tables and the room of the event queue reach the read enables of 34 macros.
-Nothing requires the read to wait, because a stalled F1 keeps its record and
-word in registers of its own, and an enable from the candidate and ack valid
-bits alone would take the compares off it. The scanner's step adds the stage
-1 valid bit to the candidate count and compares the sum with the queue depth
-in the cycle of the read, so that the scanner waits only while its queue
-could overflow, and that step enables the other 34 macros. The recycled queue
-is a ``brg_fifo_ram``, whose enables follow its counts and the pop of the
-offer refill in the same cycle, as in the free lists of the matching stores
-(brg_e2e: end-to-end tracking, Timing).
+recycled queue (32 macros) is pushed from a register. The F0 read of the
+record table and of the free pipeline copy of the freed-generation table (34
+macros) is enabled whenever a timeout candidate or an ack pair waits, from the
+count register of the candidate queue and the valid flop of the pair, and does
+not wait for F1 to complete, so the live and generation compares on the read
+data stay off these enables. A read made while F1 stalls is not used, because
+in the cycle after a stalled cycle F1 takes its record and word from its hold
+registers. Two groups of read and queue enables keep logic in front of them.
+The scanner's step adds the stage 1 valid bit to the candidate count and
+compares the sum with the queue depth in the cycle of the read, so that the
+scanner waits only while its queue could overflow, and that step enables the
+other 34 macros. The recycled queue is a ``brg_fifo_ram``, whose enables
+follow its counts and the pop of the offer refill in the same cycle, as in the
+free lists of the matching stores (brg_e2e: end-to-end tracking, Timing).
 
 Flop mapping
 ------------

@@ -142,6 +142,13 @@ freed-generation word it holds stay valid. An ack pair or timeout candidate
 that finds its ID free or with another generation completes at once. For an
 ack this is a stale ack: it is counted with ``o_stale_ack`` and ignored.
 
+F0 reads both tables whenever a timeout candidate or an ack pair waits, also
+while F1 stalls. F1 loads the record and word it uses into hold registers in
+every cycle, and in a cycle after a stall it takes them from there instead of
+the read data and the forwarding, so a read made while F1 stalls is not used.
+An assertion checks that F1 uses read data only in the cycle after a read of
+its own ID.
+
 An allocation in the cycle of the F0 read or in the cycle before is applied
 in F1 (its record), because that write comes after the read. The address
 compares for this forwarding and for the freed-generation forwarding are made
@@ -311,16 +318,17 @@ from ``i_id_take`` ends at the offered ID register, 6 cells and 243 ps after
 the input, fanout buffers included. That reading was not repeated.
 
 The record, scan and freed-generation tables are written from registers, and
-the recycled queue is pushed from the F2 register. Three read and queue paths
-still have logic in front of macro enables (Synthesis and layout, Registered
-macro ports).
+the recycled queue is pushed from the F2 register. The F0 read of the record
+table and of the free pipeline copy of the freed-generation table (34 macros)
+is enabled by the candidate queue's count register and the ack pair's valid
+flop and does not wait for F1 (see Free pipeline), so the live and
+generation compares on its read data and the event room stay off its enable.
+Two read and queue paths still have logic in front of macro enables
+(Synthesis and layout, Registered macro ports).
 
 ================================  ======  ======================================
 Path                              Macros  Logic in front of the enable
 ================================  ======  ======================================
-F0 read of the record table and   34      F1 completion, with the live and
-the free pipeline copy                    generation compares on the read data
-                                          of both tables and the event room
 scanner read of the scan table    34      scan step, the candidate count plus
 and its copy                              the stage 1 valid bit against the
                                           queue depth
@@ -328,14 +336,11 @@ recycled queue, write and read    32      ``brg_fifo_ram`` counts and the pop of
                                           the offer refill
 ================================  ======  ======================================
 
-The F0 read need not wait for F1, because a stalled F1 takes its record and
-word from its own hold registers, so an enable from the candidate and ack
-valid bits alone would give the same results. The scanner step is decided in
-the cycle of the read, so that the scanner waits only while its queue could
-overflow. ``brg_fifo_ram`` decides in the cycle of each push whether the
-entry goes to its output stage or to the RAM, and reads the RAM only when an
-output slot is free for the data of the next cycle, so that a pop in every
-cycle sees no bubble.
+The scanner step is decided in the cycle of the read, so that the scanner
+waits only while its queue could overflow. ``brg_fifo_ram`` decides in the
+cycle of each push whether the entry goes to its output stage or to the RAM,
+and reads the RAM only when an output slot is free for the data of the next
+cycle, so that a pop in every cycle sees no bubble.
 
 Murphi models
 -------------

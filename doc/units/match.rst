@@ -727,9 +727,9 @@ and the output stage arithmetic therefore reach the enables of 16 macros in
 each posted bank and of 64 in the unexpected store.
 
 The post sequence table (one fakeram7_256x32) is written with the stage 2
-sequence plus one, so an adder sits in front of its write data. No latency
-target holds the adder there, and an increment registered with the stage 2
-sequence would remove it without a cycle.
+sequence plus one. That increment is registered beside the stage 2 sequence,
+from the stage 1 sequence, so the write data is a select between that
+register and the cookie of a context enable, and the write keeps its slot.
 
 Each store was synthesized alone after these changes, with the port budgets
 standing for brg_mctl. Neither has a failing endpoint. In both the worst path
@@ -763,7 +763,8 @@ Inside brg_mpost the worst path between registers and macros (+393 ps) runs
 from the read data of a posted bin macro to the same bypass register. The
 timing log names only its ends, and the one logic path between them is the
 length test of the purge's row scan, which enables the next scan read and
-selects its row.
+selects its row. These brg_match figures predate the registered sequence
+increment, which was not synthesized.
 
 Design decisions
 ----------------
