@@ -259,7 +259,10 @@ compares the sum with the queue depth in the cycle of the read, so that the
 scanner waits only while its queue could overflow, and that step enables the
 other 34 macros. The recycled queue is a ``brg_fifo_ram``, whose enables
 follow its counts and the pop of the offer refill in the same cycle, as in the
-free lists of the matching stores (brg_e2e: end-to-end tracking, Timing).
+free lists of the matching stores (brg_e2e: end-to-end tracking, Timing). On this RTL
+``make synth UNIT=brg_e2e NUM_CORES=2`` gives 33,612 cells, 100 macros and
+386 ps of slack after fanout repair with no failing endpoint, between
+registers in the scanner (Results).
 
 Flop mapping
 ------------
@@ -615,7 +618,7 @@ brg_match are not the latest runs of those units. The later figures of
 ==============  ================================  =========  ======  ==========
 Unit            Section                           Cells      Macros  Slack (ps)
 ==============  ================================  =========  ======  ==========
-brg_e2e         Units changed in version 1.1      33,552     100     317
+brg_e2e         Registered macro ports            33,612     100     386
 brg_egress      Registered macro ports            53,840     16      262
 brg_eject       Units changed in version 1.1      78,697     16      201
 brg_host_tx     Registered macro ports            144,662    40      272
@@ -623,8 +626,8 @@ brg_ingress     Registered macro ports            103,533    42      582
 brg_match       Registered macro ports            133,996    311     355
 ==============  ================================  =========  ======  ==========
 
-The brg_e2e run has the freed-generation write from registers and the
-coalescer that takes two deliveries per cycle. The brg_eject run has the late
+The brg_e2e run has the freed-generation write from registers, the coalescer
+that takes two deliveries per cycle and the F0 read that does not wait for F1. The brg_eject run has the late
 result select, and brg_eject has not been synthesized alone since the
 registered lookup replaced it.
 

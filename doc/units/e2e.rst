@@ -305,17 +305,23 @@ paths failed by up to 191 ps, with 9 cells between ``i_id_take`` and the read
 enable of the recycled queue's macros. The take now only shifts the offer
 queue and is registered before it counts a fresh ID (see Allocation).
 
-``make synth UNIT=brg_e2e`` gives 33,552 cells, 31,615 um2 and 100
-fakeregfile_128x64 macros with the coalescer taking two deliveries per cycle.
-The worst slack after fanout repair is 317 ps, on the path from the source
-NID of ``i_dlv`` through the two slot lookups and the choice of the taken
-deliveries to ``o_dlv_ready``. The worst path in the coalescer that ends at
-a register runs from the same input to the slot valid bits and has 456 ps.
-Before that change, with one delivery per cycle, the design had 24,799 cells
-and 169 ps on the same input to output path. On that earlier netlist after
-fanout repair, read with ``report_checks -from i_id_take``, the worst path
-from ``i_id_take`` ends at the offered ID register, 6 cells and 243 ps after
-the input, fanout buffers included. That reading was not repeated.
+``make synth UNIT=brg_e2e NUM_CORES=2`` gives 33,612 cells, 31,618 um2 and 100
+fakeregfile_128x64 macros, with the coalescer taking two deliveries per cycle
+and the F0 read enabled as described below. The worst slack after fanout
+repair is 386 ps with no failing endpoint, between registers, from the
+allocation ID register of the cycle before (``aprev_id_r``, fanout 67) through
+the scanner's compare with the ID of S1 to the data of the candidate queue.
+The path from the source NID of ``i_dlv`` through the two slot lookups and the
+choice of the taken deliveries to ``o_dlv_ready`` has 519 ps, and the worst
+path in the coalescer that ends at a register runs from the same input to the
+slot pairs and has 483 ps. An earlier run, with the F0 read waiting for F1,
+gave 33,552 cells and 317 ps on that input to output path. The F0 change does
+not touch that path, and the difference between the two runs was not traced.
+With one delivery per cycle the design had 24,799 cells and 169 ps on the same
+input to output path. On that earlier netlist after fanout repair, read with
+``report_checks -from i_id_take``, the worst path from ``i_id_take`` ends at
+the offered ID register, 6 cells and 243 ps after the input, fanout buffers
+included. That reading was not repeated.
 
 The record, scan and freed-generation tables are written from registers, and
 the recycled queue is pushed from the F2 register. The F0 read of the record
