@@ -131,12 +131,15 @@ in [Known issues](doc/known_issues.rst).
   brg_host_tx_front and brg_eject_engine were stopped before the end, and the
   others have not been laid out. The synthesis figure of the full design has
   no wire delay in it.
-- The full-design synthesis figure (+86.71 ps) predates the registered
-  macro ports merged since: the matching control's context counts in a RAM,
-  the write stage of the matching stores' bin tables, and the registered
-  writes of the flit buffers of brg_host_tx, brg_egress and brg_ingress and
-  of the CSR counter lanes. Each changed unit or sub-module was synthesized
-  alone with positive slack (synthesis document, Registered macro ports).
+- The full-design synthesis figure (+86.71 ps) predates the registered macro
+  ports merged since: the matching control's context counts in a RAM, the
+  write stage of the matching stores' bin tables, the registered writes of
+  the flit buffers of brg_host_tx, brg_egress and brg_ingress and of the CSR
+  counter lanes, the registered post sequence increment of the matching
+  control, and the read enable of the brg_e2e free pipeline. Each changed
+  unit or sub-module was synthesized alone with positive slack (synthesis
+  document, Registered macro ports), except brg_match after the sequence
+  increment, which was not synthesized again.
 - The match rate misses one decision per 4 cycles when masked posts overflow
   the ANY_TAG bank: 0.2493 per cycle in the unit and 0.248 at the top, whose
   two `mask_overflow` tests are known failures. Walks of two indexes then
