@@ -142,6 +142,13 @@ freed-generation word it holds stay valid. An ack pair or timeout candidate
 that finds its ID free or with another generation completes at once. For an
 ack this is a stale ack: it is counted with ``o_stale_ack`` and ignored.
 
+F0 reads both tables whenever a timeout candidate or an ack pair waits, also
+while F1 stalls. F1 loads the record and word it uses into hold registers in
+every cycle, and in a cycle after a stall it takes them from there instead of
+the read data and the forwarding, so a read made while F1 stalls is not used.
+An assertion checks that F1 uses read data only in the cycle after a read of
+its own ID.
+
 An allocation in the cycle of the F0 read or in the cycle before is applied
 in F1 (its record), because that write comes after the read. The address
 compares for this forwarding and for the freed-generation forwarding are made
@@ -298,29 +305,36 @@ paths failed by up to 191 ps, with 9 cells between ``i_id_take`` and the read
 enable of the recycled queue's macros. The take now only shifts the offer
 queue and is registered before it counts a fresh ID (see Allocation).
 
-``make synth UNIT=brg_e2e`` gives 33,552 cells, 31,615 um2 and 100
-fakeregfile_128x64 macros with the coalescer taking two deliveries per cycle.
-The worst slack after fanout repair is 317 ps, on the path from the source
-NID of ``i_dlv`` through the two slot lookups and the choice of the taken
-deliveries to ``o_dlv_ready``. The worst path in the coalescer that ends at
-a register runs from the same input to the slot valid bits and has 456 ps.
-Before that change, with one delivery per cycle, the design had 24,799 cells
-and 169 ps on the same input to output path. On that earlier netlist after
-fanout repair, read with ``report_checks -from i_id_take``, the worst path
-from ``i_id_take`` ends at the offered ID register, 6 cells and 243 ps after
-the input, fanout buffers included. That reading was not repeated.
+``make synth UNIT=brg_e2e NUM_CORES=2`` gives 33,612 cells, 31,618 um2 and 100
+fakeregfile_128x64 macros, with the coalescer taking two deliveries per cycle
+and the F0 read enabled as described below. The worst slack after fanout
+repair is 386 ps with no failing endpoint, between registers, from the
+allocation ID register of the cycle before (``aprev_id_r``, fanout 67) through
+the scanner's compare with the ID of S1 to the data of the candidate queue.
+The path from the source NID of ``i_dlv`` through the two slot lookups and the
+choice of the taken deliveries to ``o_dlv_ready`` has 519 ps, and the worst
+path in the coalescer that ends at a register runs from the same input to the
+slot pairs and has 483 ps. An earlier run, with the F0 read waiting for F1,
+gave 33,552 cells and 317 ps on that input to output path. The F0 change does
+not touch that path, and the difference between the two runs was not traced.
+With one delivery per cycle the design had 24,799 cells and 169 ps on the same
+input to output path. On that earlier netlist after fanout repair, read with
+``report_checks -from i_id_take``, the worst path from ``i_id_take`` ends at
+the offered ID register, 6 cells and 243 ps after the input, fanout buffers
+included. That reading was not repeated.
 
 The record, scan and freed-generation tables are written from registers, and
-the recycled queue is pushed from the F2 register. Three read and queue paths
-still have logic in front of macro enables (Synthesis and layout, Registered
-macro ports).
+the recycled queue is pushed from the F2 register. The F0 read of the record
+table and of the free pipeline copy of the freed-generation table (34 macros)
+is enabled by the candidate queue's count register and the ack pair's valid
+flop and does not wait for F1 (see Free pipeline), so the live and
+generation compares on its read data and the event room stay off its enable.
+Two read and queue paths still have logic in front of macro enables
+(Synthesis and layout, Registered macro ports).
 
 ================================  ======  ======================================
 Path                              Macros  Logic in front of the enable
 ================================  ======  ======================================
-F0 read of the record table and   34      F1 completion, with the live and
-the free pipeline copy                    generation compares on the read data
-                                          of both tables and the event room
 scanner read of the scan table    34      scan step, the candidate count plus
 and its copy                              the stage 1 valid bit against the
                                           queue depth
@@ -328,14 +342,11 @@ recycled queue, write and read    32      ``brg_fifo_ram`` counts and the pop of
                                           the offer refill
 ================================  ======  ======================================
 
-The F0 read need not wait for F1, because a stalled F1 takes its record and
-word from its own hold registers, so an enable from the candidate and ack
-valid bits alone would give the same results. The scanner step is decided in
-the cycle of the read, so that the scanner waits only while its queue could
-overflow. ``brg_fifo_ram`` decides in the cycle of each push whether the
-entry goes to its output stage or to the RAM, and reads the RAM only when an
-output slot is free for the data of the next cycle, so that a pop in every
-cycle sees no bubble.
+The scanner step is decided in the cycle of the read, so that the scanner
+waits only while its queue could overflow. ``brg_fifo_ram`` decides in the
+cycle of each push whether the entry goes to its output stage or to the RAM,
+and reads the RAM only when an output slot is free for the data of the next
+cycle, so that a pop in every cycle sees no bubble.
 
 Murphi models
 -------------
