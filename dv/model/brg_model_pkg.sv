@@ -407,6 +407,7 @@ package brg_model_pkg;
     // sender port
     bit sent;
     int tx_port;
+    int tx_vc;
     longint t_tx;
     bit [11:0] pkt_id;
     bit [3:0] gen;

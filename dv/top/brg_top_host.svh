@@ -334,7 +334,8 @@ class brg_axil_host;
       if (b_ready && vif.axil_bvalid) begin
         if (!wr.addr_done || !wr.data_done)
           sb.fail($sformatf("inst %0d AXI write response before address and data", inst));
-        if (vif.axil_bresp == 2'b00) sb.on_write(inst, wr.addr, wr.data, wr.strb);
+        if (vif.axil_bresp == 2'b00) sb.on_write(inst, wr.addr, wr.data, wr.strb,
+                                                 (wr.t_addr < wr.t_data) ? wr.t_addr : wr.t_data);
         wr.resp   = vif.axil_bresp;
         wr.done   = 1;
         wr.t_done = cycle;

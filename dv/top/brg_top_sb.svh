@@ -3,6 +3,12 @@ class brg_top_sb;
   bit [19:0] nid[3];
   int epoch[2];
   bit [7:0] class_vc[2];
+
+  // CLASS_VC after each write since the last reset, with the cycle in which the write was
+  // first presented and the cycle of its response
+  bit [7:0] vc_map[2][$];
+  longint vc_from[2][$];
+  longint vc_done[2][$];
   brg_match_adapter matcher[2];
 
   brg_pkt all[$];
@@ -36,6 +42,12 @@ class brg_top_sb;
 
   // +ack_trace prints every delivery and every ack flit
   bit ack_trace;
+
+  // with keep_ack_log every ack flit an instance sends is kept with its cycle
+  bit keep_ack_log;
+  longint ack_log_cycle[$];
+  int ack_log_inst[$];
+  ack_t ack_log_rec[$];
 
   // what each instance must raise beside the matching events, counted since its last reset:
   // a PORT_UP or PORT_DOWN for every edge of a link as the enabled instance sees it, and an
@@ -213,9 +225,9 @@ class brg_top_sb;
       fail($sformatf(
            "inst %0d port %0d: header src_nid %h, LOCAL_NID is %h", inst, port, h.src_nid, nid[inst]
            ));
-    if (vc != int'(class_vc[inst][h.cls]))
-      fail($sformatf("inst %0d port %0d: class %0d sent on VC %0d", inst, port, h.cls, vc));
     p = find_unsent(inst, h);
+    if (p != null && !vc_allowed(inst, int'(h.cls), p.t_accept, cycle, vc))
+      fail($sformatf("inst %0d port %0d: class %0d sent on VC %0d", inst, port, h.cls, vc));
     if (p == null) begin
       fail($sformatf(
            "inst %0d port %0d: sent a packet no host offered (dst %h cls %0d tag %h len %0d)",
@@ -230,6 +242,7 @@ class brg_top_sb;
     end
     checks++;
     p.sent = 1;
+    p.tx_vc = vc;
     p.tx_port = port;
     p.t_tx = cycle;
     p.pkt_id = h.pkt_id;
@@ -262,6 +275,25 @@ class brg_top_sb;
       if (!pin_out.exists(e)) pin_out[e] = 0;
       pin_out[e]++;
     end
+  endfunction
+
+  // a class may take any CLASS_VC value that was in effect between the acceptance of the
+  // first beat and the header; a write counts from two cycles after its response
+  function bit [7:0] vc_map_at(int inst, int k);
+    return (k < 0) ? 8'hF0 : vc_map[inst][k];
+  endfunction
+
+  function bit vc_allowed(int inst, int cls, longint t_accept, longint t_tx, int vc);
+    int lo;
+    int hi;
+    lo = -1;
+    hi = -1;
+    foreach (vc_map[inst][k]) begin
+      if (vc_done[inst][k] + 2 <= t_accept) lo = k;
+      if (vc_from[inst][k] <= t_tx) hi = k;
+    end
+    for (int k = lo; k <= hi; k++) if (int'(vc_map_at(inst, k)[cls]) == vc) return 1;
+    return 0;
   endfunction
 
   function void settle_pin(brg_pkt p);
@@ -338,6 +370,11 @@ class brg_top_sb;
     end
     if (ack_trace)
       $display("trace inst %0d ack flit to inst %0d: %s", inst, src, ack_text(a, port, cycle));
+    if (keep_ack_log) begin
+      ack_log_cycle.push_back(cycle);
+      ack_log_inst.push_back(inst);
+      ack_log_rec.push_back(a);
+    end
     for (int i = 0; i < a.count && i < 8; i++) begin
       k = ack_key(inst, src, a.pkt_id[i], a.gen[i]);
       if (!delivered_for_ack.exists(k) || delivered_for_ack[k] == 0)
@@ -540,7 +577,7 @@ class brg_top_sb;
     end
 
     // match result
-    if (h.opcode == OPC_MSG && !class_vc[inst][h.cls]) begin
+    if (h.opcode == OPC_MSG && p.tx_vc == VC_REQ) begin
       matcher[inst].message(h, p.serial, want_status, want_handle, handle_known);
     end else begin
       want_status  = ST_NONE;
@@ -832,8 +869,15 @@ class brg_top_sb;
   endfunction
 
   // register writes that change what an instance raises
-  function void on_write(int inst, bit [15:0] addr, bit [31:0] data, bit [3:0] strb);
+  function void on_write(int inst, bit [15:0] addr, bit [31:0] data, bit [3:0] strb,
+                         longint t_first = 0);
     if (addr == R_CONTROL && strb[0]) control_enable[inst] = data[0];
+    if (addr == R_CLASS_VC && strb[0]) begin
+      class_vc[inst] = data[7:0];
+      vc_map[inst].push_back(data[7:0]);
+      vc_from[inst].push_back(t_first);
+      vc_done[inst].push_back(now);
+    end
     if (addr == R_EVENT_ENABLE) begin
       if (strb[0]) event_enable[inst][7:0] = data[7:0];
       if (strb[1]) event_enable[inst][12:8] = data[12:8];
@@ -980,6 +1024,10 @@ class brg_top_sb;
     unsent[inst].delete();
     matcher[inst].reset();
     control_enable[inst] = 0;
+    class_vc[inst] = 8'hF0;
+    vc_map[inst].delete();
+    vc_from[inst].delete();
+    vc_done[inst].delete();
     event_enable[inst] = 16'h1FFF;
     event_masked[inst] = '0;
     port_err_events[inst] = 0;
