@@ -988,7 +988,10 @@ class brg_top_sb;
           p.drop_code = code;
           drops++;
           if (code == ERR_PIN_DOWN_DROP) t_pin_down_drop[inst] = cycle;
-          if (!frozen_at.exists(entry_key(p))) frozen_at[entry_key(p)] = cycle;
+          // a frozen drop freezes nothing; one decided before a resume took effect can be
+          // taken after the resume, and packets behind it are sent
+          if (code == ERR_PIN_DOWN_DROP && !frozen_at.exists(entry_key(p)))
+            frozen_at[entry_key(p)] = cycle;
           foreach (unsent[inst][i])
           if (unsent[inst][i] == p) begin
             unsent[inst].delete(i);
