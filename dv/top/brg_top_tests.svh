@@ -220,6 +220,11 @@ class brg_top_tests;
       "eject_msg_two_all": eject_msg(1, 4);
       "eject_msg_rate_port": eject_msg_rate(1);
       "eject_msg_rate_all": eject_msg_rate(4);
+      "ord_word": ord_word();
+      "ack_forged": ack_forged();
+      "timeout_race": timeout_race();
+      "cfg_traffic": cfg_traffic();
+      "resume_race": resume_race();
       default: begin
         $display("FAIL unknown test %s", test);
         $fatal(1, "unknown test");
@@ -1127,4 +1132,5 @@ class brg_top_tests;
 `include "brg_top_tests_soak.svh"
 `include "brg_top_tests_msoak.svh"
 `include "brg_top_tests_mask.svh"
+`include "brg_top_tests_host.svh"
 endclass
