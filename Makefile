@@ -109,8 +109,8 @@ LONG_TESTS := top/msoak_full.1 top/purge_traffic.1 top/msoak_mixed.1 top/msoak_m
   top/msoak_handoff.2 top/msoak_handoff.1 top/soak_mixed.1 top/soak_mixed.2 top/id_churn.1 \
   top/soak_link.2 top/soak_link.1 top/egress_room_edge.1 top/unexp_full.1 \
   unit/host_tx/stream_rate.2 unit/host_tx/stream_rate.1 unit/host_tx/pad_stall.1 \
-  top/mask_random.1 top/soak_backpressure.1 top/mask_random.3 unit/e2e/e2e_event_stall.2 \
-  unit/e2e/e2e_event_stall.1
+  top/mask_random.1 top/soak_backpressure.1 top/mask_random.3 top/timeout_race.1 \
+  unit/e2e/e2e_event_stall.2 unit/e2e/e2e_event_stall.1
 LONG_RESULTS := $(foreach run,$(LONG_TESTS),$(filter $(SIM_DIR)/$(run).result,$(ALL_RESULTS)))
 TEST_RESULTS := $(LONG_RESULTS) $(filter-out $(LONG_RESULTS), \
   $(foreach tb,$(LONG_TBS),$(filter $(SIM_DIR)/$(tb)/%,$(ALL_RESULTS))) \

@@ -205,8 +205,12 @@ The scoreboard checks:
 Check                    Rule
 =======================  ======================================================
 dispatch                 Every header sent by an instance matches a packet its
-                         host offered, with its LOCAL_NID as src_nid and the VC
-                         given by CLASS_VC.
+                         host offered, with its LOCAL_NID as src_nid and a VC
+                         that CLASS_VC gave its class at some time between the
+                         acceptance of the first beat and the header. A write
+                         of CLASS_VC counts from the cycle in which it was
+                         presented, and surely from two cycles after its
+                         response.
 ordered delivery         Per sender, flow (dst_nid, class) and reset epoch, the
                          sequence numbers taken at first-beat acceptance
                          (stream 0 first in a cycle) increase at delivery.
@@ -222,8 +226,9 @@ ejection format          Header beat reserved bits zero, tkeep all ones except
                          beats, tuser only on the last beat, stream given by
                          the source hash. A framing error shows fewer payload
                          beats than len declares.
-match result             Status and handle from the matcher. DATA and
-                         response-VC packets have status NONE and handle zero.
+match result             Status and handle from the matcher. DATA packets and
+                         packets sent on the response VC have status NONE and
+                         handle zero.
                          A MATCH event carries the post cookie and the stamp
                          that was delivered with the stored header.
 acks                     Every ack pair names a packet the acking instance has
@@ -290,7 +295,9 @@ the scoreboard. Run with a hidden MATCH (``match_exact``), PORT_UP
 (``smoke``) and ERROR (``errors``), each of these checks failed its test, as
 it should.
 With them every top-level test of the list passes except ``mask_overflow``,
-which is listed as known failing for its match rate.
+which is listed as known failing for its match rate, and ``resume_race``
+(seed 1) and ``cfg_traffic`` (seed 2), which are listed as known failing for
+a lost RESUME_FLOW (known-issues list).
 
 A test passes only when the scoreboard has no failure, has made at least one
 check, and every claim of the test was met (for example, that every port
@@ -512,6 +519,74 @@ class_reserve_edge  With no port enabled, each class is filled to 66, 65 and
                     64 free flits on both streams, with a packet that does not
                     fit, a CLASS_VC change and a drain. ``o_inj_room`` must
                     match the model's pool count in every cycle.
+ord_word            Eight ordered flows of A to remote nodes whose NIDs put
+                    their flow table entries in one count word (lanes 0 to 3
+                    and an alias of lane 0) and one flag word. 800 packets
+                    with acks after 4 to 300 cycles. Then acks are held per
+                    flow and let go so that two lanes keep packets out and
+                    two are idle, and each flow is probed with its last port
+                    disabled in PORT_ENABLE: an idle entry must take another
+                    port, a busy one must drop PIN_DOWN_DROP, the alias of a
+                    dropped entry FROZEN_DROP, and a lane beside a frozen
+                    lane must keep its pin. Lane 2 then times out, once alone
+                    and three times while the other flows run, after TIMEOUT
+                    is lowered to 2 under traffic, each within 3 x 1,024 +
+                    4,096 + 64 cycles of the write. Every other flow must be
+                    acked, lane 2 drops FROZEN_DROP, its late acks raise
+                    STALE_ACK by 3, a resume without re-pin keeps the pin
+                    (PIN_DOWN_DROP with the kept port disabled, sent on it
+                    otherwise), and one with re-pin frees it.
+ack_forged          Twenty packets of A to one remote node, whose own acks
+                    are held. The fabric then sends A forged ack flits: count
+                    12 with eight live pairs, four pairs acked before with
+                    four live ones, count 0, and count 15 with live pairs, a
+                    pair repeated in the flit, a wrong generation and an ID
+                    never handed out. Last come the node's own acks. After
+                    each flit, the packets acked and STALE_ACK must follow a
+                    model of the ack rule (24 stale pairs in all), RX_ACK
+                    must count each flit (the count 0 flit is only logged),
+                    and at rest TX_PKT must read 20 and ID_STATUS 4,096.
+timeout_race        5,200 unordered packets of A to the remote nodes with
+                    TIMEOUT 3, then 2, 4 and 3, written under traffic. 40% of
+                    the acks take 50 to 1,500 cycles and the others from a
+                    tick before the timeout to past its detection bound, so
+                    acks and timeouts meet, also on reused IDs. A TIMEOUT
+                    must come no earlier than the lowest TIMEOUT in effect
+                    since the first beat, and within (TIMEOUT + 1) x 1,024 +
+                    4,096 + 64 cycles of the header or of the last TIMEOUT
+                    write, with the highest TIMEOUT in effect. No packet may
+                    time out whose ack could reach A 300 cycles before its
+                    timeout could start, none may be acked whose ack came
+                    after that bound, every packet has one outcome, and
+                    STALE_ACK must equal the timeouts.
+cfg_traffic         A and B send each other DATA and messages for disabled
+                    contexts on both streams in eight phases. At each phase
+                    start CLASS_VC (classes 2, 3, 6 and 7), ADAPT_WEIGHT,
+                    PORT_ENABLE (half of the time a random subset) and
+                    ACK_TIMER (0 to 700) of both are written under traffic,
+                    and the ordered flows (classes 0, 1, 4 and 5) are resumed
+                    at its end. A PIN_DOWN_DROP needs its pinned port (that
+                    of the last packet of its entry sent before it in first
+                    beat order) disabled and a packet of its entry unacked,
+                    and a FROZEN_DROP an earlier pin-down drop of its entry
+                    with no resume after it. An
+                    ack flit of fewer than eight pairs must not leave before
+                    ACK_TIMER cycles after its first delivery, and every pair
+                    must leave within ACK_TIMER + 100 cycles. At rest
+                    ``o_inj_room`` must be all ones, TX_PKT, RX_PKT, TX_ACK
+                    and RX_ACK must match the flits seen, IRQ_CAUSE must name
+                    the types of the events taken, each IRQ_ENABLE bit alone
+                    must drive ``o_irq`` by its cause, and each cause must
+                    clear on a write of one. Last, a link of A goes down and
+                    up with PORT_UP and PORT_DOWN disabled in EVENT_ENABLE (no
+                    event, no cause), and again with them enabled.
+resume_race         48 trials on one ordered flow of A to a remote node. A
+                    packet pins the flow (its ack held), the pinned port is
+                    disabled and the next packet drops PIN_DOWN_DROP. Packets
+                    then follow every 1 to 4 cycles, each dropped FROZEN_DROP,
+                    while the port is enabled again and RESUME_FLOW is taken
+                    20 to 120 cycles later. Every packet accepted more than 40
+                    cycles after the resume was taken must be sent and acked.
 purge_traffic       Both stores are filled to 2,048 free, then context 70 is
                     purged three times while posts and messages of it and of
                     three other contexts keep arriving. Every event and the
@@ -553,6 +628,36 @@ STORE_STATUS at rest, every post and stored header with exactly one fate, and
 no flit, beat or event in the following 1,000 cycles. The matching soak tests
 pace each context's operations so that the engine and the model take them in
 the same order, so races within one context are left to the unit tests.
+
+The host side tests ord_word to resume_race were run with the result targets
+of ``make test``. The figures are those printed in their logs, and the times
+are the simulator's processor time at seed 1 on the shared machine.
+
+============  ======  =========  ======  ======================================
+Test          Seeds   Result     Time    Figures
+============  ======  =========  ======  ======================================
+ord_word      1 2     pass       7 s     lane 2 timed out 5,525 and 5,515
+                                         cycles after TIMEOUT was lowered
+                                         (bound 7,232), 1,185 and 1,215
+                                         packets of the other flows acked
+ack_forged    1 2     pass       2 s     24 stale pairs, 20 packets acked
+timeout_race  1 2     pass       18 s    1,391 and 1,400 timeouts of 5,200,
+                                         STALE_ACK equal, 1,104 packets on
+                                         reused IDs
+cfg_traffic   1 3     pass       10 s    4 and 11 PIN_DOWN_DROP, 34 and 115
+                                         FROZEN_DROP, 2,522 and 2,599 ack
+                                         flits sent by the timer
+cfg_traffic   2       fail               a lost RESUME_FLOW (known-issues
+                                         list)
+resume_race   1       fail       14 s    23 of the 24 trials that resume with
+                                         the pinned port disabled
+============  ======  =========  ======  ======================================
+
+With one expected value of each test changed (a probe of an idle lane
+expected to drop, STALE_ACK one higher, the earliest timeout one tick later,
+the earliest timer flush 200 cycles later), ord_word, ack_forged,
+timeout_race and cfg_traffic failed at seed 1, as they should, and the
+changes were taken back.
 
 Corner cases
 ------------
@@ -1562,6 +1667,9 @@ The following are not checked by the top-level tests yet:
   INIT, which the fabric cannot tell from a repeat,
 * the number of cookies per ACK event at full dispatch rate (each cookie is
   checked, not how they are coalesced),
+* a CLASS_VC change of a class with ordered packets in flight, for which the
+  specification gives no rule (``cfg_traffic`` switches only classes that
+  carry no ordered packets),
 * the pair fields of an ack flit above its count, which the specification
   leaves open,
 * the cycle in which AXI4-Lite accepts a read presented with a write (only the
