@@ -226,6 +226,11 @@ class brg_top_tests;
       "match_ctx_range": match_ctx_range();
       "fabric_random": fabric_random();
       "rx_close_limit": rx_close_limit();
+      "ord_word": ord_word();
+      "ack_forged": ack_forged();
+      "timeout_race": timeout_race();
+      "cfg_traffic": cfg_traffic();
+      "resume_race": resume_race();
       default: begin
         $display("FAIL unknown test %s", test);
         $fatal(1, "unknown test");
@@ -1134,4 +1139,5 @@ class brg_top_tests;
 `include "brg_top_tests_msoak.svh"
 `include "brg_top_tests_mask.svh"
 `include "brg_top_tests_fabric.svh"
+`include "brg_top_tests_host.svh"
 endclass
