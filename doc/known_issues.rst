@@ -91,25 +91,6 @@ Missed targets
   B in every one of those cycles, and the other two took 508. Its single
   messages met the latency target (worst 16 cycles against 16).
 
-Failing tests
--------------
-
-- The top-level test rx_close_limit (``make test``, seeds 1 and 2) fails. B
-  holds stream 0 while A sends it nine request packets of 4,096 bytes on one
-  port, each cut by the fabric after ten flits and closed by the next head,
-  so that the first eight closes take the eight synthetic tails of the port.
-  Two packets of 128 bytes follow on the same VC. By the Limits section of
-  the interface specification and the Synthetic tails section of the ingress
-  document, the head of the first of them needs the ninth close while all
-  eight wait, so it must be dropped with ERROR FRAMING, and so must the head
-  of the second while the close is still pending. Seen: the first of the two
-  is stored, delivered whole and acked, and only the second is dropped with
-  FRAMING. RX_PKT of the port reads 11 against 10 expected and FRAMING 10
-  against 11. The nine cut packets are each delivered with tuser set and
-  time out at A, and a packet sent after the release is delivered and acked,
-  as expected. Either the design keeps the head that triggers a pending close
-  or the specification should say that it does.
-
 Formal proofs
 -------------
 

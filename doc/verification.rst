@@ -291,8 +291,7 @@ the scoreboard. Run with a hidden MATCH (``match_exact``), PORT_UP
 (``smoke``) and ERROR (``errors``), each of these checks failed its test, as
 it should.
 With them every top-level test of the list passes except ``mask_overflow``,
-which is listed as known failing for its match rate, and ``rx_close_limit``,
-listed as known failing for the head it keeps behind a pending close.
+which is listed as known failing for its match rate.
 
 A test passes only when the scoreboard has no failure, has made at least one
 check, and every claim of the test was met (for example, that every port
@@ -782,12 +781,15 @@ rx_framing          Twelve packets cut after 1, 2 or 40 flits on the request
                     toward each instance, and a restart of the fabric end of
                     a port of B while a 4 KiB response is on it.
 rx_close_limit      B holds stream 0 while nine packets for it are cut after ten
-                    flits on one port, each closed by the next. The ninth close
-                    finds all eight synthetic tails of the port waiting, so the
-                    next two heads of the VC must be dropped with FRAMING and
-                    never delivered. Once the stream is released and the first
-                    cut packet is taken, the ninth is closed (FRAMING) and a
-                    further packet of the VC must be delivered and acked.
+                    flits on one port, each closed by the next. Each packet is
+                    sent only once the previous one was cut on that port,
+                    because the fabric may reorder unordered packets. The ninth
+                    close finds all eight synthetic tails of the port waiting,
+                    so the next two heads of the VC must be dropped with
+                    FRAMING and never delivered. Once the stream is released
+                    and the first cut packet is taken, the ninth is closed
+                    (FRAMING) and a further packet of the VC must be delivered
+                    and acked.
 credit_vc           The fabric gives random free space in every INIT, with one
                     port of A given no reserved credit and one no shared
                     credit, and 300 packets must be delivered and acked. Then
@@ -833,9 +835,8 @@ Test                Seed  Result  Time   Log
 ==================  ====  ======  =====  ==========================================
 rx_hdr_err          1     pass    12 s
 rx_framing          1     pass    22 s   14 cut, 9 without head
-rx_close_limit      1     fail    5 s    the head needing the ninth close was
-                                         stored and delivered, the next one was
-                                         dropped (Known issues)
+rx_close_limit      1     pass    5 s    RX_PKT 10 and FRAMING 11 on the port
+rx_close_limit      2     pass    5 s    RX_PKT 10 and FRAMING 11 on the port
 credit_vc           1     pass    18 s   35 of 40 requests waiting with the request
                                          VC held, none of 30 responses delivered
                                          with the response VC held, 4 of 40 packets

@@ -51,16 +51,23 @@
     need(p.delivered, $sformatf("%s not delivered in %0d cycles", p.describe(), limit));
   endtask
 
-  // wait until a cut packet is left open on a VC of a link
-  task fb_wait_cut(brg_fab_link l, int vc);
+  // wait until a cut packet is left open on a VC of a link, and when given, until it is p
+  task fb_wait_cut(brg_fab_link l, int vc, brg_pkt p = null);
     int waited;
     waited = 0;
-    while (!l.open_cut[vc] && waited < 20000) begin
+    while (!(l.open_cut[vc] && fb_cut_on(l, p)) && waited < 20000) begin
       env.wait_cycles(5);
       waited += 5;
     end
     need(l.open_cut[vc], $sformatf("%s: no cut packet open on VC %0d", l.name(), vc));
+    if (p != null) need(fb_cut_on(l, p), $sformatf("%s was not cut on %s", p.describe(), l.name()));
   endtask
+
+  function bit fb_cut_on(brg_fab_link l, brg_pkt p);
+    if (p == null) return 1;
+    foreach (l.cut_pkts[i]) if (l.cut_pkts[i] == p) return 1;
+    return 0;
+  endfunction
 
   // every port counter of both instances against what the fabric sent and took
   task fb_check_counters();
@@ -814,10 +821,12 @@
     env.fab.cut_limit = 9;
     env.ej[1].mode[0] = 1;
 
-    // each cut packet keeps ten flits, more than the prefetch of the held stream takes
+    // each cut packet keeps ten flits, more than the prefetch of the held stream takes.
+    // The fabric reorders unordered packets, so each one is seen cut on the link before
+    // the next is sent.
     for (int n = 0; n < 9; n++) begin
       cut.push_back(fb_data(0, n % 2, cls, 4096, FAULT_CUT, 10));
-      fb_wait_cut(l, VC_REQ);
+      fb_wait_cut(l, VC_REQ, cut[n]);
       env.wait_cycles(50);
     end
 
@@ -828,12 +837,12 @@
       p.corrupt = 1;
       lost.push_back(p);
       sb.expect_rx_error(1, ERR_FRAMING, port, VC_REQ);
-      sent = int'(l.flits_to_dut);
+      sent = int'(l.sent_heads);
       for (int w = 0; w < 20000 && (l.q[VC_REQ].size() > 0 || l.idx[VC_REQ] > 0 ||
-                                    int'(l.flits_to_dut) == sent); w += 5)
+                                    int'(l.sent_heads) == sent); w += 5)
         env.wait_cycles(5);
-      need(l.q[VC_REQ].size() == 0 && l.idx[VC_REQ] == 0, $sformatf(
-           "%s did not leave the fabric", p.describe()));
+      need(l.q[VC_REQ].size() == 0 && l.idx[VC_REQ] == 0 && int'(l.sent_heads) == sent + 1,
+           $sformatf("%s did not leave the fabric", p.describe()));
       l.sent_heads--;
       l.sent_framing++;
       env.wait_cycles(100);
