@@ -257,9 +257,10 @@ A close that finds no free phantom stays pending until brg_eject releases one.
 While a close is pending on a VC, every flit of that VC is dropped with its
 credit returned, and a head dropped this way raises ERROR FRAMING and counts as
 framing, so a good packet can be lost when more than eight closed packets wait
-for ejection in one port. Link down and peer restart close both data VCs in
-successive cycles, the request VC first, and their ERROR events leave in the
-same order when no flit event is raised between them.
+for ejection in one port. The head whose arrival makes the close is one of
+them when no phantom is free in that cycle. Link down and peer restart close
+both data VCs in successive cycles, the request VC first, and their ERROR
+events leave in the same order when no flit event is raised between them.
 
 Link down closes the open packets two cycles after the falling edge, after the
 flits already in the pipeline, and drops nothing else: complete packets stay
