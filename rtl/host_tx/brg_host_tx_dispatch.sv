@@ -210,6 +210,7 @@ module brg_host_tx_dispatch
   logic [PORT_W-1:0] upd_port_r;
   logic upd_send_r;
   logic upd_freeze_r;
+  logic pin_drop;
 
   // drop event
   logic evt_valid_r;
@@ -565,6 +566,10 @@ module brg_host_tx_dispatch
   assign drop = y_live && engine_free && !evt_valid_r && y.desc.ordered &&
       (flow_frozen || pin_down);
   assign commit = send || drop;
+
+  // A drop of a flow already frozen writes nothing, because its lookup can
+  // predate a resume that the table has taken since.
+  assign pin_drop = drop && pin_down && !flow_frozen;
   assign fail = y_live && !commit;
 
   always_ff @(posedge i_clk) begin
@@ -686,11 +691,11 @@ module brg_host_tx_dispatch
       upd_send_r   <= 1'b0;
       upd_freeze_r <= 1'b0;
     end else begin
-      upd_valid_r  <= (send && y.desc.ordered) || (drop && pin_down);
+      upd_valid_r  <= (send && y.desc.ordered) || pin_drop;
       upd_flow_r   <= y.desc.flow[FLOW_W-1:0];
       upd_port_r   <= send_port;
       upd_send_r   <= send;
-      upd_freeze_r <= drop && pin_down;
+      upd_freeze_r <= pin_drop;
     end
   end
 
