@@ -21,15 +21,18 @@ File                            Contents
 ``syn/config.mk``               flow configuration, selects the top by
                                 ``UNIT``
 ``syn/constraint.sdc``          clock and port delays
-``syn/syn.mk``                  the ``synth``, ``pnr``, ``pnr_report``,
-                                ``ram_equiv``, ``dff_map_equiv`` and ``gate``
-                                targets, included by the top ``Makefile``
+``syn/syn.mk``                  the ``synth``, ``synth_cells``, ``pnr``,
+                                ``pnr_report``, ``ram_equiv``,
+                                ``dff_map_equiv`` and ``gate`` targets,
+                                included by the top ``Makefile``
 ``syn/brg_dff_map.v``           flop mapping with the reset gate at the D pin
 ``syn/synth_timing.tcl``        timing after synthesis with high-fanout nets
                                 buffered, per instance of the top, and the
                                 list of failing endpoints
 ``syn/synth_units.py``          table of slack, cells and macros per instance,
                                 read from the timing log
+``syn/synth_cells.tcl``         synthesis with every module kept, for the
+                                cells per module
 ``syn/pnr_report.tcl``          routed-net count and slack per corner after
                                 layout
 ``syn/ram/``                    synthesis RAM wrappers, macro selection
@@ -297,6 +300,7 @@ folder. ``NUM_CORES`` defaults to the number of processors and should be set to
 .. code-block:: none
 
    make synth UNIT=brg_csr NUM_CORES=2
+   make synth_cells UNIT=brg_mctl NUM_CORES=2
    make pnr UNIT=brg_adapt NUM_CORES=2
    make pnr UNIT=brg_match PARAMS="POSTED_ENTRIES 512 UNEXP_ENTRIES 512" NUM_CORES=2
    make ram_equiv
@@ -332,6 +336,18 @@ lines of the log into ``synth_units.txt`` in the build folder, and the target
 fails on a missing section or a line it cannot read. The log also lists each
 failing endpoint with its worst path, as slack, startpoint, endpoint and the
 cells between them.
+
+In a unit synthesized alone the design is flattened, and only its flops, the
+reset gates that the flop map puts in front of them and its macros keep the
+name of their instance. Every other gate is named at the top, so the table per
+instance gives the logic of the sub-modules to the unit itself. ``make
+synth_cells`` counts cells by module instead. It runs the flow's Yosys steps
+with the flow's frontend, flop map, adder map, ABC script and clock period,
+but flattens no module, and lists the cells, flops and macros of each module
+of ``UNIT``. The rows must add up to the count of the whole, or the target
+fails, as it does when Yosys fails or times out. Nothing is shared or removed
+across a module boundary, so the total is somewhat above that of a flat run.
+The target takes no timing and writes below ``build/syn/<unit>_cells``.
 
 The full design is synthesized hierarchically (``SYNTH_HIERARCHICAL``, set in
 ``syn/config.mk`` for ``brg_top`` only), because mapping it flat takes hours.

@@ -91,6 +91,45 @@ endef
 synth:
 	$(SYN_SYNTH)
 
+# cells per module
+# Yosys alone, with the flow's settings and the hierarchy kept, in its own work folder.
+# Every module of the top is listed with its own cells, flops and macros, and the rows
+# must add up to the count of the whole.
+SYN_CELLS_WORK := $(abspath $(SYN_BUILD_DIR)/$(SYN_RUN)_cells)
+SYN_CELLS_FLOW := $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_CELLS_WORK) UNIT=$(UNIT) \
+  NUM_CORES=$(NUM_CORES) $(if $(strip $(PARAMS)),VERILOG_TOP_PARAMS="$(PARAMS)")
+SYN_CELLS_STAT = $(SYN_CELLS_WORK)/reports/asap7/$(UNIT)/base/synth_cells.txt
+
+.PHONY: synth_cells
+
+synth_cells:
+	@if [ -z "$(FLOW_HOME)" ] || [ ! -f "$(FLOW_HOME)/Makefile" ]; then echo "synth_cells: FLOW_HOME is not set"; exit 1; fi
+	@rm -rf $(SYN_CELLS_WORK); mkdir -p $(foreach dir,objects reports results logs,$(SYN_CELLS_WORK)/$(dir)/asap7/$(UNIT)/base)
+	@echo "synth_cells: $(SYN_RUN), log $(SYN_CELLS_WORK)/synth_cells.log"
+	@status=0; \
+	{ $(SYN_CELLS_FLOW) yosys-dependencies && \
+	  timeout $(SYNTH_TIMEOUT) $(SYN_CELLS_FLOW) run-yosys RUN_YOSYS_ARGS="-c $(abspath syn/synth_cells.tcl)"; } \
+	  > $(SYN_CELLS_WORK)/synth_cells.log 2>&1 || { echo "synth_cells: yosys failed or timed out"; status=1; }; \
+	if [ $$status -eq 0 ]; then \
+	  awk '/^=== / { name = $$2; top = (name == "design") } \
+	    !top && name != "" && $$NF == "cells" && !(name in cells) { cells[name] = $$1; order[++n] = name } \
+	    !top && name != "" && $$NF ~ /^DFF/ { flops[name] += $$1 } \
+	    !top && name != "" && $$NF ~ /^fake/ { macros[name] += $$1 } \
+	    top && $$NF == "cells" && total == "" { total = $$1 } \
+	    END { if (n == 0) { print "synth_cells: no module in the statistics"; exit 1 } \
+	      if (total == "" && n == 1) total = cells[order[1]]; \
+	      printf "%-48s %9s %7s %7s\n", "module", "cells", "flops", "macros"; \
+	      for (i = 1; i <= n; i++) { m = order[i]; sum += cells[m]; \
+	        printf "%-48s %9d %7d %7d\n", m, cells[m], flops[m], macros[m] } \
+	      printf "%-48s %9d\n", "total", total; \
+	      if (sum != total) { print "synth_cells: module rows add up to " sum ", not " total; exit 1 } }' \
+	    $(SYN_CELLS_STAT) | tee $(SYN_CELLS_WORK)/synth_cells_summary.txt; \
+	  [ $${PIPESTATUS[0]} -eq 0 ] || status=1; \
+	fi; \
+	if [ $$status -ne 0 ]; then echo "synth_cells FAILED"; else echo "synth_cells passed"; fi; \
+	exit $$status
+
 # Layout goes ahead when the estimate before placement misses, because placement
 # buffers and resizes the paths it is based on.
 SYN_SLACK_CHECK := 1
