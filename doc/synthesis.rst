@@ -947,56 +947,137 @@ Cells of the matching control
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 brg_mctl takes 120,222 cells of ``u_match`` in the full design, with one
-macro. ``make synth UNIT=brg_mctl NUM_CORES=2`` on the RTL that kept the
-context counts in flip-flops gave 110,133 cells (14,171 um2) with one
-fakeram7_256x32 (the post sequence), and +547 ps after fanout repair, on a
-path from ``i_run`` to ``o_unexp_bin_rd_bin``. A unit synthesized alone is
-mapped flat, and only its flops keep the name of their instance, so the table
-per instance of that run gives 15,427 cells to ``u_ctx``, 1,336 to
-``u_decide``, 1,126 to ``u_issue`` and 562 to ``u_purge``, and the 91,682
-cells of logic to brg_mctl itself. The flow's own report of that run was not
-taken. Its step began a new synthesis, because the RTL had changed in the
-meantime, and the run was stopped after the timing after repair.
+macro, on the RTL that kept the context counts in flip-flops. On that RTL
+``make synth UNIT=brg_mctl NUM_CORES=2`` gave 110,133 cells (14,171 um2) with
+one fakeram7_256x32 (the post sequence), and +547 ps after fanout repair, on a
+path from ``i_run`` to ``o_unexp_bin_rd_bin``. The flow's own report of that
+run was not taken. Its table per instance gave 15,427 cells to ``u_ctx``,
+1,336 to ``u_decide``, 1,126 to ``u_issue``, 562 to ``u_purge`` and 91,682 to
+brg_mctl itself. These are names, not modules. The unit is mapped flat, so only flops, their reset
+gates and macros are counted in their instance, and every other gate of the
+sub-modules is counted at the top (Running).
 
-The sub-modules were synthesized alone to split the logic.
-``make synth UNIT=brg_mctl_issue NUM_CORES=2`` gives 16,505 cells (+758 ps
-after fanout repair), for the decode of the five queue heads
-and the restart register in every cycle, each with a 256-way select of state
-and purge kind, the bin folds of its key and its lock compares.
-``make synth UNIT=brg_mctl_decide NUM_CORES=2`` gives 7,316 cells (+627 ps)
-and ``make synth UNIT=brg_mctl_purge NUM_CORES=2`` 6,494 cells (+688 ps),
-all three on RTL that the change below leaves as it was. The three together take
-30,315 cells, which leaves about 80,000 cells of the flat run of brg_mctl to
-brg_mctl_ctx, brg_mctl_write and the stage registers and port selects of
-brg_mctl itself. This is a difference between separate runs, not a
-measurement of brg_mctl_ctx.
+On the current RTL ``make synth UNIT=brg_mctl NUM_CORES=2`` gives 66,936 cells
+(9,659 um2) with three macros (the fakeram7_256x32 of the post sequence and
+the two fakeregfile_128x64 of the count table), and +475 ps after fanout
+repair with no failing endpoint, on the path from the update register of the
+count table to the purge state. Its table per instance gives 8,916 cells to
+``u_ctx`` (4,510 flops, 4,403 gates of the flop map and the three macros),
+1,336 to ``u_decide``, 1,126 to ``u_issue``, 562 to ``u_purge`` and 54,996 to
+brg_mctl itself.
 
-brg_mctl_ctx held 7,680 bits of flip-flops for the 256 contexts, 1,024 for
-state and purge kind, 3,584 for the entry count and 3,072 for the
-undelivered count. Every
-context had its own update of the undelivered count, which added the result
-of slot 1 and subtracted each of the two delivery streams in one cycle, and
-the entry count was read and written through a 256-way select and decode.
+``make synth_cells UNIT=brg_mctl NUM_CORES=2`` counts the same logic by
+module. The column before is the same target on a copy of the RTL that kept
+the counts in flip-flops, where brg_mctl_ctx had 7,991 flops.
 
-The entry count and a count of results now share one word of a 256 by 26
-``brg_ram_2p``, which maps to two fakeregfile_128x64. Its write port is
-driven from registers, the update adds between the read data and the write
-register, and the two words not yet in the table at the read are forwarded
-(brg_mctl_ctx in Matching engine, Stores). The count of deliveries stays in
-flip-flops, one add per context of the deliveries of the cycle, because the
-two streams can each name another context in one cycle and a RAM gives one
-read-modify-write per cycle. State and purge kind stay in flip-flops, because
-the five queue heads, the restart register, the purge and the end-of-purge
-scanner read them in every cycle. ``make synth UNIT=brg_mctl_ctx
-NUM_CORES=2`` on the current RTL gives 31,771 cells with three macros (two
-fakeregfile_128x64 and the fakeram7_256x32), and +309 ps after fanout
-repair, on the path from the scanner's context register to ``o_done_valid``,
-which takes the output budget. The worst path from the count macros runs
-through the scanner's compare into the context state (+566 ps). The same
-target was not run on the RTL before the change, and ``make synth
-UNIT=brg_mctl`` was not run on the current RTL, so neither the context
-tables alone before the change nor the whole unit after it has been
-measured.
+=====================  ========  =======  ===========  ========================
+Module                 Cells     Flops    Cells        Contents
+                                          before
+=====================  ========  =======  ===========  ========================
+brg_mctl itself        5,509     1,121    5,511        stage registers, port
+                                                       selects
+brg_mctl_ctx           32,556    4,509    80,007       delivery counts, state
+                                                       and purge kind, count
+                                                       table control, scanner
+brg_ram_2p (counts)    68        1        none         read enable and the
+                                                       select of two macros
+brg_mctl_issue         16,498    1,096    16,519       six decodes of
+                                                       context state, bin
+                                                       folds, lock compares
+brg_rr_arb             55        5        55           arbiter of the heads
+brg_mctl_purge         6,280     544      6,203        purge sequence, lock
+                                                       compares
+brg_mctl_decide        3,801     602      3,663        outcome, results,
+                                                       events, counter lane
+brg_fifo (events)      5,055     1,034    5,055        8 events of 128 bits
+brg_mctl_write         2,084     0        2,084        store write selects
+macros                 3         0        1
+whole unit             71,909    8,912    119,098
+=====================  ========  =======  ===========  ========================
+
+The whole is 4,973 cells above the flat run, because nothing is shared across
+a module boundary. brg_mctl itself takes 5,509 cells and holds no table. Its
+flops are the stage registers of the frame (the issued record, the bin words
+of both stores and the post sequence in stage 1, and their copies in stage 2).
+Each is loaded once per frame, so each has an enable multiplexer in front of
+it. The rest are the selects between the purge and the operation at the store
+ports. The 54,996 cells that the flat table gives to brg_mctl are mostly the
+gates of brg_mctl_ctx and brg_mctl_issue. On the earlier RTL brg_mctl itself
+had 5,511 cells, and the 91,682 were mostly the gates of the context counts in
+brg_mctl_ctx, of which only 15,427 cells carried its name. The full design
+keeps each of these modules as a level of hierarchy, so its 120,222 cells are
+close to the 119,098 of the column before.
+
+Three structures take more than half of the unit. They were measured with
+``make synth_cells`` on copies of the RTL with one structure taken out, so
+each figure is a difference between two runs.
+
+==========================================  ===========  =====================
+Run                                         Cells        Difference
+==========================================  ===========  =====================
+``UNIT=brg_mctl_ctx``                       31,977
+copy without the delivery count             11,800       20,177 for the
+(the scanner takes the result count)                     delivery count
+copy that also takes state and purge        5,789        6,011 for state and
+kind from ports                                          purge kind
+``UNIT=brg_mctl_issue``                     16,453
+copy whose six decodes read context 0       4,966        11,487 for the six
+                                                         256-way selects
+==========================================  ===========  =====================
+
+The delivery count holds 3,072 flops, and each context has its own 12-bit
+add of the deliveries of both streams, with the decode of the two delivery
+contexts and the scanner's 256-way select. The selects of brg_mctl_issue read
+4 bits of state and purge kind for each queue head and for the restart
+register in every cycle.
+
+None of the tables that remain in flip-flops can be held by a RAM at one read
+and one write per cycle.
+
+==========================  ===========  ======================================
+Table                       Bits         Accesses per cycle
+==========================  ===========  ======================================
+delivery count              256 x 12     one add per delivery stream (two, of
+(brg_mctl_ctx)                           any contexts) and the scanner's read
+state and purge kind        256 x 4      six decodes, the purge's pick, the
+(brg_mctl_ctx)                           scanner and the context read, and
+                                         writes by the decision and the end of
+                                         a purge
+context holds entries       256 x 1      the purge and the scanner read it,
+(brg_mctl_ctx)                           the count update writes it
+event queue                 8 x 128      one push and one pop
+(brg_mctl_decide)
+==========================  ===========  ======================================
+
+The first three need more than one read per cycle. Split by stream, the
+delivery count would give each stream one add per cycle, but the scanner would
+still need a second read of both halves. Every table is also at or under the
+4,096 bits at which the RAM wrappers begin to use macros (RAM mapping), so
+``brg_ram_2p`` would hold it in flops as well, and the event queue has fewer
+rows than any macro. The RTL is therefore unchanged.
+
+The count table change moved the entry and result counts into a 256 by 26
+``brg_ram_2p``, which maps to two fakeregfile_128x64. Before it, brg_mctl_ctx
+held 7,680 bits of flip-flops for the 256 contexts, 1,024 for state and purge
+kind, 3,584 for the entry count and 3,072 for the undelivered count, and
+every context had its own update of the undelivered count, which added the
+result of slot 1 and subtracted each of the two delivery streams in one
+cycle. The write port of the count table is driven from registers, the update
+adds between the read data and the write register, and the two words not yet
+in the table at the read are forwarded (brg_mctl_ctx in Matching engine,
+Stores). State and purge kind stay in flip-flops for the reasons above.
+``make synth UNIT=brg_mctl_ctx NUM_CORES=2`` on the current RTL gives 31,771
+cells with three macros, and +309 ps after fanout repair, on the path from the
+scanner's context register to ``o_done_valid``, which takes the output budget.
+The worst path from the count macros runs through the scanner's compare into
+the context state (+566 ps).
+
+The sub-modules were also synthesized alone with ``make synth``, before
+``make synth_cells`` existed, on RTL that the count table change left as it
+was. ``UNIT=brg_mctl_issue`` gives 16,505 cells (+758 ps after fanout
+repair), ``UNIT=brg_mctl_decide`` 7,316 cells (+627 ps) with its event queue,
+which has 8,856 in the rows above, and ``UNIT=brg_mctl_purge`` 6,494 cells
+(+688 ps).
 
 What was run and what was not
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
