@@ -620,16 +620,19 @@ Unit            Section                           Cells      Macros  Slack (ps)
 ==============  ================================  =========  ======  ==========
 brg_e2e         Registered macro ports            33,612     100     386
 brg_egress      Registered macro ports            53,840     16      262
-brg_eject       Units changed in version 1.1      78,697     16      201
+brg_eject       brg_eject: host ejection, Timing  81,790     16      421
 brg_host_tx     Registered macro ports            144,662    40      272
 brg_ingress     Registered macro ports            103,533    42      582
 brg_match       Registered macro ports            133,996    311     355
 ==============  ================================  =========  ======  ==========
 
 The brg_e2e run has the freed-generation write from registers, the coalescer
-that takes two deliveries per cycle and the F0 read that does not wait for F1. The brg_eject run has the late
-result select, and brg_eject has not been synthesized alone since the
-registered lookup replaced it.
+that takes two deliveries per cycle and the F0 read that does not wait for
+F1. The brg_eject run (``make synth UNIT=brg_eject NUM_CORES=2``) has the
+registered lookup of the flit behind each request queue head, and was made
+on a machine shared with a full-design synthesis and layouts. Its worst path
+runs from the input ``i_q_head_app`` to the output ``o_rd_vc`` and has the
+same slack before and after fanout repair, with no failing endpoint.
 
 .. list-table:: ``make synth`` on the full design of release 1.0, worst setup slack (ps) per instance
    :header-rows: 1
@@ -1012,8 +1015,8 @@ brg_ord_tbl       11,126     719              flag word register to the
                                               stage 2 write data
 ================  =========  ===============  ================================
 
-The row of brg_eject is from the RTL with the late select, before the
-registered lookup.
+The row of brg_eject is from the RTL with the late select. The registered
+lookup that replaced it was synthesized alone later (Results).
 
 Cells of the matching control
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

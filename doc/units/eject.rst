@@ -254,6 +254,7 @@ candidates, and the wait count is updated from the packet start.
      - Same, flop map
      - Request wait bound
      - Late result select
+     - Registered lookup
    * - cells
      - 75,222
      - 77,620
@@ -261,6 +262,7 @@ candidates, and the wait count is updated from the packet start.
      - 78,627
      - 79,075
      - 78,697
+     - 81,790
    * - area (um2)
      - 13,201
      - 15,646
@@ -268,8 +270,10 @@ candidates, and the wait count is updated from the packet start.
      - 15,724
      - 15,808
      - 15,775
+     - 16,010
    * - macros (fakeregfile_128x64)
      - 8
+     - 16
      - 16
      - 16
      - 16
@@ -282,12 +286,14 @@ candidates, and the wait count is updated from the packet start.
      - 322
      - 355
      - 201
+     - 421
    * - slack from ``i_rd_grant`` to ``o_rd_req`` (ps)
      -
      -
      -
      - 402
      - 457
+     - not reported
      - not reported
    * - worst path after repair
      - ``i_q_meta`` to the order queue pointer of engine 1
@@ -296,6 +302,7 @@ candidates, and the wait count is updated from the packet start.
      - ``i_q_meta`` to ``o_rd_vc``
      - ``i_q_meta`` to ``o_rd_req``
      - ``i_q_meta`` to ``o_rd_vc``
+     - ``i_q_head_app`` to ``o_rd_vc``
 
 The earlier figures are those of the synthesis document, measured on an
 earlier version of the block. The second result table copy per port doubles
@@ -320,6 +327,16 @@ the block, and the full-design synthesis of version 1.1 failed by 57 ps on
 the loop from an ingress queue head register through that select into the
 queue head registers of the ingress buffers. The late select was replaced
 by the registered lookup of the flit behind the head described above.
+
+The registered lookup (last column, ``make synth UNIT=brg_eject
+NUM_CORES=2``, same flow) gives 421 ps after fanout repair, the same as
+before repair, with no failing endpoint. The run was made on a machine
+shared with a full-design synthesis and layouts. The worst path still runs
+from input to output, from ``i_q_head_app``, which selects between the two
+registered result bits, to ``o_rd_vc``, and takes about 620 ps inside the
+block. The worst register-to-register path has 775 ps, from a prefetch count
+of engine 1 to a registered result valid bit. The target no longer reports
+the grant path on its own.
 
 Reset
 -----
