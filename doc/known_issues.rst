@@ -115,14 +115,24 @@ Formal proofs
 
 ``make formal`` runs six proofs (the depths are in the Formal proofs section
 of the verification document). Only the induction proof of brg_ingress_buf, at
-4 slots and 2 synthetic tails, is unbounded. The same proof at 8 slots took
-674 seconds before the ack record queue and 1,229 seconds with it on a shared
-machine, and runs in ``make formal_long``, outside CI, as does the age walk
-proof of the matching engine. ``abc pdr`` ran 5 to
+4 slots and 2 synthetic tails, is unbounded. The same proof at 8 slots runs
+in ``make formal_long``, outside CI, as does the age walk proof of the
+matching engine. ``abc pdr`` ran 5 to
 10 minutes on the order, ingress, credit and ejection harnesses without
 converging, and the credit, order, matching and ejection proofs have no
 strengthening invariants.
 
+- ``make formal_long`` fails on the current RTL. Run with two jobs under
+  ``nice`` on a machine shared with a full-design synthesis and layouts,
+  both proofs reached the 1,800-second limit. The induction step of
+  ingress_induction_large (8 slots) had not returned after 29 minutes, and
+  match_walk was in step 40 of 47, before the age walk hand-off that it
+  reaches at step 44. The induction at 8 slots and the age walk hand-off are
+  therefore not proved on the RTL with the registered flit write of the
+  ingress buffer and the registered writes of the matching stores and
+  context counts. On earlier RTL the two proofs passed in 1,229 and 1,288
+  seconds on shared machines (674 seconds for the induction before the ack
+  record queue).
 - The time limit of each proof is 600 s. In the last run of ``.ci/run`` on 8
   cores, with a synthesis sharing the machine, the matching proof took 378 s,
   credit 265 s, ingress 234 s, eject 150 s, order 82 s and ingress_induction
@@ -151,7 +161,7 @@ strengthening invariants.
   driven, so HANDOFF_DONE and hand-offs at a full chain or store are not
   covered. Those are checked in the matching unit tests by the bind module,
   up to a context's first such operation.
-- The age walk hand-off is proved by ``match_walk`` for 47 cycles, only in
+- The age walk hand-off is checked by ``match_walk`` for 47 cycles, only in
   ``make formal_long``, with a narrowed stimulus (messages on one port,
   posts with ANY_SOURCE only, enables at post sequence zero, events taken at
   once). It covers the earliest hand-off and the operations before it, not
@@ -160,8 +170,6 @@ strengthening invariants.
   product, with tags of two bits and masks whose bits above bit 1 are all
   equal. Walks longer than two headers, tags with high bits set and masks
   with mixed high bits are not proved.
-- The age walk proof took 1,288 seconds on a machine running other jobs,
-  within the 1,800 seconds of ``make formal_long``.
 - The ejection proof runs 16 steps with packets of at most two flits, too
   short to reach its 24-cycle delivery bound. It checks that at most four
   responses start while a complete request of the stream waits, but the

@@ -1255,9 +1255,9 @@ ingress                  ``brg_ingress_buf``,   Every flit written leaves once, 
 ingress_induction        ``brg_ingress_buf``,   As for ingress, and the invariants that     smtbmc          pass, 184 s
                          4 slots, 2 synthetic   make them inductive (below)                 bitwuzla,       (below)
                          tails, 4 ack records                                               unbounded
-ingress_induction_large  ``brg_ingress_buf``,   As for ingress_induction, run by            smtbmc          pass, 1,229 s
-                         8 slots, 2 synthetic   ``make formal_long``                        bitwuzla,       (below)
-                         tails                                                              unbounded
+ingress_induction_large  ``brg_ingress_buf``,   As for ingress_induction, run by            smtbmc          time-out,
+                         8 slots, 2 synthetic   ``make formal_long``                        bitwuzla,       1,800 s
+                         tails                                                              unbounded       (below)
 match                    ``brg_match``,         A message takes the oldest eligible post    smtbmc          pass, 733 s
                          2 ports, 2 contexts,   of its context under the post's tag         bitwuzla, 40
                          4 posted and 4         ignore mask, and a post the oldest
@@ -1270,9 +1270,9 @@ match                    ``brg_match``,         A message takes the oldest eligi
                                                 unexpected one with the next arrival
                                                 stamp, and the only events are the ones
                                                 predicted
-match_walk               ``brg_match``, as      As for match, with the stimulus narrowed    smtbmc          pass, 1,288 s
-                         for match              so that it reaches a post whose age walk    bitwuzla, 47
-                                                finds no eligible header among the first
+match_walk               ``brg_match``, as      As for match, with the stimulus narrowed    smtbmc          time-out,
+                         for match              so that it reaches a post whose age walk    bitwuzla, 47    1,800 s
+                                                finds no eligible header among the first                    (below)
                                                 two of a longer list: the post hands the
                                                 context off with reason 4 and is
                                                 rejected
@@ -1284,7 +1284,7 @@ eject                    ``brg_eject``,         A complete packet at a queue hea
                                                 while a complete request waits
 =======================  =====================  ==========================================  ==============  =========
 
-The times of match and match_walk were measured one proof at a time with
+The time of match was measured on its own with
 ``FORMAL_TIMEOUT=1800`` on a machine that was running other jobs, at a load of
 about 20 on 8 cores. On that machine ``make formal`` stopped match at its time
 limit of 300 seconds at step 34, and credit and ingress at theirs as well, so
@@ -1299,8 +1299,20 @@ On the same machine at the same time, the unchanged proofs of the RTL before
 the ack record queue took 1,031 seconds (430 seconds of processor time) for
 credit and 290 seconds (205 seconds of processor time) for ingress.
 Ingress_induction passed within the limit, in 184 seconds (96 seconds of
-processor time), and ingress_induction_large within the 1,800-second limit of
-``make formal_long``, in 1,229 seconds (1,092 seconds of processor time).
+processor time).
+
+The match_walk and ingress_induction_large results are from ``make -j2
+formal_long`` on the RTL with the registered flit write of the ingress buffer
+and the registered bin table and context count writes of the matching engine.
+The two proofs ran side by side under ``nice``, one job each, on a machine
+shared with a full-design synthesis and layouts, at a load average of 17 to
+25 on 8 cores. Both reached the 1,800-second limit and failed. The base case
+of ingress_induction_large passed within its first minute, and the induction
+step had not returned after 29 minutes. Match_walk had checked its
+assertions up to step 39 of 47 and was in step 40, so it did not reach the
+hand-off at step 44. On earlier RTL, before these registered writes,
+ingress_induction_large passed in 1,229 seconds (1,092 seconds of processor
+time) and match_walk in 1,288 seconds, both on shared machines.
 
 The harnesses model the surroundings as follows.
 
@@ -1395,7 +1407,9 @@ ingress
     step did not finish in 15 minutes with bitwuzla or in 10 with yices. At 8
     slots and 2 synthetic tails it passed in 674 seconds before the ack record
     queue and in 1,229 seconds with it on a shared machine, too long for CI, so
-    ``make formal_long`` runs that size as ``ingress_induction_large``. The
+    ``make formal_long`` runs that size as ``ingress_induction_large``. With
+    the registered flit write it reached the 1,800-second limit of that
+    target (above). The
     induction step fails, with a trace at the broken invariant, on a copy of the
     RTL that links a flit written together with a synthetic tail of the same
     queue behind the old tail, and on one whose recycled-index queue lets a push

@@ -670,4 +670,8 @@ credit             1,800, then 3,600    time-out in its last step, then
                                         pass, 649 s
 =================  ===================  ====================================
 
-``ingress_induction_large`` (``make formal_long``) was not run on this RTL.
+``make -j2 formal_long`` was run on this RTL under ``nice``, one job per
+proof, on a machine shared with a full-design synthesis and layouts. Its
+``ingress_induction_large`` proof (8 slots, 2 synthetic tails) passed its
+base case and reached the 1,800-second limit in the induction step, so it
+failed.
