@@ -968,6 +968,34 @@ overflowed index    ``mask_overflow``. 2,200 masked posts (mask 0xFF, without
                     and 0.25.
 ==================  ===========================================================
 
+The top-level latency and rate figures below were measured on the current
+RTL, each by its test alone with seed 1 as ``make test`` runs it (``make
+<build>/sim/top/<test>.1.result``, built with ``make -j2`` under ``nice``),
+on a machine shared with a full-design synthesis and layouts. Every test
+passed.
+
+=====================  ==============  ======================================  ==================
+Figure                 Target          Measured                                Test
+=====================  ==============  ======================================  ==================
+injection latency,     14 cycles       12 cycles                               ``lat_inject``
+unordered
+injection latency,     16 cycles       12 cycles                               ``lat_inject``
+ordered
+ejection latency       10 cycles       6 cycles                                ``lat_eject``
+matched latency,       16 cycles       16 cycles (13 to 16 over the eight      ``lat_match_short``
+chain of 2                             messages)
+matched latency,       36 cycles       30 cycles (27 to 30)                    ``lat_match_long``
+chain of 16
+adaptive injection     0.95            1.0003 (100.0%), 40,011 flits of        ``adaptive``
+                                       40,000 offered, ports of A at 30.4,
+                                       8.5, 30.4 and 30.7% of flits
+ejection rate          none            0.9715 (97.2%), 38,861 flits of         ``eject_rate``
+                                       40,000, B's streams idle 550 and 578
+                                       cycles with tready high
+dispatch rate          1 per cycle     6,000 packets in 6,000 cycles, 5,998    ``dispatch_rate``
+                                       headers sent, at least 1,855 free IDs
+=====================  ==============  ======================================  ==================
+
 Ejection stream rate
 ~~~~~~~~~~~~~~~~~~~~
 
