@@ -1299,11 +1299,11 @@ match                    ``brg_match``,         A message takes the oldest eligi
                                                 stamp, and the only events are the ones
                                                 predicted
 match_walk               ``brg_match``, as      As for match, with the stimulus narrowed    smtbmc          time-out,
-                         for match              so that it reaches a post whose age walk    bitwuzla, 47    1,800 s
-                                                finds no eligible header among the first                    (below)
-                                                two of a longer list: the post hands the
-                                                context off with reason 4 and is
-                                                rejected
+                         for match              so that it reaches a post whose age walk    bitwuzla, 47    1,800 s;
+                                                finds no eligible header among the first                    pass,
+                                                two of a longer list: the post hands the                    1,856 s at
+                                                context off with reason 4 and is                            a raised
+                                                rejected                                                    limit
 eject                    ``brg_eject``,         A complete packet at a queue head is        smtbmc          pass, 76 s
                          2 ports, packets of    delivered within 24 cycles while its        bitwuzla, 16
                          at most 2 flits        stream is ready; each packet is delivered
@@ -1338,9 +1338,16 @@ shared with a full-design synthesis and layouts, at a load average of 17 to
 of ingress_induction_large passed within its first minute, and the induction
 step had not returned after 29 minutes. Match_walk had checked its
 assertions up to step 39 of 47 and was in step 40, so it did not reach the
-hand-off at step 44. On earlier RTL, before these registered writes,
-ingress_induction_large passed in 1,229 seconds (1,092 seconds of processor
-time) and match_walk in 1,288 seconds, both on shared machines.
+hand-off at step 44.
+
+Each proof was then run again on the same shared machine with a raised
+limit, ``make <build>/formal/<proof>.result FORMAL_TIMEOUT=<seconds>`` under
+``nice``, the two side by side. Match_walk passed at depth 47 in 1,856
+seconds (931 seconds of processor time) with a limit of 4,800 seconds, which
+is beyond the limit of ``make formal_long``, so that target still fails. On
+earlier RTL, before these registered writes, ingress_induction_large passed
+in 1,229 seconds (1,092 seconds of processor time) and match_walk in 1,288
+seconds, both on shared machines.
 
 The harnesses model the surroundings as follows.
 
