@@ -1284,8 +1284,11 @@ ingress_induction        ``brg_ingress_buf``,   As for ingress, and the invarian
                          4 slots, 2 synthetic   make them inductive (below)                 bitwuzla,       (below)
                          tails, 4 ack records                                               unbounded
 ingress_induction_large  ``brg_ingress_buf``,   As for ingress_induction, run by            smtbmc          time-out,
-                         8 slots, 2 synthetic   ``make formal_long``                        bitwuzla,       1,800 s
-                         tails                                                              unbounded       (below)
+                         8 slots, 2 synthetic   ``make formal_long``                        bitwuzla,       1,800 s;
+                         tails                                                              unbounded       pass,
+                                                                                                            3,363 s at
+                                                                                                            a raised
+                                                                                                            limit
 match                    ``brg_match``,         A message takes the oldest eligible post    smtbmc          pass, 733 s
                          2 ports, 2 contexts,   of its context under the post's tag         bitwuzla, 40
                          4 posted and 4         ignore mask, and a post the oldest
@@ -1342,9 +1345,11 @@ hand-off at step 44.
 
 Each proof was then run again on the same shared machine with a raised
 limit, ``make <build>/formal/<proof>.result FORMAL_TIMEOUT=<seconds>`` under
-``nice``, the two side by side. Match_walk passed at depth 47 in 1,856
-seconds (931 seconds of processor time) with a limit of 4,800 seconds, which
-is beyond the limit of ``make formal_long``, so that target still fails. On
+``nice``, the two overlapping in time. Match_walk passed at depth 47 in 1,856
+seconds (931 seconds of processor time) with a limit of 4,800 seconds, and
+ingress_induction_large passed its induction step in 3,363 seconds (1,577
+seconds of processor time) with a limit of 5,400 seconds. Both times are
+beyond the limit of ``make formal_long``, so that target still fails. On
 earlier RTL, before these registered writes, ingress_induction_large passed
 in 1,229 seconds (1,092 seconds of processor time) and match_walk in 1,288
 seconds, both on shared machines.
@@ -1444,7 +1449,7 @@ ingress
     queue and in 1,229 seconds with it on a shared machine, too long for CI, so
     ``make formal_long`` runs that size as ``ingress_induction_large``. With
     the registered flit write it reached the 1,800-second limit of that
-    target (above). The
+    target and passed in 3,363 seconds with a raised limit (above). The
     induction step fails, with a trace at the broken invariant, on a copy of the
     RTL that links a flit written together with a synthetic tail of the same
     queue behind the old tail, and on one whose recycled-index queue lets a push

@@ -674,4 +674,5 @@ credit             1,800, then 3,600    time-out in its last step, then
 proof, on a machine shared with a full-design synthesis and layouts. Its
 ``ingress_induction_large`` proof (8 slots, 2 synthetic tails) passed its
 base case and reached the 1,800-second limit in the induction step, so it
-failed.
+failed. Run again on the same machine with ``FORMAL_TIMEOUT=5400``, it
+passed in 3,363 seconds (1,577 seconds of processor time).
