@@ -369,17 +369,3 @@ Failing tests
 - ``unit/match mask_overflow`` and ``top mask_overflow`` miss the match rate
   with the ANY_TAG bank overflowed (Missed targets). Both are listed in
   ``dv/known_failing.txt``.
-- ``top resume_race`` (seed 1) and ``top cfg_traffic`` (seed 2) find a
-  RESUME_FLOW lost. An ordered flow of A is pinned to port P with a packet
-  unacked, P is disabled in PORT_ENABLE, and the next packet drops
-  PIN_DOWN_DROP. Packets of the flow follow every 1 to 4 cycles, each dropped
-  FROZEN_DROP, and RESUME_FLOW is taken while P is still disabled, with P
-  enabled 0 to 40 cycles later. By the specification the resume clears the
-  frozen bit within 16 cycles, and a packet dispatched while P is disabled
-  drops PIN_DOWN_DROP. Instead no PIN_DOWN_DROP follows, and every later
-  packet drops FROZEN_DROP until the next resume (in trial 1 of seed 1, the
-  resume is taken at cycle 6939, P is enabled at 6967, and all 80 packets
-  accepted after cycle 7007 are dropped). 23 of the 24 trials that resume
-  with P disabled fail this way, the other one drops PIN_DOWN_DROP after the
-  resume as it should, and the 24 that enable P first pass. Both runs are
-  listed in ``dv/known_failing.txt``.

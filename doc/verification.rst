@@ -296,9 +296,7 @@ the scoreboard. Run with a hidden MATCH (``match_exact``), PORT_UP
 (``smoke``) and ERROR (``errors``), each of these checks failed its test, as
 it should.
 With them every top-level test of the list passes except ``mask_overflow``,
-which is listed as known failing for its match rate, and ``resume_race``
-(seed 1) and ``cfg_traffic`` (seed 2), which are listed as known failing for
-a lost RESUME_FLOW (known-issues list).
+which is listed as known failing for its match rate.
 
 A test passes only when the scoreboard has no failure, has made at least one
 check, and every claim of the test was met (for example, that every port
@@ -632,7 +630,12 @@ the same order, so races within one context are left to the unit tests.
 
 The host side tests ord_word to resume_race were run with the result targets
 of ``make test``. The figures are those printed in their logs, and the times
-are the simulator's processor time at seed 1 on the shared machine.
+are the simulator's processor time at the first seed of the row, on the shared machine. The rows
+of resume_race and of cfg_traffic at seed 2 are from the RTL in which a
+FROZEN_DROP writes no freeze (host injection, Dispatch pipeline). Before it, both
+failed: a RESUME_FLOW taken while the pinned port was disabled was undone by
+the freeze of a FROZEN_DROP whose lookup preceded it, in 23 of the 24 trials
+of resume_race that resume with the port disabled.
 
 ============  ======  =========  ======  ======================================
 Test          Seeds   Result     Time    Figures
@@ -648,10 +651,10 @@ timeout_race  1 2     pass       18 s    1,391 and 1,400 timeouts of 5,200,
 cfg_traffic   1 3     pass       10 s    4 and 11 PIN_DOWN_DROP, 34 and 115
                                          FROZEN_DROP, 2,522 and 2,599 ack
                                          flits sent by the timer
-cfg_traffic   2       fail               a lost RESUME_FLOW (known-issues
-                                         list)
-resume_race   1       fail       14 s    23 of the 24 trials that resume with
-                                         the pinned port disabled
+cfg_traffic   2       pass       9 s     5,232 packets delivered and acked,
+                                         138 drops
+resume_race   1       pass       10 s    48 trials, 3,375 packets sent and
+                                         acked, 3,831 dropped
 ============  ======  =========  ======  ======================================
 
 With one expected value of each test changed (a probe of an idle lane

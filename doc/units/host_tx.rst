@@ -288,7 +288,10 @@ in S2, and in S3 each registered match is combined with the update that the
 earlier choice presents. A matching send makes the flow busy on the port of
 that send, the newer of two winning, and a matching freeze makes it frozen.
 Decrements and resumes reach the lookups that follow, so a flow may stay
-pinned two cycles longer than its count requires. An ack cannot be forwarded
+pinned two cycles longer than its count requires. A FROZEN_DROP writes no
+update. Its lookup may predate a resume that the table has taken since, and a
+freeze written from it would undo the resume, so only a PIN_DOWN_DROP of a flow
+that is not frozen freezes it. An ack cannot be forwarded
 the same way, because the result gives whether the flow is busy and not its
 count, so dispatch cannot tell whether the ack empties the flow.
 
