@@ -320,5 +320,5 @@ specification. The last column names the tests by their folder below ``dv`` and 
        configuration, and the oldest-eligible proof covers the walk-limit
        hand-off.
      - formal match_walk (make formal_long, bounded to 47 cycles, walk limit
-       2, past the target's time limit on the present RTL); formal match (make formal, bounded to 40 cycles); unit/match
+       2); formal match (make formal, bounded to 40 cycles); unit/match
        age_limit; top mask_age_walk

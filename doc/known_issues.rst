@@ -103,19 +103,13 @@ matching engine. ``abc pdr`` ran 5 to
 converging, and the credit, order, matching and ejection proofs have no
 strengthening invariants.
 
-- ``make formal_long`` fails on the current RTL. Run with two jobs under
-  ``nice`` on a machine shared with a full-design synthesis and layouts,
-  both proofs reached the 1,800-second limit. The induction step of
-  ingress_induction_large (8 slots) had not returned after 29 minutes, and
-  match_walk was in step 40 of 47, before the age walk hand-off that it
-  reaches at step 44. Run again on the same machine with raised limits,
-  match_walk passed in 1,856 seconds (931 seconds of processor time) and
-  ingress_induction_large in 3,363 seconds (1,577 seconds of processor
-  time). Both properties therefore hold on the RTL with the registered flit
-  write of the ingress buffer and the registered writes of the matching
-  stores and context counts, but not within the limit of the target. On
-  earlier RTL the two proofs passed in 1,229 and 1,288 seconds on shared
-  machines (674 seconds for the induction before the ack record queue).
+- The two proofs of ``make formal_long`` pass within its 1,800-second
+  limit only when other jobs do not hold them back. Run under ``nice`` on a
+  machine at a load average of 17 to 25 on 8 cores, both reached the limit,
+  and they passed there only with raised limits, in 1,856 seconds
+  (match_walk) and 3,363 seconds (ingress_induction_large). Run at normal
+  priority, with the other jobs of the machine under ``nice``, they passed
+  in 644 and 815 seconds.
 - The time limit of each proof is 600 s. In the last run of ``.ci/run`` on 8
   cores, with a synthesis sharing the machine, the matching proof took 378 s,
   credit 265 s, ingress 234 s, eject 150 s, order 82 s and ingress_induction

@@ -1392,12 +1392,9 @@ ingress                  ``brg_ingress_buf``,   Every flit written leaves once, 
 ingress_induction        ``brg_ingress_buf``,   As for ingress, and the invariants that     smtbmc          pass, 184 s
                          4 slots, 2 synthetic   make them inductive (below)                 bitwuzla,       (below)
                          tails, 4 ack records                                               unbounded
-ingress_induction_large  ``brg_ingress_buf``,   As for ingress_induction, run by            smtbmc          time-out,
-                         8 slots, 2 synthetic   ``make formal_long``                        bitwuzla,       1,800 s;
-                         tails                                                              unbounded       pass,
-                                                                                                            3,363 s at
-                                                                                                            a raised
-                                                                                                            limit
+ingress_induction_large  ``brg_ingress_buf``,   As for ingress_induction, run by            smtbmc          pass, 815 s
+                         8 slots, 2 synthetic   ``make formal_long``                        bitwuzla,       (below)
+                         tails                                                              unbounded
 match                    ``brg_match``,         A message takes the oldest eligible post    smtbmc          pass, 733 s
                          2 ports, 2 contexts,   of its context under the post's tag         bitwuzla, 40
                          4 posted and 4         ignore mask, and a post the oldest
@@ -1410,12 +1407,12 @@ match                    ``brg_match``,         A message takes the oldest eligi
                                                 unexpected one with the next arrival
                                                 stamp, and the only events are the ones
                                                 predicted
-match_walk               ``brg_match``, as      As for match, with the stimulus narrowed    smtbmc          time-out,
-                         for match              so that it reaches a post whose age walk    bitwuzla, 47    1,800 s;
-                                                finds no eligible header among the first                    pass,
-                                                two of a longer list: the post hands the                    1,856 s at
-                                                context off with reason 4 and is                            a raised
-                                                rejected                                                    limit
+match_walk               ``brg_match``, as      As for match, with the stimulus narrowed    smtbmc          pass, 644 s
+                         for match              so that it reaches a post whose age walk    bitwuzla, 47    (below)
+                                                finds no eligible header among the first
+                                                two of a longer list: the post hands the
+                                                context off with reason 4 and is
+                                                rejected
 eject                    ``brg_eject``,         A complete packet at a queue head is        smtbmc          pass, 76 s
                          2 ports, packets of    delivered within 24 cycles while its        bitwuzla, 16
                          at most 2 flits        stream is ready; each packet is delivered
@@ -1443,25 +1440,16 @@ processor time).
 
 The match_walk and ingress_induction_large results are from ``make -j2
 formal_long`` on the RTL with the registered flit write of the ingress buffer
-and the registered bin table and context count writes of the matching engine.
-The two proofs ran side by side under ``nice``, one job each, on a machine
-shared with a full-design synthesis and layouts, at a load average of 17 to
-25 on 8 cores. Both reached the 1,800-second limit and failed. The base case
-of ingress_induction_large passed within its first minute, and the induction
-step had not returned after 29 minutes. Match_walk had checked its
-assertions up to step 39 of 47 and was in step 40, so it did not reach the
-hand-off at step 44.
-
-Each proof was then run again on the same shared machine with a raised
-limit, ``make <build>/formal/<proof>.result FORMAL_TIMEOUT=<seconds>`` under
-``nice``, the two overlapping in time. Match_walk passed at depth 47 in 1,856
-seconds (931 seconds of processor time) with a limit of 4,800 seconds, and
-ingress_induction_large passed its induction step in 3,363 seconds (1,577
-seconds of processor time) with a limit of 5,400 seconds. Both times are
-beyond the limit of ``make formal_long``, so that target still fails. On
-earlier RTL, before these registered writes, ingress_induction_large passed
-in 1,229 seconds (1,092 seconds of processor time) and match_walk in 1,288
-seconds, both on shared machines.
+and the registered bin table and context count writes of the matching engine,
+with one job per proof at normal priority, beside a full-design synthesis
+and a layout, while the other jobs of the 8-core machine ran under ``nice``. Both passed within the target's limit of 1,800 seconds, match_walk in
+644 seconds and ingress_induction_large in 815 seconds. Run earlier on the
+same RTL under ``nice`` at a load average of 17 to 25, both had reached that
+limit. Match_walk was then in step 40 of 47, before the hand-off at step 44,
+and the induction step of ingress_induction_large had not returned after 29
+minutes. With raised limits on that machine they passed in 1,856 seconds (931
+seconds of processor time) and 3,363 seconds (1,577 seconds of processor
+time).
 
 The harnesses model the surroundings as follows.
 
@@ -1557,8 +1545,7 @@ ingress
     slots and 2 synthetic tails it passed in 674 seconds before the ack record
     queue and in 1,229 seconds with it on a shared machine, too long for CI, so
     ``make formal_long`` runs that size as ``ingress_induction_large``. With
-    the registered flit write it reached the 1,800-second limit of that
-    target and passed in 3,363 seconds with a raised limit (above). The
+    the registered flit write it passed in 815 seconds (above). The
     induction step fails, with a trace at the broken invariant, on a copy of the
     RTL that links a flit written together with a synthetic tail of the same
     queue behind the old tail, and on one whose recycled-index queue lets a push

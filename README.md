@@ -149,10 +149,9 @@ in [Known issues](doc/known_issues.rst).
   the other stream on that port wait until it has fully arrived (interface
   specification, Host stream).
 - Five of the six proofs of `make formal` are bounded; the ingress buffer is
-  proved by induction. `make formal_long`, outside CI, fails on this RTL:
-  the age walk hand-off of masked posts and the induction of the ingress
-  buffer at 8 slots both reached the 1,800-second limit on a shared
-  machine. With raised limits they passed in 1,856 and 3,363 seconds.
+  proved by induction. `make formal_long`, outside CI, proves the age walk
+  hand-off of masked posts (bounded) and the ingress buffer at 8 slots by
+  induction, in 644 and 815 seconds of its 1,800-second limit.
 - Thirteen mutant rows survive with neither a killing test nor a finished
   equivalence proof and are listed as known survivors.
 
