@@ -15,9 +15,8 @@ Features not yet built
   design (Missed targets). brg_e2e (100 macros) has not been laid out.
   The units above 40,000 cells (brg_host_tx, brg_egress, brg_ingress,
   brg_eject, brg_match) cannot be laid out by the target. Of their
-  sub-modules, brg_mctl_decide passes ``make pnr`` and brg_ingress_parse
-  stops in clock tree synthesis (Missed targets). The other sub-modules have
-  no finished layout.
+  sub-modules, brg_mctl_decide and brg_ingress_parse pass ``make pnr``. The
+  other sub-modules have no finished layout.
 - The synthesis figures have ideal clocks and no wires. Without a layout of the top, wire delay is
   not in that figure, and the earlier layout of brg_ord_tbl showed that wires
   can decide a path (Missed targets). That run predates the registered
@@ -65,12 +64,6 @@ Missed targets
   clock latency of 250 ps, 64 ps later than the block's tree at the fast
   corner. The constraints now time the ports from the block's own tree at
   each corner, and brg_csr has not been laid out with them.
-- The layout of the sub-module brg_ingress_parse (``make pnr
-  UNIT=brg_ingress_parse``, 2,866 cells) stops in clock tree synthesis. Its
-  hold repair finds 533 endpoints, 7 ps short of the 30 ps margin at worst,
-  and reaches the flow's buffer limit after 852 buffers. The endpoints it
-  reports are bits of the stage 1 data and side registers, which load the
-  512-bit flit input with no logic between.
 
 - The match rate misses one decision per 4 cycles when masked posts overflow
   the ANY_TAG bank. In the unit test mask_overflow (``make test``, 2,560

@@ -892,6 +892,16 @@ stock flop mapping and with the ports timed against a virtual clock of a fixed
      - 789.25
      - 29.30
      - ``make pnr UNIT=brg_mctl_decide NUM_CORES=2``
+   * - brg_ingress_parse
+     - 2,866
+     - none
+     - 5,439 of 5,439
+     - 0
+     - 582.23
+     - 35.06
+     - 927.00
+     - 28.41
+     - ``make pnr UNIT=brg_ingress_parse NUM_CORES=3``
 
 A run that stopped before detailed routing ended has no routed figures. The
 table below gives the stage at which it stopped, the time from the end of its
@@ -1359,7 +1369,10 @@ logic between, so each path has only the 20 ps of minimum input delay and its
 wire. The earlier fixed port clock latency would have added the difference
 between 250 ps and the unit's smaller tree to their hold slack, but this
 sub-module was not laid out with it. The buffer limit has since been raised
-(Layout settings), and the sub-module has not been laid out again. The layout of
+(Layout settings). ``make pnr UNIT=brg_ingress_parse NUM_CORES=3`` with the
+raised limit passed. Its hold repair after clock tree synthesis again found
+533 endpoints and inserted 889 buffers, the repair after global routing
+inserted 111 more, and the layout took 12 minutes after synthesis. The layout of
 ``brg_host_tx_front`` was stopped at the start of detailed routing, when less
 than 10 GB of memory was free on the machine. Its global route had 10,585
 nets, and the flow's report after it gave 33 ps of setup slack at the slow
@@ -1375,8 +1388,9 @@ The following were not run to the end:
   is far above 40,000 cells, and layout at reduced size,
 * layout of ``brg_ord_tbl`` to the end, as described above,
 * layout of ``brg_csr`` with the present constraints,
-* layout of ``brg_ingress_parse``, ``brg_host_tx_front`` and
-  ``brg_eject_engine`` to the end, and of the other sub-modules at all,
+* layout of ``brg_host_tx_front`` and ``brg_eject_engine`` to the end, and
+  of the sub-modules other than these, ``brg_mctl_decide`` and
+  ``brg_ingress_parse`` at all,
 * layout of ``brg_e2e`` (23,613 cells, 100 macros), which is small enough but
   was left out for time. It runs on the common settings, whose routing limit
   of M7 was too low for the 140 macros of the earlier ``brg_ord_tbl``,
