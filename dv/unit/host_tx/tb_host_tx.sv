@@ -30,6 +30,8 @@ module tb_host_tx;
     bit                  sent_header;
     longint              hdr_cycle;
     bit                  abandoned;  // in flight when the block was reset
+    longint              decide_cycle = -1;
+    int                  drop_code;
   endclass
 
   packet pkts[$];
@@ -164,6 +166,7 @@ module tb_host_tx;
   int takes_in_window = 0;
   int flits_in_window[NS];  // host beats plus one header flit per packet
   bit req_blocked = 0;  // host-room test holds request room at zero
+  bit race_check = 0;  // lookups classified and every drop and freeze tied to one
 
   function automatic void fail(string msg);
     $display("FAIL %s (cycle %0d)", msg, cyc);
@@ -359,13 +362,34 @@ module tb_host_tx;
   bit     lk_due_frozen[$];
   int     lk_due_port  [$];
   longint lk_res_req;  // request cycle of this cycle's result
+  int     lk_res_flow;
   int     outstanding  [$];  // taken ordered packets not yet acked
   longint take_cycle   [$];  // take cycle of each outstanding packet
   longint freeze_seen  [int];  // cycle of the last pin-down freeze of a flow
   longint frozen_result[int];  // cycle of the last lookup result showing a flow frozen
+  longint timeout_seen [int];
+  longint resume_seen  [int];
+  // resumes of one flow, each presented in its cycle
+  int     resume_flow_q [$];
+  longint resume_cycle_q[$];
+  bit     resume_repin_q[$];
+  int     ack_now      [$];  // packet numbers to ack, one per cycle when no random ack is due
 
   function automatic int fcount(int f);
     return flow_count.exists(f) ? flow_count[f] : 0;
+  endfunction
+
+  // The table applies a resume before an update freeze or a timeout of the
+  // same cycle, so a freeze presented with the resume stands.
+  function automatic void apply_resume(int f, bit repin);
+    resume_seen[f] = cyc;
+    flow_frozen[f] = 0;
+    if (repin) flow_kept[f] = 0;
+    if (freeze_seen.exists(f) && freeze_seen[f] == cyc) flow_frozen[f] = 1;
+    if (timeout_seen.exists(f) && timeout_seen[f] == cyc) begin
+      flow_frozen[f] = 1;
+      flow_kept[f]   = 1;
+    end
   endfunction
 
   task automatic drive_flow_table();
@@ -405,13 +429,38 @@ module tb_host_tx;
       flow_dec_flow = FLOW_W'(flow_hash(p.cmd.dst_nid, p.cmd.cls));
       if (rnd(1000) < p_timeout) begin
         flow_frozen[int'(flow_hash(p.cmd.dst_nid, p.cmd.cls))] = 1;
-        flow_kept[int'(flow_hash(p.cmd.dst_nid, p.cmd.cls))]   = 1;
+        flow_kept[int'(flow_hash(p.cmd.dst_nid, p.cmd.cls))] = 1;
+        timeout_seen[int'(flow_hash(p.cmd.dst_nid, p.cmd.cls))] = cyc;
+      end
+    end else if (ack_now.size() > 0) begin
+      int k;
+      packet p;
+      int f;
+      p = pkts[ack_now.pop_front()];
+      k = -1;
+      foreach (outstanding[i]) begin
+        if (outstanding[i] == p.num) k = i;
+      end
+      if (k < 0) begin
+        fail($sformatf("ack of packet %0d, which is not out", p.num));
+      end else begin
+        outstanding.delete(k);
+        take_cycle.delete(k);
+        f = int'(flow_hash(p.cmd.dst_nid, p.cmd.cls));
+        flow_count[f]--;
+        flow_dec_valid = 1'b1;
+        flow_dec_flow  = FLOW_W'(f);
       end
     end
     if (rnd(1000) < p_resume) begin
-      foreach (flow_frozen[f]) begin
-        flow_frozen[f] = 0;
-        flow_kept[f]   = 0;
+      foreach (flow_frozen[f]) apply_resume(f, 1);
+    end
+    for (int i = resume_flow_q.size() - 1; i >= 0; i--) begin
+      if (resume_cycle_q[i] == cyc) begin
+        apply_resume(resume_flow_q[i], resume_repin_q[i]);
+        resume_flow_q.delete(i);
+        resume_cycle_q.delete(i);
+        resume_repin_q.delete(i);
       end
     end
     // lookup results, two cycles after the request
@@ -422,6 +471,7 @@ module tb_host_tx;
     if (lk_due_cycle.size() > 0 && lk_due_cycle[0] == cyc) begin
       int f;
       f = lk_due_flow.pop_front();
+      lk_res_flow = f;
       void'(lk_due_cycle.pop_front());
       flow_lk_res_valid = 1'b1;
       flow_lk_busy = lk_due_busy.pop_front();
@@ -782,6 +832,7 @@ module tb_host_tx;
       lk_due_frozen.push_back(flow_frozen.exists(f) && flow_frozen[f]);
       lk_due_port.push_back(flow_pin.exists(f) ? flow_pin[f] : 0);
     end
+    if (race_check) race_sample();
   endtask
 
   // one process drives and samples every cycle, so the monitors are elaborated once
@@ -1154,6 +1205,7 @@ module tb_host_tx;
 
   `include "tests_cov.svh"
   `include "tests_mutants.svh"
+  `include "tests_resume.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
@@ -1224,9 +1276,12 @@ module tb_host_tx;
       "pad_stall": test_pad_stall();
       "event_stall": test_event_stall();
       "pin_table": test_pin_table();
+      "resume_race": test_resume_race();
+      "resume_random": test_resume_random();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     final_checks();
+    if (race_check) race_final();
     begin
       int n_ord, n_drop, n_mis, n_bad;
       n_ord  = 0;
