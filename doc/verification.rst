@@ -660,6 +660,85 @@ the earliest timer flush 200 cycles later), ord_word, ack_forged,
 timeout_race and cfg_traffic failed at seed 1, as they should, and the
 changes were taken back.
 
+Resume race at the unit level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The race that ``top resume_race`` found is run in the host injection unit
+testbench (brg_host_tx: host injection, Verification), where the flow table
+stand-in takes a resume of one flow in any cycle. A lookup result reflects the
+resumes presented up to the cycle of its request, so a resume presented in the
+two cycles after the request reaches only later lookups (brg_ord_tbl:
+ordered-flow table, Pipeline).
+
+==========================  ===================================================
+Test                        Stimulus
+==========================  ===================================================
+unit/host_tx resume_race    108 trials, each on a flow of its own. A packet
+                            pins the flow and is left unacked, the pinned port
+                            is disabled, and the next two packets must drop
+                            PIN_DOWN_DROP and FROZEN_DROP. Then one packet, or
+                            one on each stream in the same cycle, is offered
+                            and the resume is presented 0 to 8 cycles after
+                            their first beats. Every offset is run with the
+                            pinned port enabled before the resume, in its cycle
+                            or left disabled, and with the first packet acked
+                            before the resume or still out. Two more packets
+                            follow.
+unit/host_tx resume_random  700 packets from both streams, 80% of them ordered
+                            on six flows that do not alias. Each port is
+                            disabled or enabled with a chance of 4 in 1,000 per
+                            cycle, a packet is acked in 8% of the cycles and 3%
+                            of the acks are timeouts. A random flow is resumed,
+                            with or without re-pin, in 1.5% of the cycles, and
+                            a flow is resumed 1 to 12 cycles after each of its
+                            PIN_DOWN_DROP events. Then every port is enabled,
+                            every flow is resumed with re-pin, and two packets
+                            of each flow must be sent.
+==========================  ===================================================
+
+Both tests classify every lookup result, with the sends and freezes of the two
+cycles that it leaves out applied as dispatch forwards them, as frozen, pinned
+to a port that is down, pinned to a port that is up, or free. A send must come
+from a result of its flow that is free or pinned to the port it takes. A
+freeze must follow a result of its flow that is pinned to a down port by one
+cycle, and must have its PIN_DOWN_DROP event. The ports do not show the cycle
+of a frozen drop, so a FROZEN_DROP must have a frozen result of its flow after
+the decisions of the older packets of its class, and a result that no decision
+used counts as a failed choice. The detail of each drop event must be the
+destination NID, and the ordered packets of each class, sent or dropped, must
+be decided in first-beat order.
+
+In ``resume_race`` the outcome of each packet is also set from the cycle of its
+lookup request. A packet looked up before the resume must drop FROZEN_DROP.
+After it, a flow with a packet out must send on its pinned port while that
+port is up and drop PIN_DOWN_DROP while it is down, which freezes the flow, and
+a flow with nothing out must send on any port. The flow must be frozen after
+the trial exactly when such a PIN_DOWN_DROP occurred. The test fails when no
+packet had its lookup request 0, 1, 2 or 3 cycles before the resume, and
+``resume_random`` fails when no frozen result had a resume of its flow after
+its request.
+
+The figures below are from the results of ``make test`` and the times are the
+simulator's processor time at seed 1.
+
+=============  ======  ======  ====  ==========================================
+Test           Seeds   Result  Time  Figures
+=============  ======  ======  ====  ==========================================
+resume_race    1       pass    8 s   702 packets, 203 FROZEN_DROP, 126
+                                     PIN_DOWN_DROP, lookup requests from 4
+                                     cycles before to 6 cycles after the resume
+resume_random  1 2     pass    1 s   142 and 145 FROZEN_DROP, 105 and 173
+                                     PIN_DOWN_DROP, 16 and 36 frozen results
+                                     with a resume after the request
+=============  ======  ======  ====  ==========================================
+
+Both tests were also built in a copy with the dispatch as it was before a drop
+of a flow already frozen at its lookup stopped writing a freeze. There
+``resume_race`` fails at seed 1 with 164 freezes on frozen results, 12 flows
+left frozen after a resume that no PIN_DOWN_DROP followed, and 18 packets
+dropped FROZEN_DROP where PIN_DOWN_DROP was due, and ``resume_random`` fails at
+seeds 1 and 2.
+
 Corner cases
 ------------
 

@@ -615,7 +615,8 @@ stand-ins for brg_e2e (an ID counter that wraps its generation during a run),
 brg_ord_tbl (an associative model that answers two cycles after the request
 with the entry as it stood in the request cycle, with random acks, timeouts
 and resumes, each ack and timeout also presented to the unit as brg_e2e
-presents it to brg_ord_tbl), brg_adapt (a rotating port) and the egress rooms. It checks every
+presents it to brg_ord_tbl, and a freeze or timeout presented in the cycle of
+a resume applied after it), brg_adapt (a rotating port) and the egress rooms. It checks every
 packet against its own model: sent exactly once or dropped with the right
 event, header fields, ID and generation, VC and sideband, payload with padding
 and cuts, the allocation before each packet, no interleaving on a port,
@@ -658,6 +659,15 @@ drop_alias                one flow entry at full rate on both streams under
                           and two cycles later
 reset                     reset in mid-traffic, a first beat offered in the
                           first cycle after reset, tready low until run
+resume_race               a resume of a frozen flow 0 to 8 cycles after the
+                          first beats of one or two of its packets, with the
+                          pinned port enabled before, in the cycle of the
+                          resume or left disabled
+resume_random             resumes, ports disabled and enabled, acks and
+                          timeouts at random under traffic on six flows
 ========================  ====================================================
+
+The two resume tests and their checks are described in the Top-level
+verification document (Resume race at the unit level).
 
 The order in which events of one stream leave is not checked by these tests.

@@ -5,30 +5,30 @@
   localparam int LK_SEND_PIN = 2;
   localparam int LK_SEND_ANY = 3;
 
-  bit     lk_have;
-  int     lk_flow;
-  int     lk_kind;
-  int     lk_port;
+  bit lk_have;
+  int lk_flow;
+  int lk_kind;
+  int lk_port;
   longint lk_req;
-  bit     lk_prev_have;
-  int     lk_prev_flow;
-  int     lk_prev_kind;
-  bit     upd_prev_valid;
-  int     upd_prev_flow;
-  bit     upd_prev_send;
-  bit     upd_prev_freeze;
-  int     upd_prev_port;
+  bit lk_prev_have;
+  int lk_prev_flow;
+  int lk_prev_kind;
+  bit upd_prev_valid;
+  int upd_prev_flow;
+  bit upd_prev_send;
+  bit upd_prev_freeze;
+  int upd_prev_port;
   longint take_prev_cycle = -1;
-  int     take_prev_flow;
-  int     take_prev_port;
-  longint frozen_lk_q     [int] [$];  // per flow, frozen lookups not yet tied to a drop
-  longint pin_drop_q      [int] [$];  // per flow, decision cycles of freezes not yet tied to an event
-  int     race_lookups = 0;
-  int     missed_resumes = 0;  // frozen results whose flow was resumed after the request
-  int     race_codes      [int];
-  int     race_flows      [$];
-  int     race_resume_rate = 0;  // per mille per cycle
-  bit     race_react = 0;  // resume a flow 1 to 12 cycles after its pin-down drop event
+  int take_prev_flow;
+  int take_prev_port;
+  longint frozen_lk_q[int][$];  // per flow, frozen lookups not yet tied to a drop
+  longint pin_drop_q[int][$];  // per flow, decision cycles of freezes not yet tied to an event
+  int race_lookups = 0;
+  int missed_resumes = 0;  // frozen results whose flow was resumed after the request
+  int race_codes[int];
+  int race_flows[$];
+  int race_resume_rate = 0;  // per mille per cycle
+  bit race_react = 0;  // resume a flow 1 to 12 cycles after its pin-down drop event
 
   function automatic string kind_name(int kind);
     case (kind)
@@ -41,7 +41,9 @@
 
   function automatic void drop_older(int f, longint upto);
     if (!frozen_lk_q.exists(f)) return;
-    while (frozen_lk_q[f].size() > 0 && frozen_lk_q[f][0] <= upto) void'(frozen_lk_q[f].pop_front());
+    while (frozen_lk_q[f].size() > 0 && frozen_lk_q[f][0] <= upto) begin
+      void'(frozen_lk_q[f].pop_front());
+    end
   endfunction
 
   function automatic void schedule_resume(int f, longint at, bit repin);
@@ -103,11 +105,12 @@
         if (!lk_have || lk_flow != f) begin
           fail($sformatf("ordered packet %0d sent without a lookup of its flow", pk.num));
         end else if (lk_kind == LK_FROZEN || lk_kind == LK_PIN_DOWN) begin
-          fail($sformatf("packet %0d sent on a lookup that shows flow %0d %s", pk.num, f,
-                         kind_name(lk_kind)));
+          fail($sformatf(
+               "packet %0d sent on a lookup that shows flow %0d %s", pk.num, f, kind_name(lk_kind)
+               ));
         end else if (lk_kind == LK_SEND_PIN && pk.port != lk_port) begin
-          fail($sformatf("packet %0d sent on port %0d, its flow is pinned to %0d", pk.num, pk.port,
-                         lk_port));
+          fail($sformatf(
+               "packet %0d sent on port %0d, its flow is pinned to %0d", pk.num, pk.port, lk_port));
         end
         pk.decide_cycle = cyc;
       end
@@ -120,14 +123,18 @@
         if (!lk_prev_have || lk_prev_flow != f) begin
           fail($sformatf("flow %0d frozen without a lookup of it in the previous cycle", f));
         end else if (lk_prev_kind != LK_PIN_DOWN) begin
-          fail($sformatf("flow %0d frozen on a lookup that shows it %s", f, kind_name(lk_prev_kind)));
+          fail($sformatf("flow %0d frozen on a lookup that shows it %s", f, kind_name(lk_prev_kind)
+               ));
         end
         pin_drop_q[f].push_back(cyc - 1);
       end
       if (flow_upd_send && !(take_prev_cycle == cyc - 1 && take_prev_flow == f &&
                              take_prev_port == int'(flow_upd_port))) begin
-        fail($sformatf("send update of flow %0d on port %0d without that send in the previous cycle",
-                       f, flow_upd_port));
+        fail($sformatf(
+             "send update of flow %0d on port %0d without that send in the previous cycle",
+             f,
+             flow_upd_port
+             ));
       end
       if (flow_upd_send && flow_upd_freeze) fail($sformatf("flow %0d sent and frozen at once", f));
     end
@@ -135,8 +142,9 @@
     if (lk_have && lk_kind == LK_FROZEN) frozen_lk_q[lk_flow].push_back(cyc);
 
     take_prev_cycle = -1;
-    if (id_take && by_cookie.exists(int'(id_rec.cookie)) &&
-        by_cookie[int'(id_rec.cookie)].cmd.ordered) begin
+    if (id_take && by_cookie.exists(
+            int'(id_rec.cookie)
+        ) && by_cookie[int'(id_rec.cookie)].cmd.ordered) begin
       packet pk;
       pk = by_cookie[int'(id_rec.cookie)];
       take_prev_cycle = cyc;
@@ -153,8 +161,9 @@
     if (evt_valid && evt_ready && evt.kind == EVT_ERROR) begin
       evt_error_t e;
       e = evt_error_t'(evt.body);
-      if ((e.code == ERR_FROZEN_DROP || e.code == ERR_PIN_DOWN_DROP) &&
-          by_cookie.exists(int'(e.cookie))) begin
+      if ((e.code == ERR_FROZEN_DROP || e.code == ERR_PIN_DOWN_DROP) && by_cookie.exists(
+              int'(e.cookie)
+          )) begin
         packet pk;
         pk = by_cookie[int'(e.cookie)];
         f  = int'(flow_hash(pk.cmd.dst_nid, pk.cmd.cls));
@@ -165,22 +174,22 @@
         if (race_codes.exists(int'(e.code))) race_codes[int'(e.code)]++;
         else race_codes[int'(e.code)] = 1;
         if (e.code == ERR_FROZEN_DROP) begin
-          // Decisions of a flow are made in first-beat order and the earlier
-          // ones are known by now, so older frozen lookups were of failed or
-          // killed choices.
+          // Ordered packets of a class are decided in first-beat order, and
+          // the drop events leave in decision order, so the earlier packets
+          // of the class are decided by now. Frozen lookups before them were
+          // of failed or killed choices.
           longint bound;
           bound = pk.first_cycle - 1;
           foreach (pkts[i]) begin
-            if (pkts[i].cmd.ordered && pkts[i].cmd.dst_nid == pk.cmd.dst_nid &&
-                pkts[i].cmd.cls == pk.cmd.cls && pkts[i].order < pk.order &&
-                pkts[i].decide_cycle > bound) begin
+            if (pkts[i].cmd.ordered && pkts[i].cmd.cls == pk.cmd.cls && pkts[i].order < pk.order &&
+                !pkts[i].abandoned && pkts[i].decide_cycle > bound) begin
               bound = pkts[i].decide_cycle;
             end
           end
           drop_older(f, bound);
           if (!frozen_lk_q.exists(f) || frozen_lk_q[f].size() == 0) begin
-            fail($sformatf("FROZEN_DROP of packet %0d with no frozen lookup of flow %0d", pk.num,
-                           f));
+            fail($sformatf("FROZEN_DROP of packet %0d with no frozen lookup of flow %0d", pk.num, f
+                 ));
           end else begin
             pk.decide_cycle = frozen_lk_q[f].pop_front();
           end
@@ -191,8 +200,8 @@
             longint decided;
             decided = pin_drop_q[f].pop_front();
             if (decided < pk.first_cycle) begin
-              fail($sformatf("freeze of flow %0d decided in cycle %0d has no PIN_DOWN_DROP", f,
-                             decided));
+              fail($sformatf(
+                   "freeze of flow %0d decided in cycle %0d has no PIN_DOWN_DROP", f, decided));
             end
             pk.decide_cycle = decided;
           end
@@ -211,8 +220,8 @@
   task automatic race_final();
     foreach (pin_drop_q[f]) begin
       for (int i = 0; i < pin_drop_q[f].size(); i++) begin
-        fail($sformatf("freeze of flow %0d decided in cycle %0d has no PIN_DOWN_DROP", f,
-                       pin_drop_q[f][i]));
+        fail($sformatf(
+             "freeze of flow %0d decided in cycle %0d has no PIN_DOWN_DROP", f, pin_drop_q[f][i]));
       end
     end
     for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -227,8 +236,12 @@
         if (p.decide_cycle < 0) begin
           fail($sformatf("ordered packet %0d has no decision", p.num));
         end else if (by_cycle.exists(p.decide_cycle)) begin
-          fail($sformatf("packets %0d and %0d decided in cycle %0d", by_cycle[p.decide_cycle],
-                         p.num, p.decide_cycle));
+          fail($sformatf(
+               "packets %0d and %0d decided in cycle %0d",
+               by_cycle[p.decide_cycle],
+               p.num,
+               p.decide_cycle
+               ));
         end else begin
           by_cycle[p.decide_cycle] = p.num;
         end
@@ -244,19 +257,19 @@
     end
     $display("resume: %0d lookups, %0d frozen results with a resume after the request",
              race_lookups, missed_resumes);
-    $display("resume: %0d FROZEN_DROP, %0d PIN_DOWN_DROP",
-             race_codes.exists(int'(ERR_FROZEN_DROP)) ? race_codes[int'(ERR_FROZEN_DROP)] : 0,
-             race_codes.exists(int'(ERR_PIN_DOWN_DROP)) ? race_codes[int'(ERR_PIN_DOWN_DROP)] : 0);
+    $display("resume: %0d FROZEN_DROP, %0d PIN_DOWN_DROP", race_codes.exists(int'(ERR_FROZEN_DROP)
+             ) ? race_codes[int'(ERR_FROZEN_DROP)] : 0, race_codes.exists(int'(ERR_PIN_DOWN_DROP)
+             ) ? race_codes[int'(ERR_PIN_DOWN_DROP)] : 0);
   endtask
 
   // directed sweep
 
-  int     race_pin = -1;
+  int race_pin = -1;
   longint pin_down_from;
   longint pin_up_from;
-  bit     exp_frozen;
-  int     exp_pin;  // -1 while the flow has nothing out
-  int     race_hist[int];  // resume cycle minus lookup request cycle
+  bit exp_frozen;
+  int exp_pin;  // -1 while the flow has nothing out
+  int race_hist[int];  // resume cycle minus lookup request cycle
 
   function automatic bit port_up_at(int port, longint at);
     return port != race_pin || at < pin_down_from || at >= pin_up_from;
@@ -280,40 +293,82 @@
     req = p.decide_cycle - 2;
     if (exp_frozen || req < resume_at) begin
       if (p.seen_drop_evt != 1 || p.drop_code != int'(ERR_FROZEN_DROP)) begin
-        fail($sformatf("packet %0d looked up in cycle %0d, resume in %0d: FROZEN_DROP expected, %s",
-                       p.num, req, resume_at, outcome(p)));
+        fail($sformatf(
+             "packet %0d looked up in cycle %0d, resume in %0d: FROZEN_DROP expected, %s",
+             p.num,
+             req,
+             resume_at,
+             outcome(
+                 p
+             )
+             ));
       end
     end else if (exp_pin < 0) begin
       if (p.seen_egress != 1) begin
-        fail($sformatf("packet %0d of a free flow looked up in cycle %0d: send expected, %s", p.num,
-                       req, outcome(p)));
+        fail($sformatf(
+             "packet %0d of a free flow looked up in cycle %0d: send expected, %s",
+             p.num,
+             req,
+             outcome(
+                 p
+             )
+             ));
       end else begin
         exp_pin = p.port;
       end
     end else if (port_up_at(exp_pin, p.decide_cycle)) begin
       if (p.seen_egress != 1 || p.port != exp_pin) begin
-        fail($sformatf("packet %0d looked up in cycle %0d: send on port %0d expected, %s", p.num,
-                       req, exp_pin, outcome(p)));
+        fail($sformatf(
+             "packet %0d looked up in cycle %0d: send on port %0d expected, %s",
+             p.num,
+             req,
+             exp_pin,
+             outcome(
+                 p
+             )
+             ));
       end
     end else begin
       if (p.seen_drop_evt != 1 || p.drop_code != int'(ERR_PIN_DOWN_DROP)) begin
-        fail($sformatf("packet %0d looked up in cycle %0d, port %0d down: PIN_DOWN_DROP expected, %s",
-                       p.num, req, exp_pin, outcome(p)));
+        fail($sformatf(
+             "packet %0d looked up in cycle %0d, port %0d down: PIN_DOWN_DROP expected, %s",
+             p.num,
+             req,
+             exp_pin,
+             outcome(
+                 p
+             )
+             ));
       end
       exp_frozen = 1;
     end
+  endfunction
+
+  function automatic string frozen_name(bit frozen);
+    if (frozen) return "frozen";
+    return "not frozen";
   endfunction
 
   function automatic void check_flow_state(int f, string when);
     bit frozen;
     frozen = flow_frozen.exists(f) && flow_frozen[f];
     if (frozen != exp_frozen) begin
-      fail($sformatf("flow %0d %s %s, expected %s", f, frozen ? "frozen" : "not frozen", when,
-                     exp_frozen ? "frozen" : "not frozen"));
+      fail($sformatf(
+           "flow %0d %s %s, expected %s", f, frozen_name(frozen), when, frozen_name(exp_frozen)));
     end
     if (exp_pin >= 0 && (fcount(f) == 0 || flow_pin[f] != exp_pin)) begin
-      fail($sformatf("flow %0d %s has %0d out on port %0d, expected port %0d", f, when, fcount(f),
-                     flow_pin.exists(f) ? flow_pin[f] : -1, exp_pin));
+      fail($sformatf(
+           "flow %0d %s has %0d out on port %0d, expected port %0d",
+           f,
+           when,
+           fcount(
+               f
+           ),
+           flow_pin.exists(
+               f
+           ) ? flow_pin[f] : -1,
+           exp_pin
+           ));
     end
     if (exp_pin < 0 && fcount(f) != 0) begin
       fail($sformatf("flow %0d %s has %0d packets out, expected none", f, when, fcount(f)));
@@ -391,8 +446,12 @@
     end
     settle();
     if (race[0].first_cycle != start) begin
-      fail($sformatf("packet %0d offered in cycle %0d on an idle block, accepted in %0d",
-                     race[0].num, start, race[0].first_cycle));
+      fail($sformatf(
+           "packet %0d offered in cycle %0d on an idle block, accepted in %0d",
+           race[0].num,
+           start,
+           race[0].first_cycle
+           ));
     end
     if (pair && race[1].decide_cycle >= 0 && race[1].decide_cycle < race[0].decide_cycle) begin
       race.reverse();
@@ -488,7 +547,9 @@
         dsts[k] = 'ha00 + rnd(64);
         classes[k] = rnd(NUM_CLASSES);
         f = int'(flow_hash(NID_W'(dsts[k]), CLASS_W'(classes[k])));
-      end while (used.exists(f));
+      end while (used.exists(
+          f
+      ));
       used[f] = 1;
       race_flows.push_back(f);
     end
