@@ -700,8 +700,8 @@ Both tests classify every lookup result, with the sends and freezes of the two
 cycles that it leaves out applied as dispatch forwards them, as frozen, pinned
 to a port that is down, pinned to a port that is up, or free. A send must come
 from a result of its flow that is free or pinned to the port it takes. A
-freeze must follow a result of its flow that is pinned to a down port by one
-cycle, and must have its PIN_DOWN_DROP event. The ports do not show the cycle
+freeze must come one cycle after a result of its flow that is pinned to a down
+port, and must have its PIN_DOWN_DROP event. The ports do not show the cycle
 of a frozen drop, so a FROZEN_DROP must have a frozen result of its flow after
 the decisions of the older packets of its class, and a result that no decision
 used counts as a failed choice. The detail of each drop event must be the
@@ -718,8 +718,15 @@ packet had its lookup request 0, 1, 2 or 3 cycles before the resume, and
 ``resume_random`` fails when no frozen result had a resume of its flow after
 its request.
 
-The figures below are from the results of ``make test`` and the times are the
-simulator's processor time at seed 1.
+``resume_race`` resumes without re-pin, and always while the flow is frozen.
+Resumes with re-pin after a timeout and resumes that meet a pin-down drop in
+the pipeline occur only in ``resume_random``, whose checks do not set the
+outcome of a packet from the cycle of the resume. Seeds 3 to 40 of
+``resume_random`` were run with the same build, and all passed.
+
+The tests were run with the result targets of ``make test``. The figures are
+those printed in their logs, and the times are the simulator's processor time
+at seed 1.
 
 =============  ======  ======  ====  ==========================================
 Test           Seeds   Result  Time  Figures
