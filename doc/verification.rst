@@ -673,17 +673,22 @@ ordered-flow table, Pipeline).
 ==========================  ===================================================
 Test                        Stimulus
 ==========================  ===================================================
-unit/host_tx resume_race    108 trials, each on a flow of its own. A packet
-                            pins the flow and is left unacked, the pinned port
-                            is disabled, and the next two packets must drop
+unit/host_tx resume_race    162 trials, each on a flow of its own that a first
+                            packet pins. In 108 trials the pinned port is
+                            disabled and the next two packets must drop
                             PIN_DOWN_DROP and FROZEN_DROP. Then one packet, or
                             one on each stream in the same cycle, is offered
-                            and the resume is presented 0 to 8 cycles after
-                            their first beats. Every offset is run with the
-                            pinned port enabled before the resume, in its cycle
-                            or left disabled, and with the first packet acked
-                            before the resume or still out. Two more packets
-                            follow.
+                            and the resume without re-pin is presented 0 to 8
+                            cycles after their first beats. Every offset is run
+                            with the pinned port enabled before the resume, in
+                            its cycle or left disabled, and with the first
+                            packet acked before the resume or not. In 36 trials
+                            the first packet times out instead, and the resume,
+                            with or without re-pin, follows with the port
+                            enabled or disabled. In 18 the flow is not frozen,
+                            its port is disabled, and the resume meets the
+                            pin-down drop of the packets offered. Two more
+                            packets follow in every trial.
 unit/host_tx resume_random  700 packets from both streams, 80% of them ordered
                             on six flows that do not alias. Each port is
                             disabled or enabled with a chance of 4 in 1,000 per
@@ -709,19 +714,23 @@ destination NID, and the ordered packets of each class, sent or dropped, must
 be decided in first-beat order.
 
 In ``resume_race`` the outcome of each packet is also set from the cycle of its
-lookup request. A packet looked up before the resume must drop FROZEN_DROP.
-After it, a flow with a packet out must send on its pinned port while that
-port is up and drop PIN_DOWN_DROP while it is down, which freezes the flow, and
-a flow with nothing out must send on any port. The flow must be frozen after
-the trial exactly when such a PIN_DOWN_DROP occurred. The test fails when no
+lookup request. The frozen flag that the lookup sees follows from the freezes,
+the timeout and the resume of the trial up to that cycle, a resume being
+applied before a freeze of its own cycle, and dispatch's own freezes of the
+two cycles after the request are added. A packet that sees the flow frozen
+must drop FROZEN_DROP. Otherwise a flow with a packet out or a kept pin must
+send on its pinned port while that port is up and drop PIN_DOWN_DROP while it
+is down, which freezes the flow, and a free flow must send on any port. After
+the resume and at the end of each trial, the frozen flag, pin and count of the
+flow table stand-in must be those expected. The test fails when no
 packet had its lookup request 0, 1, 2 or 3 cycles before the resume, and
 ``resume_random`` fails when no frozen result had a resume of its flow after
 its request.
 
-``resume_race`` resumes without re-pin, and always while the flow is frozen.
-Resumes with re-pin after a timeout and resumes that meet a pin-down drop in
-the pipeline occur only in ``resume_random``, whose checks do not set the
-outcome of a packet from the cycle of the resume. Seeds 3 to 40 of
+``resume_race`` has one flow and at most two of its packets in the pipeline at
+a time. Several flows, resumes at random times and port changes under traffic
+occur only in ``resume_random``, whose checks do not set the outcome of a
+packet from the cycle of the resume. Seeds 3 to 40 of
 ``resume_random`` were run with the same build, and all passed.
 
 The tests were run with the result targets of ``make test``. The figures are
@@ -731,7 +740,7 @@ at seed 1.
 =============  ======  ======  ====  ==========================================
 Test           Seeds   Result  Time  Figures
 =============  ======  ======  ====  ==========================================
-resume_race    1       pass    8 s   702 packets, 203 FROZEN_DROP, 126
+resume_race    1       pass    12 s  927 packets, 276 FROZEN_DROP, 155
                                      PIN_DOWN_DROP, lookup requests from 4
                                      cycles before to 6 cycles after the resume
 resume_random  1 2     pass    1 s   142 and 145 FROZEN_DROP, 105 and 173
@@ -741,10 +750,10 @@ resume_random  1 2     pass    1 s   142 and 145 FROZEN_DROP, 105 and 173
 
 Both tests were also built in a copy with the dispatch as it was before a drop
 of a flow already frozen at its lookup stopped writing a freeze. There
-``resume_race`` fails at seed 1 with 164 freezes on frozen results, 12 flows
-left frozen after a resume that no PIN_DOWN_DROP followed, and 18 packets
-dropped FROZEN_DROP where PIN_DOWN_DROP was due, and ``resume_random`` fails at
-seeds 1 and 2.
+``resume_race`` fails at seed 1 with 233 freezes on frozen results, 19 flows
+left frozen after a resume that no PIN_DOWN_DROP followed, and 23 packets
+dropped FROZEN_DROP where PIN_DOWN_DROP was due and 10 where a send was due,
+and ``resume_random`` fails at seeds 1 and 2.
 
 Corner cases
 ------------

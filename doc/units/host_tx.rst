@@ -659,10 +659,11 @@ drop_alias                one flow entry at full rate on both streams under
                           and two cycles later
 reset                     reset in mid-traffic, a first beat offered in the
                           first cycle after reset, tready low until run
-resume_race               a resume of a frozen flow 0 to 8 cycles after the
-                          first beats of one or two of its packets, with the
-                          pinned port enabled before, in the cycle of the
-                          resume or left disabled
+resume_race               a resume 0 to 8 cycles after the first beats of one
+                          or two packets of a flow frozen by a pin-down drop
+                          or a timeout, or about to be frozen, with the pinned
+                          port enabled before, in the cycle of the resume or
+                          left disabled
 resume_random             resumes, ports disabled and enabled, acks and
                           timeouts at random under traffic on six flows
 ========================  ====================================================

@@ -374,6 +374,7 @@ module tb_host_tx;
   longint resume_cycle_q[$];
   bit     resume_repin_q[$];
   int     ack_now      [$];  // packet numbers to ack, one per cycle when no random ack is due
+  bit     timeout_now  [int];  // packets of ack_now that time out instead
 
   function automatic int fcount(int f);
     return flow_count.exists(f) ? flow_count[f] : 0;
@@ -450,6 +451,11 @@ module tb_host_tx;
         flow_count[f]--;
         flow_dec_valid = 1'b1;
         flow_dec_flow  = FLOW_W'(f);
+        if (timeout_now.exists(p.num)) begin
+          flow_frozen[f]  = 1;
+          flow_kept[f]    = 1;
+          timeout_seen[f] = cyc;
+        end
       end
     end
     if (rnd(1000) < p_resume) begin

@@ -267,8 +267,11 @@
   int race_pin = -1;
   longint pin_down_from;
   longint pin_up_from;
-  bit exp_frozen;
-  int exp_pin;  // -1 while the flow has nothing out
+  int exp_pin;  // -1 while the flow is free to move
+  // flag events of the flow, by the cycle in which the table takes them
+  longint exp_freezes[$];  // pin-down drops, forwarded by dispatch
+  longint exp_timeouts[$];
+  longint exp_resumes[$];
   int race_hist[int];  // resume cycle minus lookup request cycle
 
   function automatic bit port_up_at(int port, longint at);
@@ -281,26 +284,41 @@
     return "neither sent nor dropped";
   endfunction
 
-  // A lookup requested before the resume shows the flow frozen. After it, a
-  // busy flow goes to its pinned port while that port is up, and a flow with
-  // nothing out takes any port.
-  function automatic void expect_outcome(packet p, longint resume_at);
+  function automatic bit freeze_in(longint at);
+    foreach (exp_freezes[i]) if (exp_freezes[i] == at) return 1;
+    return 0;
+  endfunction
+
+  // Frozen flag as a lookup requested in the given cycle sees it. A resume
+  // is applied before a freeze or timeout of its own cycle.
+  function automatic bit frozen_at(longint at);
+    longint last_freeze;
+    longint last_resume;
+    last_freeze = -1;
+    last_resume = -1;
+    foreach (exp_freezes[i])
+    if (exp_freezes[i] <= at && exp_freezes[i] > last_freeze) last_freeze = exp_freezes[i];
+    foreach (exp_timeouts[i])
+    if (exp_timeouts[i] <= at && exp_timeouts[i] > last_freeze) last_freeze = exp_timeouts[i];
+    foreach (exp_resumes[i])
+    if (exp_resumes[i] <= at && exp_resumes[i] > last_resume) last_resume = exp_resumes[i];
+    return last_freeze >= 0 && last_freeze >= last_resume;
+  endfunction
+
+  // A frozen flow drops FROZEN_DROP. Otherwise a busy flow goes to its
+  // pinned port while that port is up and drops PIN_DOWN_DROP while it is
+  // down, which freezes it, and a free flow takes any port.
+  function automatic void expect_outcome(packet p);
     longint req;
     if (p.decide_cycle < 0) begin
       fail($sformatf("packet %0d has no decision (%s)", p.num, outcome(p)));
       return;
     end
     req = p.decide_cycle - 2;
-    if (exp_frozen || req < resume_at) begin
+    if (frozen_at(req) || freeze_in(req + 1) || freeze_in(req + 2)) begin
       if (p.seen_drop_evt != 1 || p.drop_code != int'(ERR_FROZEN_DROP)) begin
         fail($sformatf(
-             "packet %0d looked up in cycle %0d, resume in %0d: FROZEN_DROP expected, %s",
-             p.num,
-             req,
-             resume_at,
-             outcome(
-                 p
-             )
+             "packet %0d looked up in cycle %0d: FROZEN_DROP expected, %s", p.num, req, outcome(p)
              ));
       end
     end else if (exp_pin < 0) begin
@@ -340,7 +358,7 @@
              )
              ));
       end
-      exp_frozen = 1;
+      exp_freezes.push_back(p.decide_cycle + 1);
     end
   endfunction
 
@@ -351,27 +369,30 @@
 
   function automatic void check_flow_state(int f, string when);
     bit frozen;
+    bit busy;
     frozen = flow_frozen.exists(f) && flow_frozen[f];
-    if (frozen != exp_frozen) begin
+    busy   = fcount(f) != 0 || (flow_kept.exists(f) && flow_kept[f]);
+    if (frozen != frozen_at(cyc)) begin
       fail($sformatf(
-           "flow %0d %s %s, expected %s", f, frozen_name(frozen), when, frozen_name(exp_frozen)));
+           "flow %0d %s %s, expected %s", f, frozen_name(frozen), when, frozen_name(frozen_at(cyc))
+           ));
     end
-    if (exp_pin >= 0 && (fcount(f) == 0 || flow_pin[f] != exp_pin)) begin
+    if (exp_pin >= 0 && (!busy || flow_pin[f] != exp_pin)) begin
       fail($sformatf(
-           "flow %0d %s has %0d out on port %0d, expected port %0d",
+           "flow %0d %s pinned to port %0d with %0d out, expected port %0d",
            f,
            when,
-           fcount(
-               f
-           ),
            flow_pin.exists(
                f
            ) ? flow_pin[f] : -1,
+           fcount(
+               f
+           ),
            exp_pin
            ));
     end
-    if (exp_pin < 0 && fcount(f) != 0) begin
-      fail($sformatf("flow %0d %s has %0d packets out, expected none", f, when, fcount(f)));
+    if (exp_pin < 0 && busy) begin
+      fail($sformatf("flow %0d %s busy with %0d out, expected free", f, when, fcount(f)));
     end
   endfunction
 
@@ -380,9 +401,16 @@
     repeat (12) step();
   endtask
 
+  // How the flow is frozen before the resume
+  localparam int BY_PIN_DOWN = 0;  // a pin-down drop, then a frozen drop
+  localparam int BY_TIMEOUT = 1;  // its packet out times out
+  localparam int NOT_FROZEN = 2;  // the resume meets the pin-down drop of a race packet
+
   // port_mode 0: the pinned port is enabled before the resume, 1: in its
-  // cycle, 2: left disabled. With acked set, the packet out is acked before.
-  task automatic resume_point(int point, int port_mode, bit acked, bit pair, int offset);
+  // cycle, 2: left disabled. With acked set, the packet out is acked before
+  // the resume.
+  task automatic resume_point(int point, int how, int port_mode, bit acked, bit pair, bit repin,
+                              int offset);
     int dst;
     int cls;
     int f;
@@ -395,8 +423,10 @@
     dst = 'h800 + point;
     cls = point % NUM_CLASSES;
     f = int'(flow_hash(NID_W'(dst), CLASS_W'(cls)));
-    exp_frozen = 0;
     exp_pin = -1;
+    exp_freezes.delete();
+    exp_timeouts.delete();
+    exp_resumes.delete();
     race_pin = -1;
     pin_down_from = 0;
     pin_up_from = 0;
@@ -406,21 +436,28 @@
     p = make_packet(0, cls, 1, 64, dst);
     first = p.num;
     settle();
-    expect_outcome(p, -1);
+    expect_outcome(p);
     if (exp_pin < 0) return;
     race_pin = exp_pin;
+    if (how == BY_TIMEOUT) begin
+      timeout_now[first] = 1;
+      ack_now.push_back(first);
+      repeat (4) step();
+      if (timeout_seen.exists(f)) exp_timeouts.push_back(timeout_seen[f]);
+      else fail($sformatf("timeout of packet %0d not presented", first));
+    end
     pin_down_from = cyc;
     pin_up_from = 64'h7fff_ffff_ffff_ffff;
     port_down[race_pin] = 1'b1;
     repeat (4) step();
-
-    // a pin-down drop, then a frozen drop
-    p = make_packet(1, cls, 1, 64, dst);
-    settle();
-    expect_outcome(p, -1);
-    p = make_packet(0, cls, 1, 64, dst);
-    settle();
-    expect_outcome(p, -1);
+    if (how == BY_PIN_DOWN) begin
+      p = make_packet(1, cls, 1, 64, dst);
+      settle();
+      expect_outcome(p);
+      p = make_packet(0, cls, 1, 64, dst);
+      settle();
+      expect_outcome(p);
+    end
     if (acked) begin
       ack_now.push_back(first);
       exp_pin = -1;
@@ -438,7 +475,8 @@
     resume_at = start + longint'(offset);
     race.push_back(make_packet(0, cls, 1, 64, dst));
     if (pair) race.push_back(make_packet(1, cls, 1, 64, dst));
-    schedule_resume(f, resume_at, 0);
+    schedule_resume(f, resume_at, repin);
+    exp_resumes.push_back(resume_at);
     if (port_mode == 1) begin
       pin_up_from = resume_at;
       while (cyc < resume_at) step();
@@ -456,7 +494,8 @@
     if (pair && race[1].decide_cycle >= 0 && race[1].decide_cycle < race[0].decide_cycle) begin
       race.reverse();
     end
-    exp_frozen = 0;
+    // a resume with re-pin releases a kept pin with nothing out
+    if (repin && how == BY_TIMEOUT) exp_pin = -1;
     foreach (race[i]) begin
       if (race[i].decide_cycle >= 0) begin
         int rel;
@@ -464,7 +503,7 @@
         if (race_hist.exists(rel)) race_hist[rel]++;
         else race_hist[rel] = 1;
       end
-      expect_outcome(race[i], resume_at);
+      expect_outcome(race[i]);
     end
     check_flow_state(f, "after the resume");
 
@@ -472,7 +511,7 @@
     for (int k = 0; k < 2; k++) begin
       p = make_packet(k, cls, 1, 64, dst);
       settle();
-      expect_outcome(p, resume_at);
+      expect_outcome(p);
     end
     check_flow_state(f, "at the end");
     port_down[race_pin] = 1'b0;
@@ -480,9 +519,9 @@
     repeat (4) step();
   endtask
 
-  // one ordered flow per point, its pinned port disabled, a frozen drop, then
-  // one packet or a pair on both streams with the resume 0 to 8 cycles after
-  // their first beats
+  // one ordered flow per point, its pinned port disabled and the flow frozen,
+  // then one packet or a pair on both streams with the resume 0 to 8 cycles
+  // after their first beats
   task automatic test_resume_race();
     int point;
     p_gap = 0;
@@ -498,10 +537,24 @@
       for (int port_mode = 0; port_mode < 3; port_mode++) begin
         for (int pair = 0; pair < 2; pair++) begin
           for (int offset = 0; offset <= 8; offset++) begin
-            resume_point(point, port_mode, acked[0], pair[0], offset);
+            resume_point(point, BY_PIN_DOWN, port_mode, acked[0], pair[0], 0, offset);
             point++;
           end
         end
+      end
+    end
+    for (int repin = 0; repin < 2; repin++) begin
+      for (int port_mode = 0; port_mode < 3; port_mode += 2) begin
+        for (int offset = 0; offset <= 8; offset++) begin
+          resume_point(point, BY_TIMEOUT, port_mode, 0, 0, repin[0], offset);
+          point++;
+        end
+      end
+    end
+    for (int pair = 0; pair < 2; pair++) begin
+      for (int offset = 0; offset <= 8; offset++) begin
+        resume_point(point, NOT_FROZEN, 2, 0, pair[0], 0, offset);
+        point++;
       end
     end
     for (int rel = -16; rel <= 16; rel++) begin
