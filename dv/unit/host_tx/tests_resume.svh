@@ -188,8 +188,7 @@
           end
           drop_older(f, bound);
           if (!frozen_lk_q.exists(f) || frozen_lk_q[f].size() == 0) begin
-            fail($sformatf("FROZEN_DROP of packet %0d with no frozen lookup of flow %0d", pk.num, f
-                 ));
+            fail($sformatf("FROZEN_DROP of packet %0d with no frozen lookup", pk.num));
           end else begin
             pk.decide_cycle = frozen_lk_q[f].pop_front();
           end
@@ -257,9 +256,11 @@
     end
     $display("resume: %0d lookups, %0d frozen results with a resume after the request",
              race_lookups, missed_resumes);
-    $display("resume: %0d FROZEN_DROP, %0d PIN_DOWN_DROP", race_codes.exists(int'(ERR_FROZEN_DROP)
-             ) ? race_codes[int'(ERR_FROZEN_DROP)] : 0, race_codes.exists(int'(ERR_PIN_DOWN_DROP)
-             ) ? race_codes[int'(ERR_PIN_DOWN_DROP)] : 0);
+    for (int code = int'(ERR_FROZEN_DROP); code <= int'(ERR_PIN_DOWN_DROP); code++) begin
+      if (!race_codes.exists(code)) race_codes[code] = 0;
+    end
+    $display("resume: %0d FROZEN_DROP, %0d PIN_DOWN_DROP", race_codes[int'(ERR_FROZEN_DROP)],
+             race_codes[int'(ERR_PIN_DOWN_DROP)]);
   endtask
 
   // directed sweep
@@ -401,7 +402,7 @@
     repeat (12) step();
   endtask
 
-  // How the flow is frozen before the resume
+  // how the flow is frozen before the resume
   localparam int BY_PIN_DOWN = 0;  // a pin-down drop, then a frozen drop
   localparam int BY_TIMEOUT = 1;  // its packet out times out
   localparam int NOT_FROZEN = 2;  // the resume meets the pin-down drop of a race packet
@@ -519,9 +520,9 @@
     repeat (4) step();
   endtask
 
-  // one ordered flow per point, its pinned port disabled and the flow frozen,
-  // then one packet or a pair on both streams with the resume 0 to 8 cycles
-  // after their first beats
+  // one ordered flow per point, frozen by a pin-down drop or a timeout or
+  // about to be, then one packet or a pair on both streams with the resume 0
+  // to 8 cycles after their first beats
   task automatic test_resume_race();
     int point;
     p_gap = 0;
