@@ -8,9 +8,10 @@ place the PDK's memory macros. Synthesis and layout run outside CI and need the
 flow installed, with ``FLOW_HOME`` pointing to its ``flow`` folder.
 
 The full design is synthesized module by module and timed as a whole. Layout is run on one unit
-at a time, or on a top level at reduced size, because the full design is far
-above the 40,000 cells that the flow can route in reasonable time. Every run
-uses the one configuration and constraint file described below.
+at a time, on a sub-module of a larger unit, or on a top level at reduced size,
+because ``make pnr`` refuses a top of more than 40,000 cells and the full
+design is far above that. Every run uses the one configuration and constraint
+file described below.
 
 Files
 -----
@@ -1371,13 +1372,13 @@ The following were not run to the end:
 
 * layout of ``brg_syn_fifo_ram``, which was stopped in detailed routing with
   4,382 violations left after the first pass and had no hold margin,
-* layout of any unit of more than 30,000 cells, or of the full design, which
-  is far above 40,000 cells, and layout at reduced size,
+* layout of any unit of more than 40,000 cells, which ``make pnr`` refuses,
+  or of the full design, and layout at reduced size,
 * layout of ``brg_ord_tbl`` to the end, as described above,
 * layout of ``brg_csr`` with the present constraints,
 * layout of ``brg_ingress_parse``, ``brg_host_tx_front`` and
   ``brg_eject_engine`` to the end, and of the other sub-modules at all,
-* layout of ``brg_e2e`` (23,613 cells, 100 macros), which is small enough but
+* layout of ``brg_e2e`` (33,612 cells, 100 macros), which is small enough but
   was left out for time. It runs on the common settings, whose routing limit
   of M7 was too low for the 140 macros of the earlier ``brg_ord_tbl``,
 * the per-unit runs of the unit table again with the flop map. They were
