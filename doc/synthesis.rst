@@ -959,6 +959,321 @@ shared machine.
      - 0.5 GB
      - ``make pnr UNIT=brg_eject_engine NUM_CORES=2``
 
+Layout forms
+~~~~~~~~~~~~
+
+``make pnr`` lays out a top of at most 40,000 cells (``PNR_CELL_LIMIT`` in
+``syn/syn.mk``), as counted by its own synthesis step. brg_adapt, brg_csr,
+brg_e2e and brg_ord_tbl are below the limit and are laid out whole. brg_egress,
+brg_eject, brg_host_tx, brg_ingress and brg_match are above it, so each is laid
+out as a set of sub-modules, every one a top of its own with the common
+configuration and constraints. The port delays of such a top stand for its
+neighbors inside the unit, so its layout checks the sub-module's own paths, and
+a path between two sub-modules is timed only in synthesis.
+
+``UNIT`` names a module that has a file of its own. A library module
+(``brg_fifo``, ``brg_free_list``, ``brg_ram_2p``) is laid out with ``PARAMS``
+set to the size of its instance, as given in the table. A module with several
+instances of the same size is laid out once. The two instances of
+``brg_host_tx_front`` differ only in the constant ``SOURCE``, and a layout
+with the default stands for both.
+
+A layout takes a module with everything it instantiates. The logic that a
+unit's own module holds beside its sub-modules, or that a sub-module above the
+limit holds beside its own, can therefore not be laid out alone, and the table
+lists it as not covered. The VC arbiter of brg_egress (17 cells) sits directly
+in such a module and is counted with it.
+
+The cells and macros of the sub-modules were counted with ``make synth_cells
+UNIT=<unit> NUM_CORES=1`` on the current RTL. Each figure is the sum of the
+rows of one instance and of every module below it, macros included. The target
+keeps every module, so its counts are somewhat above those of the flat
+synthesis to which ``make pnr`` applies its limit. The rows of the units laid
+out whole give the latest ``make synth UNIT=<unit>`` (Results). The last column
+gives the outcome of ``make pnr`` in the two tables above, on the RTL present
+when each layout was run, and not run where there is none.
+
+.. list-table:: Layout tops, with cells from ``make synth_cells UNIT=<unit> NUM_CORES=1`` or, for a unit laid out whole, ``make synth UNIT=<unit>``
+   :header-rows: 1
+
+   * - Unit
+     - Form
+     - Layout top
+     - Cells
+     - Macros
+     - ``make pnr``
+   * - brg_adapt
+     - whole
+     - brg_adapt
+     - 3,863
+     - none
+     - passed
+   * - brg_csr
+     - whole
+     - brg_csr
+     - 38,536
+     - 24
+     - failed, 20 ps short of hold at the fast corner after routing, with the
+       earlier port timing, and not run with the present constraints
+   * - brg_e2e
+     - whole
+     - brg_e2e
+     - 33,612
+     - 100
+     - not run
+   * - brg_ord_tbl
+     - whole
+     - brg_ord_tbl
+     - 11,126
+     - 44
+     - no routed result in three runs, the last, with the present settings,
+       stopped in detailed routing
+   * - brg_egress
+     - sub-modules
+     - brg_egress_buf
+     - 30,242
+     - 16
+     - not run
+   * -
+     -
+     - brg_fifo, ``PARAMS="WIDTH 518 DEPTH 4"`` (``u_out``)
+     - 10,714
+     - none
+     - not run
+   * -
+     -
+     - brg_fifo, ``PARAMS="WIDTH 152 DEPTH 8"`` (``u_ackq``)
+     - 5,978
+     - none
+     - not run
+   * -
+     -
+     - brg_egress itself, with ``u_vc_arb``
+     - 6,275
+     - none
+     - not covered
+   * - brg_eject
+     - sub-modules
+     - brg_eject_engine, 2 instances
+     - 33,584 and 33,552
+     - none
+     - stopped by hand in the floorplan
+   * -
+     -
+     - brg_ram_2p, ``PARAMS="DEPTH 256 WIDTH 35"``, 8 instances (result
+       tables)
+     - 88 each
+     - 2 each
+     - not run
+   * -
+     -
+     - brg_eject itself
+     - 19,065
+     - none
+     - not covered
+   * - brg_host_tx
+     - sub-modules
+     - brg_host_tx_queue, 2 instances
+     - 25,670 and 25,677
+     - 4 each
+     - not run
+   * -
+     -
+     - brg_host_tx_dispatch
+     - 21,313
+     - none
+     - not run
+   * -
+     -
+     - brg_host_tx_front, 2 instances
+     - 11,537 and 11,759
+     - none
+     - stopped by hand at the start of detailed routing
+   * -
+     -
+     - brg_free_list, ``PARAMS="DEPTH 256"``, 2 instances
+     - 11,652 and 11,567
+     - none
+     - not run
+   * -
+     -
+     - brg_host_tx_events
+     - 3,343
+     - none
+     - not run
+   * -
+     -
+     - brg_ram_2p, ``PARAMS="DEPTH 256 WIDTH 512"``, 2 instances (flit
+       buffers)
+     - 1,162 each
+     - 16 each
+     - not run
+   * -
+     -
+     - brg_host_tx_engine, 2 instances
+     - 789 each
+     - none
+     - not run
+   * -
+     -
+     - brg_host_tx itself
+     - 24,742
+     - none
+     - not covered
+   * - brg_ingress
+     - sub-modules, incomplete
+     - brg_ingress_parse
+     - 2,581
+     - none
+     - stopped in clock tree synthesis at the flow's hold buffer limit
+       (RSZ-0060), before the limit was raised
+   * -
+     -
+     - brg_ingress_pkt
+     - 2,477
+     - 4
+     - not run
+   * -
+     -
+     - brg_ingress_link
+     - 1,313
+     - none
+     - not run
+   * -
+     -
+     - brg_ingress_evt
+     - 2,836
+     - none
+     - not run
+   * -
+     -
+     - brg_ingress_buf, split below
+     - 92,438
+     - 38
+     - above the limit
+   * -
+     -
+     - brg_ingress_slots
+     - 23,072
+     - none
+     - not run
+   * -
+     -
+     - brg_ingress_ack
+     - 3,828
+     - 6
+     - not run
+   * -
+     -
+     - brg_ram_2p, ``PARAMS="DEPTH 256 WIDTH 512"``, 2 instances (flit RAM
+       copies)
+     - 1,162 each
+     - 16 each
+     - not run
+   * -
+     -
+     - brg_ingress_buf itself
+     - 63,214
+     - none
+     - not covered, above the limit alone
+   * -
+     -
+     - brg_ingress itself
+     - 14
+     - none
+     - not covered
+   * - brg_match
+     - sub-modules
+     - brg_mpost
+     - 21,329
+     - 152
+     - not run
+   * -
+     -
+     - brg_munexp
+     - 11,863
+     - 158
+     - not run
+   * -
+     -
+     - brg_mctl, split below
+     - 71,053
+     - 3
+     - above the limit
+   * -
+     -
+     - brg_mctl_ctx
+     - 31,989
+     - 3
+     - not run
+   * -
+     -
+     - brg_mctl_issue
+     - 16,497
+     - none
+     - not run
+   * -
+     -
+     - brg_mctl_decide
+     - 8,671
+     - none
+     - passed
+   * -
+     -
+     - brg_mctl_purge
+     - 6,199
+     - none
+     - not run
+   * -
+     -
+     - brg_mctl_write
+     - 2,094
+     - none
+     - not run
+   * -
+     -
+     - brg_mctl itself
+     - 5,603
+     - none
+     - not covered
+
+The totals of ``make synth_cells`` add up as follows.
+
+===========  ============  ===============  ============  ======
+Unit         Cells         In layout tops   Not covered   Macros
+===========  ============  ===============  ============  ======
+brg_host_tx  151,162       126,420          24,742        40
+brg_match    104,245       98,642           5,603         313
+brg_ingress  101,659       38,431           63,228        42
+brg_eject    86,905        67,840           19,065        16
+brg_egress   53,209        46,934           6,275         16
+===========  ============  ===============  ============  ======
+
+Every macro of these units is in a layout top, and no unit above the limit is
+covered completely. brg_ingress has no form that covers it, because
+brg_ingress_buf holds 63,214 cells (7,135 flops) beside its sub-modules, which
+is above the limit without them. That logic is the link table of the 264 slots
+of the flit queues, the heads, tails and counts of the queues, and the write
+and bypass registers of the flit RAM. The other logic that is not covered is
+the following.
+
+* brg_host_tx itself keeps the link to the next flit of each flit buffer in
+  flops (2 by 256 by 8 bits, its 4,096 flops) and selects the flits of the two
+  engines onto the four egress write ports.
+* brg_eject itself holds the result valid bit of each of the 256 tickets of
+  every port (1,024 of its 1,040 flops), looks up the presence of a result
+  for each queue head and its successor, and forms the header beat of a
+  message on its way into the prefetch buffers.
+* brg_egress itself holds the link state, the credit counters, the issue
+  select and the read and CRC stages.
+* brg_mctl itself holds the stage registers of the matching frame and the
+  selects at the store ports (Cells of the matching control).
+
+The brg_match total is below the 133,996 cells of the last ``make synth
+UNIT=brg_match``, which was made on earlier RTL, and the difference was not
+traced. brg_mctl takes 71,053 of it, close to the 71,909 of ``make synth_cells
+UNIT=brg_mctl``.
+
 Units changed in version 1.1
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1197,7 +1512,10 @@ each on the RTL present when it was run. The units ``brg_egress``,
 ``brg_ingress`` and ``brg_match`` were synthesized before the
 target took the second timing figure, and for them ``syn/synth_timing.tcl`` was
 run afterwards on the same netlist. ``make synth`` with ``PARAMS`` was run on a
-1,024 by 64 ``brg_syn_fifo_ram`` and on ``brg_csr_lane`` with ``SLOTS 8``.
+1,024 by 64 ``brg_syn_fifo_ram`` and on ``brg_csr_lane`` with ``SLOTS 8``. ``make
+synth_cells NUM_CORES=1`` was run on brg_egress, brg_eject, brg_host_tx,
+brg_ingress and brg_match for the layout forms, and not on the units laid out
+whole.
 ``make pnr`` passed on ``brg_adapt``, with the flop map and the present
 constraints and, earlier, with the stock flop mapping and the fixed port
 clock latency. The layout of ``brg_csr`` was made with the stock flop mapping
