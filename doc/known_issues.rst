@@ -17,7 +17,10 @@ Features not yet built
   brg_eject, brg_match) cannot be laid out by the target. Of their
   sub-modules, brg_mctl_decide passes ``make pnr`` and brg_ingress_parse
   stops in clock tree synthesis (Missed targets). The other sub-modules have
-  no finished layout.
+  no finished layout. Even with every sub-module laid out, the logic of these
+  units' own modules and of brg_mctl itself stays outside any layout, and
+  brg_ingress_buf is above the limit without its sub-modules, so brg_ingress
+  has no set of layout tops that covers it (synthesis document, Layout forms).
 - The synthesis figures have ideal clocks and no wires. Without a layout of the top, wire delay is
   not in that figure, and the earlier layout of brg_ord_tbl showed that wires
   can decide a path (Missed targets). That run predates the registered
