@@ -155,15 +155,16 @@ Mutants
 -------
 
 ``make mutants`` runs ``dv/mutants/run.py`` on the rows of
-``dv/mutants/mutants.tsv``. ``MUTANT_SELECT`` limits the run to one row id or
-to the rows of the files below a path. Each testbench folder named by a row is
-copied once, every row of that folder is planted in the copy behind a select
-read from ``+mutant=<id>`` at run time, and the copy is built once, without
-coverage, at the folder's level from ``SIM_CFLAGS``. Select 0 is the unchanged
-design. The rows of ``MUTANT_JOBS`` folders (2 by default) are run at a time,
-with two test runs each. The folders of ``LONG_TBS`` in the ``Makefile``, whose
-builds take longest, start first, and the others follow in the order of their
-number of test runs.
+``dv/mutants/mutants.tsv``. ``MUTANT_SELECT`` limits the run to the rows named
+by a comma-separated list of row ids and paths, a path taking the rows of the
+files below it. Each testbench folder named by a row is copied once, every row
+of that folder is planted in the copy behind a select read from
+``+mutant=<id>`` at run time, and the copy is built once, without coverage, at
+the folder's level from ``SIM_CFLAGS``. Select 0 is the unchanged design. The
+rows of ``MUTANT_JOBS`` folders (2 by default) are run at a time, with two test
+runs each. The folders of ``LONG_TBS`` in the ``Makefile``, whose builds take
+longest, start first, and the others follow in the order of their number of
+test runs.
 
 Every test named by the rows of a folder is first run with select 0. A row
 whose tests do not all pass there is reported as ``baseline``. The tests of a

@@ -396,11 +396,11 @@ file, line, old text, new text, testbench folder, tests and seed. A row
 leaves the table only when it does not build or its line is gone.
 
 ``make mutants`` runs ``dv/mutants/run.py``, which takes all rows or, with
-``MUTANT_SELECT``, the rows of one path prefix or one row number. Each
-testbench is built once for all of its rows. The script copies the repository
-(without ``build/`` and ``.git``) once per testbench and plants every row of
-that testbench in the copy behind a run-time select, so that the copy holds
-both the old and the new text of each row:
+``MUTANT_SELECT``, the rows of a comma-separated list of path prefixes and row
+numbers. Each testbench is built once for all of its rows. The script copies
+the repository (without ``build/`` and ``.git``) once per testbench and plants
+every row of that testbench in the copy behind a run-time select, so that the
+copy holds both the old and the new text of each row:
 
 .. code-block:: none
 

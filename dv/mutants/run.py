@@ -10,7 +10,7 @@ with the row to the same netlist as the module without it, or proves the two
 equal. The wall and processor time of every build, test run and proof are
 written to build/mutants/times.tsv.
 
-usage: dv/mutants/run.py [rtl path prefix | row id]
+usage: dv/mutants/run.py [rtl path prefixes and row ids, comma separated]
 """
 import os
 import re
@@ -70,7 +70,8 @@ def read_rows(select):
             if len(cols) != 8 or not cols[0].isdigit():
                 continue
             row = dict(zip(("id", "file", "line", "old", "new", "tb", "tests", "seed"), cols))
-            if select and select != row["id"] and not row["file"].startswith(select):
+            if select and not any(key == row["id"] or row["file"].startswith(key)
+                                  for key in select.split(",") if key):
                 continue
             rows.append(row)
     return rows
