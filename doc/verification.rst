@@ -1893,6 +1893,49 @@ Row   Unit                 Fault                                            Kill
                            waiting request
 ====  ===================  ===============================================  ==============
 
+Rows 162 to 170 were written by hand for three later changes. brg_mctl writes
+the post sequence from an increment registered in stage 2, brg_e2e_track
+enables its record and freed-generation reads by the candidate and ack valid
+bits instead of the stage 0 selection, and dispatch writes no freeze for the
+drop of a flow that its lookup already shows frozen, because that lookup can
+predate a resume the flow table has taken since. The verdicts below come from
+``make mutants`` with ``MUTANT_SELECT`` set to the nine rows, at seed 1. Rows
+164, 166, 167 and 169 share a line or a port list with another row and were
+built alone.
+
+====  ====================  ===============================================  ====================
+Row   Unit                  Fault                                            Killed by
+====  ====================  ===============================================  ====================
+162   brg_mctl              post sequence one above that of the operation    random_wild
+                            before
+163   brg_mctl              increment taken unregistered from stage 1, the   random_wild
+                            operation behind
+164   brg_mctl              post sequence written without the increment      wild_older
+165   brg_e2e_track         record and word reads enabled by the timeout     e2e_full_rate
+                            candidate only
+166   brg_e2e_track         record read enabled by the ack valid bit only    e2e_ack_timeout_race
+167   brg_e2e_track         freed-generation read enabled by the timeout     e2e_stale_gen
+                            candidate only
+168   brg_host_tx_dispatch  a drop of a frozen flow whose pinned port is     resume_race
+                            down writes a freeze
+169   brg_host_tx_dispatch  every ordered drop writes a freeze               drops
+170   brg_host_tx_dispatch  a pin-down drop writes no flow update            drops
+====  ====================  ===============================================  ====================
+
+Rows 162 and 163 fail the result order assertion (``a_result_in_order``) of the
+matching engine checker. Row 165 fails the assertion of brg_e2e_track that
+stage 1 holds the read data of its own ID, at the first ack. In a probe copy
+with that assertion removed, the row still failed e2e_full_rate (the ID pool
+ran dry), e2e_ack_timeout_race, e2e_stale_gen and e2e_quiet, and passed
+e2e_coalesce.
+
+Row 168 is the drop rule from before the change. It passed ``drops``,
+``drop_alias`` and ``random`` and was killed by ``unit/host_tx resume_race``,
+which resumes a flow 0 to 8 cycles after packets of the flow enter dispatch.
+In a run with the row mapped to the top-level testbench instead, ``top
+resume_race`` killed it as well, and the unchanged design passed that test.
+The row keeps the unit test, which needs no top-level build.
+
 Not covered
 -----------
 
