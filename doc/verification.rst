@@ -1900,8 +1900,8 @@ bits instead of the stage 0 selection, and dispatch writes no freeze for the
 drop of a flow that its lookup already shows frozen, because that lookup can
 predate a resume the flow table has taken since. The verdicts below come from
 ``make mutants`` with ``MUTANT_SELECT`` set to the nine rows, at seed 1. Rows
-164, 166, 167 and 169 share a line or a port list with another row and were
-built alone.
+164 and 169 share a line with another row, and rows 166 and 167 sit in port
+lists, which cannot be put behind the select, so these four were built alone.
 
 ====  ====================  ===============================================  ====================
 Row   Unit                  Fault                                            Killed by
