@@ -2025,11 +2025,12 @@ ran dry), e2e_ack_timeout_race, e2e_stale_gen and e2e_quiet, and passed
 e2e_coalesce.
 
 Row 168 is the drop rule from before the change. It passed ``drops``,
-``drop_alias`` and ``random`` and was killed by ``unit/host_tx resume_race``,
-which resumes a flow 0 to 8 cycles after packets of the flow enter dispatch.
-In a run with the row mapped to the top-level testbench instead, ``top
-resume_race`` killed it as well, and the unchanged design passed that test.
-The row keeps the unit test, which needs no top-level build.
+``drop_alias`` and ``random``, and both host injection tests of the resume race
+(section Resume race at the unit level) kill it: ``resume_race``, which the row
+runs first, and ``resume_random`` in a run with the older tests ahead of it. In
+a run with the row mapped to the top-level testbench instead, ``top
+resume_race`` killed it as well, and the unchanged design passed that test. The
+row keeps the unit tests, which need no top-level build.
 
 Not covered
 -----------
