@@ -353,6 +353,10 @@ Weaknesses
   engine and the egress buffer, when their macro writes were registered. In
   the last run of ``.ci/run`` row 159 survived and was proved equivalent, and
   the others were killed.
+- Rows 162 to 170 were written by hand for the registered sequence increment
+  of brg_mctl, the read enables of brg_e2e_track and the pin-down drop of
+  dispatch, so they also test what their writer chose to test. All nine are
+  killed (Top-level verification, Mutants).
 - Verilator 5.052 does not count the arm of an ``if`` whose body returns
   from a function, so such an arm reads zero however often it is taken. The
   three arms of this kind in the RTL (the round-robin pick of the ejection
