@@ -1135,8 +1135,7 @@ when each layout was run, and not run where there is none.
      - brg_ingress_parse
      - 2,581
      - none
-     - stopped in clock tree synthesis at the flow's hold buffer limit
-       (RSZ-0060), before the limit was raised
+     - passed
    * -
      -
      - brg_ingress_pkt
