@@ -10,7 +10,7 @@ module brg_gate_xcheck_tb;
   localparam int FLIT_W = 512;
   localparam int KEEP_W = FLIT_W / 8;
   localparam int CMD_W = 128;
-  localparam int RCMD_W = 128;
+  localparam int RCMD_W = 256;
   localparam int EVT_W = 128;
   localparam int SIDE_W = 6;
 
