@@ -192,7 +192,9 @@ macro to the address of the key macros (651 ps and 496 ps).
 cells and 355 ps after fanout repair with no failing endpoint, on the path
 from ``i_run`` through the bin row of the issue decision to the bypass
 register of a posted bin table. That run predates the registered sequence
-increment, and brg_match has not been synthesized since.
+increment, and brg_match has not been synthesized alone since. The full
+design with it is timed below (Full design with the registered macro
+ports).
 
 In brg_ingress the two flit RAM copies (32 macros), the ack record queue (6)
 and the match request queue (4) are written from registers. Each write enable
@@ -243,10 +245,10 @@ and 272 ps of slack after fanout repair, and ``make synth`` on
 ``brg_egress_buf`` alone gives 341 ps. ``make synth UNIT=brg_egress
 NUM_CORES=2`` gives 53,840 cells, 16 macros and 262 ps after fanout repair
 with no failing endpoint, from ``i_cr_due`` to the room register of the
-buffer, and 461 ps between registers. The full design was not synthesized on
-this RTL, so the path from the host flit buffers through the port select to
-the egress write stage has been timed only against the port delays. The unit
-documents give the figures.
+buffer, and 461 ps between registers. The unit documents give the figures.
+The path from the host flit buffers through the port select to the egress
+write stage is timed across the units in the full design (Full design with
+the registered macro ports).
 
 In brg_e2e the record and scan tables (32 macros each) and both copies of the
 freed-generation table (2 macros each) are written from registers, and the
@@ -1358,6 +1360,48 @@ brg_ord_tbl       11,126     719              flag word register to the
 
 The row of brg_eject is from the RTL with the late select. The registered
 lookup that replaced it was synthesized alone later (Results).
+
+Full design with the registered macro ports
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth NUM_CORES=4`` was run again on the RTL with every change of
+Registered macro ports, the registered post sequence increment of the
+matching control, the read enable of the brg_e2e free pipeline and the
+FROZEN_DROP that writes no freeze. It gives a worst setup slack of +101.39 ps
+after fanout repair (-63.48 ps before repair), with no failing endpoint, and
++35.82 ps on the paths from ``i_rst_n``, which are reported apart. The
+design has 1,048,437 cells, 560,089 um2 and 769 macros (68 fakeram7_2048x39,
+1 fakeram7_256x32, 700 fakeregfile_128x64). The worst path runs from the
+adaptive request register of the host dispatch to the view register of a
+class queue of stream 0. The Yosys step took 42 minutes on one core and the
+flow's report 13 minutes, on a machine shared with a layout and other jobs,
+and the report peaked at 6.3 GB. The worst register-to-register slack per
+instance was:
+
+================================  ==========  ======  =====================
+Instance                          Cells       Macros  Slack (ps)
+================================  ==========  ======  =====================
+``u_host_tx``                     151,461     40      101.39
+``u_match``                       103,392     313     276.92
+``u_match/u_mctl``                72,073      3       377.51
+``u_match/u_mpost``               19,127      152     276.92
+``u_match/u_munexp``              12,192      158     513.58
+``u_eject``                       86,091      16      317.38
+``g_port[0..3].u_ingress``        101,692 to  42      109.81 to 144.46
+                                  102,092
+``g_port[0..3].u_egress``         53,332 to   16      109.81 to 196.57
+                                  53,510
+``u_e2e``                         31,122      100     194.06
+``u_csr``                         38,978      24      204.31
+``u_ord_tbl``                     12,034      44      721.92
+``u_adapt``                       3,918       0       750.99
+================================  ==========  ======  =====================
+
+The paths of the ingress and egress rows below 150 ps cross units: from the
+queue count of one port's ingress buffer into the read bypass of another's,
+and from the credit return total of the ingress link into the room register
+of the egress buffer. ``brg_mctl`` takes 72,073 cells here, against 120,222
+before the context counts moved into a RAM.
 
 Cells of the matching control
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -764,7 +764,10 @@ from the read data of a posted bin macro to the same bypass register. The
 timing log names only its ends, and the one logic path between them is the
 length test of the purge's row scan, which enables the next scan read and
 selects its row. These brg_match figures predate the registered sequence
-increment, which was not synthesized.
+increment. ``make synth`` on the full design with it gives ``u_match``
+276.92 ps between registers, on the path from the read data of a posted bin
+macro to a bypass register of brg_mpost, and ``u_match/u_mctl`` 377.51 ps
+(synthesis document, Full design with the registered macro ports).
 
 Design decisions
 ----------------
