@@ -25,7 +25,8 @@ Features not yet built
   not in that figure, and the earlier layout of brg_ord_tbl showed that wires
   can decide a path (Missed targets). That run predates the registered
   write ports of brg_ord_tbl and brg_e2e. Paths from ``i_rst_n`` are timed apart
-  (-52 ps in the full-design ``make synth`` of release 1.0), because the
+  (-52 ps in the full-design ``make synth`` of release 1.0 and +35.82 ps in
+  that of the current RTL), because the
   reset net reaches every reset gate unbuffered before placement builds its
   tree.
 
@@ -193,13 +194,6 @@ Weaknesses
   ``eject_acks`` at seed 2 showed three idle cycles of this kind after the
   backlogs had drained. It passes on the current design, which does not
   remove the cause.
-- The full-design synthesis (+86.71 ps) was run before the registered macro
-  ports: the context counts of the matching control in a RAM, the write
-  stage of the matching stores' bin tables, and the registered writes of the
-  flit buffers of brg_host_tx, brg_egress and brg_ingress and of the CSR
-  counter lanes. Those changes were synthesized unit by unit or by
-  sub-module only (synthesis document, Registered macro ports), each with
-  positive slack.
 - A response starts before its tail only while the other stream holds fewer
   flits than the VC reserve (16) in its port's response queue. When a held
   stream's queued responses fill that reserve and its stalled requests hold

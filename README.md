@@ -105,7 +105,7 @@ the synthesis document, which are not part of CI.
 | branch coverage of the RTL | 90% | 100%, 1,414 of 1,414, with 9 points excluded with reasons (6 of them on the three lines whose `if` arm returns from a function, which Verilator 5.052 does not count and covergroups count instead) | `make coverage` |
 | cover points of the test plan | all hit | 118 of 118 | `make coverage` |
 | mutants, deliberate one-line test bugs | every row killed, at most two waived | 153 rows: 131 killed, 7 proved equivalent, 2 waived, 13 known survivors without a killing test or proof (missed) | `make mutants` |
-| worst setup slack of the full design at 575 MHz, slow corner, after synthesis | 0 ps or more | +86.71 ps after fanout repair, no failing endpoint, on the RTL before the registered macro ports, which were synthesized unit by unit only (synthesis document) | `make synth` |
+| worst setup slack of the full design at 575 MHz, slow corner, after synthesis | 0 ps or more | +101.39 ps after fanout repair, no failing endpoint, with ideal clocks and no wires | `make synth` |
 | layout, routed, no DRC violation, setup and hold met at both corners | each unit | brg_adapt passes; brg_csr misses fast-corner hold by 20 ps, with the earlier fixed port clock latency; brg_ord_tbl has no routed layout in three attempts, the furthest meeting setup after global routing (112 ps, estimated parasitics) before its detailed routing ran out of memory; of the sub-modules of the large units, brg_mctl_decide and brg_ingress_parse pass; the others not laid out (missed) | `make pnr UNIT=<unit>` |
 | gate-level check of the synthesized top | passes | not run on version 1.1; on the netlist of release 1.0, `smoke` and `data_random` passed against an RTL peer, and from X every control output was known from reset through 6,000 idle cycles | `make gate` |
 | proofs at the formal configuration | each passes at its stated depth | 6 of 6 pass, the ingress buffer by induction (unbounded) and the others bounded (depths in the verification document) | `make formal` |
@@ -131,15 +131,6 @@ in [Known issues](doc/known_issues.rst).
   brg_host_tx_front and brg_eject_engine were stopped before the end, and the
   rest have not been laid out. The synthesis figure of the full design has
   no wire delay in it.
-- The full-design synthesis figure (+86.71 ps) predates the registered macro
-  ports merged since: the matching control's context counts in a RAM, the
-  write stage of the matching stores' bin tables, the registered writes of
-  the flit buffers of brg_host_tx, brg_egress and brg_ingress and of the CSR
-  counter lanes, the registered post sequence increment of the matching
-  control, and the read enable of the brg_e2e free pipeline. Each changed
-  unit or sub-module was synthesized alone with positive slack (synthesis
-  document, Registered macro ports), except brg_match after the sequence
-  increment, which was not synthesized again.
 - The match rate misses one decision per 4 cycles when masked posts overflow
   the ANY_TAG bank: 0.2493 per cycle in the unit and 0.248 at the top, whose
   two `mask_overflow` tests are known failures. Walks of two indexes then
