@@ -183,6 +183,18 @@ counted from the same operations: posts and cancels as the channel takes them,
 messages with their delivered status, and MATCH, HANDOFF, POST_REJECTED and
 ERROR CTX_STATE as the reference raises them.
 
+A test can let commands race messages. The adapter then holds each receive
+command of a context 0 to 255 with the cycle it was taken. A message whose
+header reached the instance in cycle t is applied after every held command
+of its context taken before t - 16, ahead of every one taken after t + 256,
+and among those in between at the first place that gives the status and
+handle it was delivered with. A held command is applied once no message can
+still be placed ahead of it. MATCH events are then paired in the order the
+reference raises them within each context. In this mode the checks allow
+each message and command of a context that meet within that window to be
+taken in either order, as the Matching section allows for a post and a
+message that arrive at the same time, and nothing else.
+
 The reference follows the tag ignore masks of the Matching section. A post or
 cancel takes its effective mask when the channel accepts it: all ones when
 any_tag is set and the mask field otherwise. A post keeps its effective mask
@@ -626,7 +638,8 @@ accounted for by a reported loss, every credit returned, ID_STATUS and
 STORE_STATUS at rest, every post and stored header with exactly one fate, and
 no flit, beat or event in the following 1,000 cycles. The matching soak tests
 pace each context's operations so that the engine and the model take them in
-the same order, so races within one context are left to the unit tests.
+the same order, so races within one context are left to the unit tests and
+to ``match_race`` below.
 
 The host side tests ord_word to resume_race were run with the result targets
 of ``make test``. The figures are those printed in their logs, and the times
@@ -1060,6 +1073,54 @@ gave, ``rx_hdr_err`` failed when the expected VC of each ERROR detail was
 inverted, and ``rx_framing`` failed when the expected FRAMING count of each
 port was one higher. ``match_ctx_range`` failed with ``+lose_event=9``, which
 hides a CANCEL_MISS.
+
+Races and done events
+---------------------
+
+The tests below run the adapter with races allowed (Reference model and
+scoreboard) and take every event at B in the cycle it is offered. Messages
+travel from A on one ordered class per context.
+
+==================  ===========================================================
+Test                Stimulus and checks
+==================  ===========================================================
+match_race          Contexts 160 to 191 of B, enabled with random first post
+                    sequences. Ten rounds, each with 16 contexts drawn at
+                    random and a fresh key for each. A post the message will
+                    be eligible for (exact, ANY_SOURCE, ANY_TAG, masked, or
+                    masked with ANY_SOURCE) is placed among up to two
+                    ineligible posts of the same kinds, half the time with a
+                    younger eligible post of any kind. The message is then
+                    sent, and 0 to 80 cycles after its header leaves A a
+                    CANCEL of the eligible post is presented (60%) or, with
+                    no eligible post placed, a POST eligible for it. A post
+                    and a message of the key follow, and every post and
+                    stored header left is cancelled or taken. Cancels taken
+                    after the message and before it, and posts taken before
+                    and after it, must each be seen at least three times,
+                    and every racing post kind once. At the end the nine
+                    counters, CTX_STATE and CTX_NEXT_SEQ of the 32 contexts
+                    and STORE_STATUS must equal the model's.
+done_order          Contexts 120 to 135 of B, four for each case, with both
+                    ejection streams of B held while their results wait: a
+                    chain of 16 stored headers cut by the seventeenth message
+                    (two HANDED_OFF behind it), a chain of 16 posts cut by the
+                    seventeenth post, CTX_DISABLE, and RESUME_CTX of a context
+                    cut earlier with five HANDED_OFF results waiting. The
+                    first three have four MATCHED (exact, ANY_SOURCE and
+                    masked posts) and 6 or 16 UNEXPECTED results waiting.
+                    For 3,000 cycles after the commands each cut must have
+                    raised HANDOFF, and no HANDOFF_DONE, DISABLE_DONE or
+                    RESUME_DONE may be taken. Once the streams are released
+                    (50% tready), each done event must be taken after the
+                    last beat of every result of its context that it waits
+                    for. The contexts are then resumed or enabled again.
+                    Messages for the keys of the purged posts must be stored,
+                    posts must take the stored headers, and a post and
+                    message of a new key in each context must match. The
+                    counters, states and STORE_STATUS are compared with the
+                    model as in ``match_race``.
+==================  ===========================================================
 
 Performance figures
 -------------------
@@ -2036,8 +2097,10 @@ The following are not checked by the top-level tests yet:
 * the cycle in which a match result reaches the ejection engine, which the
   ports do not show, so the message queue tests vary it by their stimulus
   only,
-* the order of HANDOFF, HANDOFF_DONE, DISABLE_DONE and RESUME_DONE against
-  the deliveries of their context, except in handoff_inflight,
+* the order of HANDOFF against the deliveries of its context, which
+  ``done_order`` does not check either, and the order of the done events of
+  a context whose stream is not held (``handoff_inflight`` and
+  ``done_order`` hold it),
 * a repeated INIT (no INIT_ACK within 1,024 cycles),
 * the time between an INIT_ACK reaching an instance and its confirming control
   flit, for which the specification gives no bound (a missing confirmation

@@ -542,6 +542,19 @@ package brg_model_pkg;
     bit [31:0] ctx_count[M_CTX][CC_COUNT];
     string errors[$];
 
+    // With race_after above zero, the commands of a context are held, and a message is
+    // applied among the commands taken from race_before cycles before its header arrived
+    // to race_after cycles after it, at the first place that gives the result delivered.
+    // A held command is applied once no message can still be placed ahead of it.
+    typedef struct {
+      rcmd_t  r;
+      longint t;
+    } held_cmd_t;
+    int race_before;
+    int race_after;
+    held_cmd_t held[int][$];
+    int race_places[3];
+
     function new();
       ref_model = new();
       reset();
@@ -550,6 +563,7 @@ package brg_model_pkg;
     function void reset();
       ref_model.reset();
       model_stamp.delete();
+      held.delete();
       foreach (ctx_count[c, k]) ctx_count[c][k] = '0;
     endfunction
 
@@ -579,6 +593,63 @@ package brg_model_pkg;
       if (r.op == RC_POST) count(int'(r.ctx), CC_POSTS);
       if (r.op == RC_CANCEL) count(int'(r.ctx), CC_CANCELS);
       count_events(first);
+    endfunction
+
+    // a command as the receive channel takes it, held while races are allowed
+    function void take(rcmd_t r, longint t);
+      held_cmd_t c;
+      if (race_after == 0 || r.op == RC_RESUME_FLOW || int'(r.ctx) >= M_CTX) begin
+        command(r);
+        return;
+      end
+      c.r = r;
+      c.t = t;
+      held[int'(r.ctx)].push_back(c);
+    endfunction
+
+    function int held_total();
+      int n;
+      n = 0;
+      foreach (held[c]) n += held[c].size();
+      return n;
+    endfunction
+
+    // held commands of a context taken up to cycle t
+    function void apply_held(int ctx, longint t);
+      if (!held.exists(ctx)) return;
+      while (held[ctx].size() > 0 && held[ctx][0].t <= t) command(held[ctx].pop_front().r);
+    endfunction
+
+    // a message whose header arrived in cycle t_arrive, placed among the held commands;
+    // place 0 is ahead of every command it may race, 1 after one of them, 2 after more
+    function void message_race(hdr_t h, int serial, longint t_arrive, bit [2:0] seen_status,
+                               bit [31:0] seen_handle, output bit [2:0] status,
+                               output bit [31:0] handle, output bit handle_known);
+      int ctx;
+      int racing;
+      ctx = int'(h.ctx);
+      apply_held(ctx, t_arrive - longint'(race_before) - 1);
+      racing = 0;
+      if (held.exists(ctx))
+        foreach (held[ctx][i]) if (held[ctx][i].t <= t_arrive + longint'(race_after)) racing++;
+      for (int k = 0; k <= racing; k++) begin
+        match_model saved;
+        bit [31:0] saved_count[M_CTX][CC_COUNT];
+        bit [31:0] saved_stamp[int];
+        saved = new ref_model;
+        saved_count = ctx_count;
+        saved_stamp = model_stamp;
+        message(h, serial, status, handle, handle_known);
+        if (k == racing ||
+            (status == seen_status && (status == ST_UNEXPECTED || handle == seen_handle))) begin
+          if (racing > 0) race_places[k == 0 ? 0 : k == 1 ? 1 : 2]++;
+          return;
+        end
+        ref_model = saved;
+        ctx_count = saved_count;
+        model_stamp = saved_stamp;
+        command(held[ctx].pop_front().r);
+      end
     endfunction
 
     function void message(hdr_t h, int serial, output bit [2:0] status, output bit [31:0] handle,
@@ -611,11 +682,12 @@ package brg_model_pkg;
     endfunction
 
     // next MATCH event the receiver must raise: post cookie and the serial of the header
-    function bit next_match(output bit [31:0] cookie, output int serial);
+    function bit next_match(output bit [31:0] cookie, output int serial, input int ctx = -1);
       foreach (ref_model.events[i]) begin
         match_model::event_t ev;
         ev = ref_model.events[i];
         if (ev.kind != EV_MATCH) continue;
+        if (ctx >= 0 && int'(ev.ctx) != ctx) continue;
         ref_model.events.delete(i);
         cookie = ev.cookie;
         serial = -1;

@@ -79,6 +79,7 @@ class brg_top_env;
       sb.on_link(i, vif[i].link_up);
     end
     fab.advance(cycle);
+    sb.tick();
     for (int i = 0; i < 2; i++) begin
       if (reset_left[i] > 0) begin
         if (!in_reset[i]) begin

@@ -73,6 +73,7 @@ class brg_top_sb;
   } rx_err_t;
   rx_err_t rx_expect[$];
   bit [127:0] early_events[2][$];
+  bit [127:0] early_matches[2][$];
 
   // policy of the running test
   bit allow_timeout;
@@ -620,7 +621,10 @@ class brg_top_sb;
     end
 
     // match result
-    if (h.opcode == OPC_MSG && p.tx_vc == VC_REQ) begin
+    if (h.opcode == OPC_MSG && p.tx_vc == VC_REQ && matcher[inst].race_after > 0) begin
+      matcher[inst].message_race(h, p.serial, p.t_rx_head != 0 ? p.t_rx_head : cycle, status,
+                                 handle, want_status, want_handle, handle_known);
+    end else if (h.opcode == OPC_MSG && p.tx_vc == VC_REQ) begin
       matcher[inst].message(h, p.serial, want_status, want_handle, handle_known);
     end else begin
       want_status  = ST_NONE;
@@ -682,7 +686,7 @@ class brg_top_sb;
     r.cookie = cmd[34:3];
     r.op = cmd[2:0];
     t_cmd[inst] = cycle;
-    matcher[inst].command(r);
+    matcher[inst].take(r, cycle);
     match_early(inst);
     if (r.op == RC_RESUME_FLOW) begin
       longint e;
@@ -848,20 +852,14 @@ class brg_top_sb;
       EV_MATCH: begin
         bit [31:0] cookie;
         int serial;
-        if (!matcher[inst].next_match(cookie, serial)) begin
+        if (matcher[inst].race_after > 0) begin
+          // a held post may not be applied yet, so the event waits, paired by context
+          early_matches[inst].push_back(rec);
+          match_early(inst);
+        end else if (!matcher[inst].next_match(cookie, serial)) begin
           fail($sformatf("%s: no post was expected to match (cookie %h)", who, rec[47:16]));
         end else begin
-          if (rec[47:16] != cookie)
-            fail($sformatf("%s: cookie %h, expected %h", who, rec[47:16], cookie));
-          if (by_serial.exists(serial) && rec[79:48] != by_serial[serial].exp_handle)
-            fail($sformatf(
-                 "%s: stamp %h, the header was delivered with %h",
-                 who,
-                 rec[79:48],
-                 by_serial[serial].exp_handle
-                 ));
-          if (by_serial.exists(serial) && rec[15:0] != by_serial[serial].cmd.ctx)
-            fail($sformatf("%s: ctx %0d", who, rec[15:0]));
+          check_match(who, rec, cookie, serial);
         end
       end
       EV_POST_REJECTED, EV_HANDOFF, EV_HANDOFF_DONE, EV_DISABLE_DONE, EV_RESUME_DONE,
@@ -881,6 +879,52 @@ class brg_top_sb;
       EV_ERROR: on_error(inst, rec, cycle);
       default:  fail($sformatf("%s: no such event type (%h)", who, rec));
     endcase
+  endfunction
+
+  function void check_match(string who, bit [127:0] rec, bit [31:0] cookie, int serial);
+    if (rec[47:16] != cookie) fail($sformatf("%s: cookie %h, expected %h", who, rec[47:16], cookie));
+    if (by_serial.exists(serial) && rec[79:48] != by_serial[serial].exp_handle)
+      fail($sformatf(
+           "%s: stamp %h, the header was delivered with %h",
+           who,
+           rec[79:48],
+           by_serial[serial].exp_handle
+           ));
+    if (by_serial.exists(serial) && rec[15:0] != by_serial[serial].cmd.ctx)
+      fail($sformatf("%s: ctx %0d", who, rec[15:0]));
+  endfunction
+
+  // Held commands are applied once no message of their context can still be placed ahead
+  // of them: none arrives later than race_after cycles after the command, and none that has
+  // arrived since race_before cycles after it is still to be delivered.
+  function void tick();
+    for (int i = 0; i < 2; i++) begin
+      longint oldest[int];
+      int lead;
+      int lag;
+      lead = matcher[i].race_before;
+      lag = matcher[i].race_after;
+      if (lag == 0 || now % 8 != 0 || matcher[i].held_total() == 0) continue;
+      foreach (inflight[k])
+      foreach (inflight[k][j]) begin
+        brg_pkt p;
+        int c;
+        p = inflight[k][j];
+        c = int'(p.cmd.ctx);
+        if (p.cmd.dst_nid != nid[i] || p.cmd.opcode != OPC_MSG || p.tx_vc != VC_REQ ||
+            p.t_rx_head == 0)
+          continue;
+        if (!oldest.exists(c) || p.t_rx_head < oldest[c]) oldest[c] = p.t_rx_head;
+      end
+      foreach (matcher[i].held[c]) begin
+        longint upto;
+        upto = now - longint'(lag) - 1;
+        if (oldest.exists(c) && oldest[c] - longint'(lead) - 1 < upto)
+          upto = oldest[c] - longint'(lead) - 1;
+        matcher[i].apply_held(c, upto);
+      end
+      match_early(i);
+    end
   endfunction
 
   // body bits of a record; those of the matching engine's events outside them are zero
@@ -930,6 +974,16 @@ class brg_top_sb;
 
   // pair raised POST_REJECTED and HANDOFF events with those the matcher expects
   function void match_early(int inst);
+    for (int i = 0; i < early_matches[inst].size(); i++) begin
+      bit [127:0] rec;
+      bit [31:0] cookie;
+      int serial;
+      rec = early_matches[inst][i];
+      if (!matcher[inst].next_match(cookie, serial, int'(rec[15:0]))) continue;
+      early_matches[inst].delete(i);
+      i--;
+      check_match($sformatf("inst %0d MATCH event", inst), rec, cookie, serial);
+    end
     for (int i = 0; i < early_events[inst].size(); i++) begin
       bit [127:0] rec;
       bit [3:0] kind;
@@ -1092,6 +1146,7 @@ class brg_top_sb;
       port_down_events[inst][p] = 0;
     end
     early_events[inst].delete();
+    early_matches[inst].delete();
     for (int i = rx_expect.size() - 1; i >= 0; i--)
     if (rx_expect[i].inst == inst) rx_expect.delete(i);
   endfunction
@@ -1167,6 +1222,9 @@ class brg_top_sb;
       checks++;
     end
     for (int i = 0; i < 2; i++)
+    foreach (early_matches[i][k])
+    fail($sformatf("inst %0d MATCH event not expected: %h", i, early_matches[i][k]));
+    for (int i = 0; i < 2; i++)
     foreach (early_events[i][k])
     fail($sformatf(
          "inst %0d %s event not expected: ctx %0d cookie %h reason %0d",
@@ -1211,9 +1269,11 @@ class brg_top_sb;
   function int completions_due();
     int n;
     n = 0;
-    for (int i = 0; i < 2; i++)
-    foreach (matcher[i].ref_model.events[k])
-    if (expected_kind(i, matcher[i].ref_model.events[k].kind)) n++;
+    for (int i = 0; i < 2; i++) begin
+      foreach (matcher[i].ref_model.events[k])
+      if (expected_kind(i, matcher[i].ref_model.events[k].kind)) n++;
+      n += matcher[i].held_total() + early_matches[i].size();
+    end
     return n;
   endfunction
 

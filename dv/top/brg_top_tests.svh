@@ -231,6 +231,8 @@ class brg_top_tests;
       "timeout_race": timeout_race();
       "cfg_traffic": cfg_traffic();
       "resume_race": resume_race();
+      "match_race": match_race();
+      "done_order": done_order();
       default: begin
         $display("FAIL unknown test %s", test);
         $fatal(1, "unknown test");
@@ -1140,4 +1142,5 @@ class brg_top_tests;
 `include "brg_top_tests_mask.svh"
 `include "brg_top_tests_fabric.svh"
 `include "brg_top_tests_host.svh"
+`include "brg_top_tests_race.svh"
 endclass
