@@ -642,11 +642,12 @@ package brg_model_pkg;
         message(h, serial, status, handle, handle_known);
         if (k == racing ||
             (status == seen_status && (status == ST_UNEXPECTED || handle == seen_handle))) begin
-          if (racing > 0) race_places[k == 0 ? 0 : k == 1 ? 1 : 2]++;
+          if (racing > 0 && k < 2) race_places[k]++;
+          else if (racing > 0) race_places[2]++;
           return;
         end
-        ref_model = saved;
-        ctx_count = saved_count;
+        ref_model   = saved;
+        ctx_count   = saved_count;
         model_stamp = saved_stamp;
         command(held[ctx].pop_front().r);
       end

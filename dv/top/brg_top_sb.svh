@@ -882,7 +882,8 @@ class brg_top_sb;
   endfunction
 
   function void check_match(string who, bit [127:0] rec, bit [31:0] cookie, int serial);
-    if (rec[47:16] != cookie) fail($sformatf("%s: cookie %h, expected %h", who, rec[47:16], cookie));
+    if (rec[47:16] != cookie)
+      fail($sformatf("%s: cookie %h, expected %h", who, rec[47:16], cookie));
     if (by_serial.exists(serial) && rec[79:48] != by_serial[serial].exp_handle)
       fail($sformatf(
            "%s: stamp %h, the header was delivered with %h",
@@ -903,7 +904,7 @@ class brg_top_sb;
       int lead;
       int lag;
       lead = matcher[i].race_before;
-      lag = matcher[i].race_after;
+      lag  = matcher[i].race_after;
       if (lag == 0 || now % 8 != 0 || matcher[i].held_total() == 0) continue;
       foreach (inflight[k])
       foreach (inflight[k][j]) begin

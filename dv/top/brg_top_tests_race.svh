@@ -6,8 +6,12 @@
   localparam int RACE_ROUNDS = 10;
   localparam int RACE_PER_ROUND = 16;
   localparam int DONE_CTX = 120;
+  localparam int DONE_HOLD = 40000;
 
   bit [31:0] race_cookie;
+  longint done_gap[bit [3:0]][$];
+  longint done_since[bit [3:0]][$];
+  longint done_t_cmds;
 
   function void race_mode();
     sb.matcher[1].race_before = RACE_BEFORE;
@@ -124,17 +128,19 @@
         race_send(r);
       end
       foreach (m.headers[c][k])
-        env.post_cmd(1, RC_POST, 16'(c), m.headers[c][k].rank, m.headers[c][k].tag, race_cookie++);
+      env.post_cmd(1, RC_POST, 16'(c), m.headers[c][k].rank, m.headers[c][k].tag, race_cookie++);
     end
     race_settle();
     m = mk_model();
-    foreach (ctxs[i])
-      need(m.live_posts(ctxs[i]) == 0 && m.live_headers(ctxs[i]) == 0, $sformatf(
-           "context %0d: %0d posts and %0d headers left after the cleanup",
-           ctxs[i],
-           m.live_posts(ctxs[i]),
-           m.live_headers(ctxs[i])
+    foreach (ctxs[i]) begin
+      int posts;
+      int headers;
+      posts   = m.live_posts(ctxs[i]);
+      headers = m.live_headers(ctxs[i]);
+      need(posts == 0 && headers == 0, $sformatf(
+           "context %0d: %0d posts and %0d headers left after the cleanup", ctxs[i], posts, headers
            ));
+    end
   endtask
 
   // counters, state and next post sequence of contexts against the model, and STORE_STATUS
@@ -150,9 +156,13 @@
       c = ctxs[i];
       read_ctx(1, c, value, state, next_seq);
       for (int k = 0; k < CC_COUNT; k++)
-        need(value[k] == sb.matcher[1].ctx_count[c][k], $sformatf(
-             "context %0d counter %0d reads %0d, model %0d", c, k, value[k],
-             sb.matcher[1].ctx_count[c][k]));
+      need(value[k] == sb.matcher[1].ctx_count[c][k], $sformatf(
+           "context %0d counter %0d reads %0d, model %0d",
+           c,
+           k,
+           value[k],
+           sb.matcher[1].ctx_count[c][k]
+           ));
       need(state == ctx_state_code(1, c), $sformatf(
            "context %0d state %0d, model %0d", c, state, ctx_state_code(1, c)));
       if (m.state_of(c) == match_model::CTX_ON)
@@ -220,7 +230,7 @@
         kind_seen[kind]++;
         target.push_back(race_eligible(chosen[i], kind, rank[i], tag[i]));
         for (int d = $urandom_range(2); d > 0; d--)
-          race_send(race_decoy(chosen[i], $urandom_range(4), rank[i], tag[i]));
+        race_send(race_decoy(chosen[i], $urandom_range(4), rank[i], tag[i]));
         has_younger.push_back(is_cancel[i] && $urandom_range(1) == 1);
         younger.push_back(race_eligible(chosen[i], $urandom_range(4), rank[i], tag[i]));
         if (is_cancel[i]) race_send(target[i]);
@@ -231,7 +241,8 @@
       race_settle();
 
       // the messages, with the racing commands timed from their dispatch
-      foreach (chosen[i]) msgs.push_back(mk_msg(chosen[i], rank[i], tag[i], 1, $urandom_range(128)));
+      foreach (chosen[i])
+      msgs.push_back(mk_msg(chosen[i], rank[i], tag[i], 1, $urandom_range(128)));
       do begin
         left = 0;
         foreach (chosen[i]) begin
@@ -263,8 +274,7 @@
       end
 
       // a post and a message of each key after the race
-      foreach (chosen[i])
-        env.post_cmd(1, RC_POST, 16'(chosen[i]), rank[i], tag[i], race_cookie++);
+      foreach (chosen[i]) env.post_cmd(1, RC_POST, 16'(chosen[i]), rank[i], tag[i], race_cookie++);
       race_settle();
       foreach (chosen[i]) follow.push_back(mk_msg(chosen[i], rank[i], tag[i], 1, 0));
       race_delivered(follow, $sformatf("round %0d after the race", round));
@@ -274,11 +284,10 @@
 
     $display("match_race: cancels %0d taken after the message and %0d before", cancel_lost,
              cancel_won);
-    $display("match_race: posts %0d taken before the message and %0d after", post_first,
-             msg_first);
-    $display("match_race: messages placed by the scoreboard %0d ahead of every racing command, %0d after one, %0d after more",
-             sb.matcher[1].race_places[0], sb.matcher[1].race_places[1],
-             sb.matcher[1].race_places[2]);
+    $display("match_race: posts %0d taken before the message and %0d after", post_first, msg_first);
+    $display(
+        "match_race: messages placed by the scoreboard %0d ahead of every racing command, %0d after one, %0d after more",
+        sb.matcher[1].race_places[0], sb.matcher[1].race_places[1], sb.matcher[1].race_places[2]);
     foreach (kind_seen[k]) need(kind_seen[k] > 0, $sformatf("no racing post of kind %0d", k));
     need(cancel_lost >= 3 && cancel_won >= 3, $sformatf(
          "cancels taken after the message %0d, before %0d", cancel_lost, cancel_won));
@@ -304,17 +313,22 @@
   function void done_after(bit [3:0] kind, int ctx, int nth, brg_pkt msgs[$], string what);
     longint t;
     longint last;
+    string  name;
     t = nth_event_cycle(kind, ctx, nth);
     last = 0;
-    foreach (msgs[i]) if (int'(msgs[i].cmd.ctx) == ctx && msgs[i].t_eject > last) last = msgs[i].t_eject;
+    foreach (msgs[i])
+    if (int'(msgs[i].cmd.ctx) == ctx && msgs[i].t_eject > last) last = msgs[i].t_eject;
+    name = ev_name(kind);
     need(t > 0 && t > last, $sformatf(
          "context %0d: %s taken at cycle %0d, the last of its %s delivered at %0d",
          ctx,
-         ev_name(kind),
+         name,
          t,
          what,
          last
          ));
+    done_gap[kind].push_back(t - last);
+    done_since[kind].push_back(t - done_t_cmds);
   endfunction
 
   function void done_hold(bit on);
@@ -357,8 +371,7 @@
       if (i >= 8) env.post_cmd(1, RC_POST, 16'(c), 24'h50, 32'h5000, race_cookie++);
     end
     race_settle();
-    for (int i = 12; i < 16; i++)
-      wait_event(1, EV_HANDOFF_DONE, DONE_CTX + i, 1, 5000);
+    for (int i = 12; i < 16; i++) wait_event(1, EV_HANDOFF_DONE, DONE_CTX + i, 1, 5000);
 
     // results held: four matched and six stored per context, in classes 0 to 3 by case
     done_hold(1);
@@ -369,7 +382,7 @@
       held_pre.push_back(message(i / 4, c, 24'h12, 32'h1200, 0));
       held_pre.push_back(message(i / 4, c, 24'h13, 32'h13A5, 0));
       for (int n = 0; n < (i < 4 ? 16 : 6); n++)
-        held_pre.push_back(message(i / 4, c, 24'h20, 32'h2000, 0));
+      held_pre.push_back(message(i / 4, c, 24'h20, 32'h2000, 0));
     end
     // the chain cut by a message, and HANDED_OFF results behind it
     for (int i = 0; i < 4; i++)
@@ -380,13 +393,15 @@
     race_arrived(held_cut, "held hand-off results");
     env.wait_cycles(400);
 
-    // the other cuts and the disables while every result is held
+    // The cuts, disables and resumes while every result is held. The hold outlasts the
+    // purges, so a done event that did not wait for its results would be taken in it.
+    done_t_cmds = sb.now;
     for (int i = 4; i < 8; i++)
       for (int n = 0; n < 17; n++)
         env.post_cmd(1, RC_POST, 16'(DONE_CTX + i), 24'h400, 32'h4400, race_cookie++);
     for (int i = 8; i < 12; i++) env.post_cmd(1, RC_CTX_DISABLE, 16'(DONE_CTX + i));
     for (int i = 12; i < 16; i++) env.post_cmd(1, RC_RESUME_CTX, 16'(DONE_CTX + i));
-    env.wait_cycles(3000);
+    env.wait_cycles(DONE_HOLD);
     for (int i = 0; i < 8; i++) begin
       need(event_count(1, EV_HANDOFF, DONE_CTX + i) == 1, $sformatf(
            "context %0d: no HANDOFF while its results are held", DONE_CTX + i));
@@ -411,10 +426,24 @@
     for (int i = 8; i < 12; i++) done_after(EV_DISABLE_DONE, DONE_CTX + i, 0, held_pre, "results");
     for (int i = 12; i < 16; i++)
       done_after(EV_RESUME_DONE, DONE_CTX + i, 0, held_cut, "HANDED_OFF results");
+    foreach (done_gap[k]) begin
+      longint gaps [$];
+      longint since[$];
+      gaps  = done_gap[k];
+      since = done_since[k];
+      gaps.sort();
+      since.sort();
+      $display("done_order: %s taken %0d to %0d cycles after the last result it waits for",
+               ev_name(k), gaps[0], gaps[$]);
+      $display("done_order: %s taken %0d to %0d cycles after the first command", ev_name(k),
+               since[0], since[$]);
+    end
     foreach (held_cut[i])
       need(held_cut[i].seen_status == ST_HANDED_OFF, $sformatf(
-           "context %0d: a message behind the cut has status %0d", held_cut[i].cmd.ctx,
-           held_cut[i].seen_status));
+           "context %0d: a message behind the cut has status %0d",
+           held_cut[i].cmd.ctx,
+           held_cut[i].seen_status
+           ));
     race_settle();
 
     // back to hardware: resume the cut contexts, enable the disabled ones
@@ -437,8 +466,10 @@
     race_delivered(after, "messages after the cases");
     foreach (after[i])
       need(after[i].seen_status == ST_UNEXPECTED, $sformatf(
-           "context %0d: message after the purge has status %0d", after[i].cmd.ctx,
-           after[i].seen_status));
+           "context %0d: message after the purge has status %0d",
+           after[i].cmd.ctx,
+           after[i].seen_status
+           ));
     race_settle();
     for (int i = 0; i < 16; i++) begin
       c = DONE_CTX + i;
@@ -452,8 +483,10 @@
     race_delivered(after, "matched messages after the cases");
     foreach (after[i])
       need(after[i].seen_status == ST_MATCHED, $sformatf(
-           "context %0d: message after the cases has status %0d", after[i].cmd.ctx,
-           after[i].seen_status));
+           "context %0d: message after the cases has status %0d",
+           after[i].cmd.ctx,
+           after[i].seen_status
+           ));
     race_settle();
     race_cleanup(ctxs);
     race_counters(ctxs);
