@@ -231,8 +231,19 @@ Weaknesses
 - The reference model applies a purge at once. A CTX_DISABLE that arrives
   while the design still purges after RESUME_CTX (an error in the design) is
   therefore not modelled, and no test sends one. The matching soak tests keep
-  each context's commands and messages apart in time, so races within one
-  context are covered by the matching unit tests only.
+  each context's commands and messages apart in time. Races within one
+  context are covered by the matching unit tests and, at the top level, by
+  ``match_race`` and ``done_order``.
+- In ``match_race`` and ``done_order`` the scoreboard accepts either order for
+  a receive command and a message of one context when the command is taken
+  from 16 cycles before the message's header arrives at B to 256 cycles after
+  it. A design that applied a command that much too early or too late against
+  a message would pass them. The bounds are a choice of the testbench, since
+  the ports do not show when the engine takes a message.
+- The 40,000-cycle hold of ``done_order`` was compared with the purges of that
+  test as run (with the streams not held, every RESUME_DONE was taken within
+  9,107 cycles of the first command), not derived from the purge bound of the
+  specification.
 - A freed packet ID is offered again three cycles after its free at the
   earliest, because it is pushed into the recycled queue from a register and
   the offered IDs wait in a two-entry register queue.

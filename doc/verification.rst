@@ -190,10 +190,12 @@ of its context taken before t - 16, ahead of every one taken after t + 256,
 and among those in between at the first place that gives the status and
 handle it was delivered with. A held command is applied once no message can
 still be placed ahead of it. MATCH events are then paired in the order the
-reference raises them within each context. In this mode the checks allow
-each message and command of a context that meet within that window to be
-taken in either order, as the Matching section allows for a post and a
-message that arrive at the same time, and nothing else.
+reference raises them within each context. In this mode a message and a
+command of one context that meet within that window may be taken in either
+order. The Matching section allows this for a post and a message that arrive
+at the same time, and the tests extend it to the other receive commands
+because the ports do not show the cycle in which the engine takes a message.
+The window itself is a choice of the testbench.
 
 The reference follows the tag ignore masks of the Matching section. A post or
 cancel takes its effective mask when the channel accepts it: all ones when
@@ -1109,7 +1111,8 @@ done_order          Contexts 120 to 135 of B, four for each case, with both
                     cut earlier with five HANDED_OFF results waiting. The
                     first three have four MATCHED (exact, ANY_SOURCE and
                     masked posts) and 6 or 16 UNEXPECTED results waiting.
-                    For 3,000 cycles after the commands each cut must have
+                    For 40,000 cycles after the commands, over four times as
+                    long as the eight purges take here, each cut must have
                     raised HANDOFF, and no HANDOFF_DONE, DISABLE_DONE or
                     RESUME_DONE may be taken. Once the streams are released
                     (50% tready), each done event must be taken after the
@@ -1121,6 +1124,38 @@ done_order          Contexts 120 to 135 of B, four for each case, with both
                     counters, states and STORE_STATUS are compared with the
                     model as in ``match_race``.
 ==================  ===========================================================
+
+The figures below are from ``make build/sim/top/<test>.<seed>.result`` on the
+current design. The time is the processor time of the run on a shared machine.
+For ``match_race`` the log gives the cancels taken after and before their
+message, the posts taken before and after it, and how many messages the
+scoreboard placed ahead of every command they could race. For ``done_order``
+it gives the cycles from the last result each done event waits for to the
+event.
+
+==========  ====  ======  =====  ==============================================
+Test        Seed  Result  Time   Log
+==========  ====  ======  =====  ==============================================
+match_race  1     pass    11 s   cancels 59 after and 42 before, posts 31
+                                 before and 28 after, 15 placed ahead
+match_race  2     pass    10 s   cancels 48 after and 38 before, posts 29
+                                 before and 45 after, 17 placed ahead
+done_order  1     pass    14 s   HANDOFF_DONE 603 to 765, DISABLE_DONE 638 to
+                                 768, RESUME_DONE 779 to 818 cycles
+done_order  2     pass    14 s   HANDOFF_DONE 647 to 810, DISABLE_DONE 696 to
+                                 817, RESUME_DONE 820 to 859 cycles
+==========  ====  ======  =====  ==============================================
+
+Seeds 3 to 5 of both tests passed as well. Each check was also seen to fail on
+a wrong expectation, with a temporary edit of a copy of the testbench.
+``match_race`` (seed 1) failed with wrong statuses and the faults that follow
+from them when the scoreboard placed every message after all the commands it
+could race (181 failures), and when it placed every message ahead of them
+(415 failures). ``done_order`` (seed 1) failed for all 16 contexts when the
+streams were released as the commands were presented, since every done event
+was then taken within the 40,000 cycles (RESUME_DONE within 9,107 cycles of the
+first command). It failed for all 16 again when each done event was required
+1,000 cycles after the last result it waits for.
 
 Performance figures
 -------------------
@@ -2120,6 +2155,11 @@ The following are not checked by the top-level tests yet:
   write-first rule is not reached for the window,
 * the purge time bound of the Receive commands section: DISABLE_DONE and
   RESUME_DONE are only waited for (up to 12,000 cycles in ``ctx_counters``),
+  and ``done_order`` checks only that they follow the results they wait for,
+* the order of a command and a message of one context that meet within the
+  race window of the Reference model and scoreboard section (from 16 cycles
+  before the message's header arrives to 256 cycles after it), which
+  ``match_race`` and ``done_order`` accept either way,
 * three increment sets of one context in one cycle; ``ctx_counters`` reaches
   NOT_MATCHED deliveries of one context on both streams in one cycle, but not
   a matching engine increment in the same cycle.
