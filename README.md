@@ -106,7 +106,7 @@ the synthesis document, which are not part of CI.
 | cover points of the test plan | all hit | 118 of 118 | `make coverage` |
 | mutants, deliberate one-line test bugs | every row killed, at most two waived | 153 rows: 131 killed, 7 proved equivalent, 2 waived, 13 known survivors without a killing test or proof (missed) | `make mutants` |
 | worst setup slack of the full design at 575 MHz, slow corner, after synthesis | 0 ps or more | +101.39 ps after fanout repair, no failing endpoint, with ideal clocks and no wires | `make synth` |
-| layout, routed, no DRC violation, setup and hold met at both corners | each unit | brg_adapt passes; brg_csr misses fast-corner hold by 20 ps, with the earlier fixed port clock latency; brg_ord_tbl has no routed layout in three attempts, the furthest meeting setup after global routing (112 ps, estimated parasitics) before its detailed routing ran out of memory; of the sub-modules of the large units, brg_mctl_decide and brg_ingress_parse pass; the others not laid out (missed) | `make pnr UNIT=<unit>` |
+| layout, routed, no DRC violation, setup and hold met at both corners | each unit | brg_adapt passes; brg_csr misses fast-corner hold by 20 ps, with the earlier fixed port clock latency; brg_ord_tbl has no routed layout in three attempts, the furthest meeting setup after global routing (112 ps, estimated parasitics) before its detailed routing ran out of memory; of the sub-modules of the large units, brg_mctl_decide, brg_ingress_parse and brg_host_tx_front pass; the others not laid out (missed) | `make pnr UNIT=<unit>` |
 | gate-level check of the synthesized top | passes | not run on version 1.1; on the netlist of release 1.0, `smoke` and `data_random` passed against an RTL peer, and from X every control output was known from reset through 6,000 idle cycles | `make gate` |
 | proofs at the formal configuration | each passes at its stated depth | 6 of 6 pass, the ingress buffer by induction (unbounded) and the others bounded (depths in the verification document) | `make formal` |
 
@@ -117,8 +117,8 @@ limits of each proof, the weaknesses found in review and the failing tests, is
 in [Known issues](doc/known_issues.rst).
 
 - Not a release. `make pnr` passes on the unit brg_adapt and on
-  two sub-modules, brg_mctl_decide of brg_match and brg_ingress_parse of
-  brg_ingress, and on nothing else. brg_csr
+  three sub-modules, brg_mctl_decide of brg_match, brg_ingress_parse of
+  brg_ingress and brg_host_tx_front of brg_host_tx, and on nothing else. brg_csr
   misses fast-corner hold by 20 ps in a layout made before the ports were
   timed from the block's own clock tree at each corner, and has not been laid
   out again. brg_ord_tbl, which now writes its tables from registers with
@@ -128,8 +128,8 @@ in [Known issues](doc/known_issues.rst).
   brg_e2e has not been laid out. brg_egress, brg_host_tx, brg_ingress,
   brg_eject and brg_match are above the 40,000 cells that the target takes
   and have no layout as a whole. Of their other sub-modules,
-  brg_host_tx_front and brg_eject_engine were stopped before the end, and the
-  rest have not been laid out. The synthesis figure of the full design has
+  brg_eject_engine was stopped before the end, and the rest have not been
+  laid out. The synthesis figure of the full design has
   no wire delay in it.
 - The match rate misses one decision per 4 cycles when masked posts overflow
   the ANY_TAG bank: 0.2493 per cycle in the unit and 0.248 at the top, whose
