@@ -33,6 +33,9 @@ class brg_fab_link;
   bit up;
   bit tx_ready;
 
+  // the egress is held (tx_ready low) while the fabric end still sends toward Bergamo
+  bit tx_hold;
+
   // receive side: credits given to the Bergamo egress
   bit in_wait_ack;
   bit in_init_due;
@@ -147,6 +150,7 @@ class brg_fab_link;
   longint vc_flits_from_dut[M_VCS];
   longint flits_to_dut;
   longint ctrl_from_dut;
+  longint acks_inside_packet;
   longint dropped_uninit;
   longint inits_from_dut;
   longint restarts;
@@ -430,6 +434,7 @@ class brg_fab_link;
     if (v < M_VCS) vc_flits_from_dut[v]++;
     if (v == VC_ACK) acks_from_dut++;
     else if (sd.head) heads_from_dut++;
+    if (v == VC_ACK && (open[0] != null || open[1] != null)) acks_inside_packet++;
     if (v >= M_VCS) begin
       sb.fail($sformatf("%s: data flit on VC %0d", name(), v));
       return;
@@ -920,6 +925,9 @@ class brg_top_fabric;
   // cut packets of one link left undelivered, kept below the eight synthetic tails of a port
   int cut_limit;
 
+  // unordered packets and ack flits toward an instance take a port whose link is up
+  bit avoid_down;
+
   function new(virtual brg_top_if vif_a, virtual brg_top_if vif_b, brg_top_sb board);
     sb = board;
     vif[0] = vif_a;
@@ -1017,6 +1025,9 @@ class brg_top_fabric;
       pkt.to_port = $urandom_range(M_PORTS - 1);
       if (!pkt.is_ack && pkt.to_side < 2 && force_port[pkt.to_side] >= 0)
         pkt.to_port = force_port[pkt.to_side];
+      if (avoid_down && pkt.to_side < 2)
+        for (int k = 0; k < M_PORTS && !link[pkt.to_side][pkt.to_port].up; k++)
+        pkt.to_port = (pkt.to_port + 1) % M_PORTS;
       pkt.t_ready = cycle + longint'($urandom_range(max_delay, min_delay));
     end
     delay_q.push_back(pkt);
@@ -1073,7 +1084,7 @@ class brg_top_fabric;
         l.tx_acc += l.duty;
         if (l.tx_acc >= 2944) begin
           l.tx_acc -= 2944;
-          l.tx_ready = 1;
+          l.tx_ready = !l.tx_hold;
         end
         l.rx_acc += l.duty;
         if (l.rx_acc >= 2944) begin

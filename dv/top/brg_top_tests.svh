@@ -233,6 +233,9 @@ class brg_top_tests;
       "resume_race": resume_race();
       "match_race": match_race();
       "done_order": done_order();
+      "adapt_cost": adapt_cost();
+      "egress_down_queued": egress_down_queued();
+      "ack_room": ack_room();
       default: begin
         $display("FAIL unknown test %s", test);
         $fatal(1, "unknown test");
@@ -1143,4 +1146,5 @@ class brg_top_tests;
 `include "brg_top_tests_fabric.svh"
 `include "brg_top_tests_host.svh"
 `include "brg_top_tests_race.svh"
+`include "brg_top_tests_eject.svh"
 endclass
