@@ -124,8 +124,8 @@
 
   // packets and ack records queued behind a port are discarded when its link drops
   task egress_down_queued();
-    localparam int HELD = 1;
-    localparam int OPEN = 2;
+    int held;
+    int open_port;
     brg_pkt queued[$];
     brg_pkt from_b[$];
     brg_pkt cut[$];
@@ -137,17 +137,20 @@
     int timed_out;
     int acked;
     int ok;
+    bit seen;
+    held = 1;
+    open_port = 2;
     env.timeout_ticks = 4;
     env.bringup();
     sb.allow_timeout = 1;
     sb.allow_loss = 1;
     env.fab.avoid_down = 1;
     for (int p = 0; p < M_PORTS; p++) read_port_counter(0, p, PC_DISCARD, discard_before[p]);
-    read_port_counter(0, HELD, PC_TX_PKT, tx_before);
+    read_port_counter(0, held, PC_TX_PKT, tx_before);
 
     // A has one port, which the fabric does not take flits from; B's packets make ack records
-    env.write_ok(0, R_PORT_ENABLE, 32'(1 << HELD));
-    env.fab.link[0][HELD].tx_hold = 1;
+    env.write_ok(0, R_PORT_ENABLE, 32'(1 << held));
+    env.fab.link[0][held].tx_hold = 1;
     env.wait_cycles(100);
     for (int n = 0; n < 16; n++) from_b.push_back(env.send(1, n % 2, 0, $urandom_range(7), 0, 0));
     for (int n = 0; n < 8; n++)
@@ -157,28 +160,33 @@
     foreach (from_b[i]) need(from_b[i].delivered, "a packet of B was not delivered at A");
     foreach (from_b[i]) need(from_b[i].outcome == OUT_NONE, "a packet of B was acked by a held port");
 
-    env.fab.set_link(0, HELD, 0, env.cycle);
-    $display("egress_down_queued: A port %0d down at cycle %0d with 8 packets queued", HELD,
+    env.fab.set_link(0, held, 0, env.cycle);
+    $display("egress_down_queued: A port %0d down at cycle %0d with 8 packets queued", held,
              env.cycle);
     env.wait_cycles(100);
-    env.fab.link[0][HELD].tx_hold = 0;
+    env.fab.link[0][held].tx_hold = 0;
 
-    // a 4 KiB request on the only enabled port loses its link after 8 flits have left
-    env.write_ok(0, R_PORT_ENABLE, 32'(1 << OPEN));
+    // a 4 KiB request on the only enabled port, sent at a tenth of the line rate, loses its
+    // link after 20 flits, when the two requests behind it on the stream are queued too
+    env.write_ok(0, R_PORT_ENABLE, 32'(1 << open_port));
+    env.fab.link[0][open_port].duty = 294;
     env.wait_cycles(50);
     cut.push_back(env.send(0, 0, 1, 0, 0, 4096));
-    cut.push_back(env.send(0, 1, 1, 1, 0, 512));
+    cut.push_back(env.send(0, 0, 1, 1, 0, 512));
     cut.push_back(env.send(0, 0, 1, 2, 0, 512));
-    ok = 0;
-    for (int n = 0; n < 3000 && !ok; n++) begin
+    seen = 0;
+    for (int n = 0; n < 3000 && !seen; n++) begin
       env.wait_cycles(1);
-      if (env.fab.link[0][OPEN].open[0] != null && env.fab.link[0][OPEN].open[0].flits.size() >= 8)
-        ok = 1;
+      if (env.fab.link[0][open_port].open[0] != null &&
+          env.fab.link[0][open_port].open[0].flits.size() >= 20)
+        seen = 1;
     end
-    need(ok, "the 4 KiB request was never seen in mid-packet");
-    env.fab.set_link(0, OPEN, 0, env.cycle);
+    need(seen, "the 4 KiB request was never seen in mid-packet");
+    need(cut[1].complete && cut[2].complete, "the requests behind the 4 KiB one were not accepted");
+    env.fab.set_link(0, open_port, 0, env.cycle);
+    env.fab.link[0][open_port].duty = 2000;
     cut[0].expect_timeout = 1;
-    $display("egress_down_queued: A port %0d down at cycle %0d in mid-packet", OPEN, env.cycle);
+    $display("egress_down_queued: A port %0d down at cycle %0d in mid-packet", open_port, env.cycle);
 
     // every discarded packet and every pair of a lost ack record times out
     env.write_ok(0, R_PORT_ENABLE, 32'hF);
@@ -203,19 +211,19 @@
     need(timed_out + acked == 16, "a packet of B neither acked nor timed out");
 
     for (int p = 0; p < M_PORTS; p++) read_port_counter(0, p, PC_DISCARD, discard_after[p]);
-    read_port_counter(0, HELD, PC_TX_PKT, tx_after);
+    read_port_counter(0, held, PC_TX_PKT, tx_after);
     $display("egress_down_queued: DISCARD of A %0d %0d %0d %0d", discard_after[0] - discard_before[0],
              discard_after[1] - discard_before[1], discard_after[2] - discard_before[2],
              discard_after[3] - discard_before[3]);
     for (int p = 0; p < M_PORTS; p++)
-    need(discard_after[p] - discard_before[p] == (p == HELD ? 8 : p == OPEN ? 3 : 0), $sformatf(
+    need(discard_after[p] - discard_before[p] == (p == held ? 8 : p == open_port ? 3 : 0), $sformatf(
          "port %0d DISCARD rose by %0d", p, discard_after[p] - discard_before[p]));
-    need(tx_after == tx_before, $sformatf("port %0d TX_PKT rose by %0d with nothing sent", HELD,
+    need(tx_after == tx_before, $sformatf("port %0d TX_PKT rose by %0d with nothing sent", held,
                                           tx_after - tx_before));
 
     // both links come back through INIT and carry traffic again
-    env.fab.set_link(0, HELD, 1, env.cycle);
-    env.fab.set_link(0, OPEN, 1, env.cycle);
+    env.fab.set_link(0, held, 1, env.cycle);
+    env.fab.set_link(0, open_port, 1, env.cycle);
     env.wait_ports(0, 4'hF);
     env.fab.avoid_down = 0;
     for (int n = 0; n < 120; n++) begin
@@ -245,8 +253,10 @@
     int pairs_open;
     int acked_in_hold;
     longint t_end;
-    longint inside_before;
-    longint inside;
+    longint interleaved_before;
+    longint interleaved;
+    longint ack_flits_before;
+    longint ack_flits;
     env.bringup();
 
     // B's ports 0 to 2 are held, so their ack record queues fill and port 3 takes the rest.
@@ -303,21 +313,27 @@
     env.drain(60000);
     need(sb.acked == longint'(sb.all.size()), "not every packet acked after every port was held");
 
-    // long packets of B with A's packets arriving: ack flits leave inside B's open packets
-    inside_before = 0;
-    for (int p = 0; p < M_PORTS; p++) inside_before += env.fab.link[1][p].acks_inside_packet;
-    for (int n = 0; n < 24; n++) begin
-      void'(env.send(1, n % 2, 0, $urandom_range(7), 0, 4096));
-      for (int k = 0; k < 8; k++) begin
-        void'(env.send(0, k % 2, 1, $urandom_range(7), 0, $urandom_range(64)));
-        env.wait_cycles(10);
-      end
+    // B has one port, backlogged with 4 KiB requests, while A's packets arrive: ack flits go
+    // ahead of data, so they arrive inside an open request rather than at packet boundaries
+    env.write_ok(1, R_PORT_ENABLE, 32'h1);
+    env.wait_cycles(50);
+    ack_flits_before = env.fab.link[1][0].acks_from_dut;
+    interleaved_before = env.fab.link[1][0].acks_inside_packet;
+    for (int n = 0; n < 48; n++) void'(env.send(1, n % 2, 0, $urandom_range(3), 0, 4096));
+    env.wait_cycles(200);
+    for (int n = 0; n < 200; n++) begin
+      void'(env.send(0, n % 2, 1, $urandom_range(7), 0, $urandom_range(64)));
+      env.wait_cycles(6);
     end
+    env.wait_cycles(300);
+    ack_flits = env.fab.link[1][0].acks_from_dut - ack_flits_before;
+    interleaved = env.fab.link[1][0].acks_inside_packet - interleaved_before;
+    $display("ack_room: %0d of %0d ack flits of B port 0 inside an open request", interleaved,
+             ack_flits);
+    need(ack_flits > 0 && 2 * interleaved >= ack_flits, $sformatf(
+         "%0d of %0d ack flits of B port 0 inside an open request", interleaved, ack_flits));
+    env.write_ok(1, R_PORT_ENABLE, 32'hF);
     env.drain(60000);
-    inside = -inside_before;
-    for (int p = 0; p < M_PORTS; p++) inside += env.fab.link[1][p].acks_inside_packet;
-    $display("ack_room: %0d ack flits of B inside its open data packets", inside);
-    need(inside > 0, "no ack flit of B came between the flits of a data packet");
     need(sb.delivered == longint'(sb.all.size()) && sb.acked == longint'(sb.all.size()),
          "not every packet delivered and acked");
     finish();
