@@ -1157,6 +1157,89 @@ was then taken within the 40,000 cycles (RESUME_DONE within 9,107 cycles of the
 first command). It failed for all 16 again when each done event was required
 1,000 cycles after the last result it waits for.
 
+Egress and port choice
+----------------------
+
+The tests below cover the egress side of the Fabric link section, the cost
+terms of Port choice and the ack record queue. For them the fabric model can
+also hold the egress of a port (``i_tx_ready`` low) while its fabric end still
+sends toward the instance. A held port sends no control flit either, so the
+credit returns of its ingress wait with it. The model can route unordered
+packets and ack flits toward an instance only to ports whose link is up, and
+it counts the ack flits that arrive while a data packet of the same link is
+open.
+
+==================  ===========================================================
+Test                Stimulus and checks
+==================  ===========================================================
+adapt_cost          ADAPT_WEIGHT gives the hint a weight of 15. The fabric
+                    sends hint 255 on one port of A at a time, and 24
+                    unordered packets of up to 1 KiB, one every 40 cycles,
+                    must avoid that port and use each of the other three.
+                    With ports 0 and 1 enabled and hints 10 and 200, 12
+                    packets must all take the port with hint 10, both ways
+                    round. Then WQ is 8 and the hints are zero. A 2 KiB packet
+                    waits on port 0, which the fabric holds, and 12 packets
+                    offered with ports 0 and 1 enabled must all take port 1.
+                    The held packet must leave on port 0 once it is released.
+egress_down_queued  TIMEOUT is 4. A keeps only port 1 in PORT_ENABLE, and the
+                    fabric holds it while eight 1 KiB packets of both VCs are
+                    queued there and 16 header-only packets of B are delivered
+                    at A, so that A's ack records wait on port 1 too. None may
+                    leave or be acked. The link of port 1 then goes down. With
+                    only port 2 enabled and its line at a tenth of the rate, a
+                    4 KiB request loses its link after 20 flits, with two
+                    512-byte requests of the same stream queued behind it.
+                    The ten queued packets must time out unsent, the cut one
+                    must time out undelivered, DISCARD must rise by 8 on port
+                    1, by 3 on port 2 and by 0 on the others, TX_PKT of port 1
+                    must not change, and every packet of B must be acked or
+                    timed out, at least one of them for a lost ack record.
+                    After both links come up, 120 packets in both directions
+                    must be delivered and acked, on every port of A.
+ack_room            The fabric holds ports 0 to 2 of B while 600 packets of up
+                    to 64 bytes reach B on port 3. Ack flits must leave on port
+                    3 during the hold, and at most 288 of the packets delivered
+                    1,000 cycles before its end may be unacked (12 ack flits of
+                    8 pairs on each held port). The held ports are then taken
+                    out of PORT_ENABLE and let go, and each may send at most 12
+                    ack flits, its 8 records and the 4 flits of its output
+                    path. Then all four ports of B are held for 3,000 cycles
+                    while 100 packets arrive, and every packet must be acked
+                    after the release. Last, B keeps only port 0 in
+                    PORT_ENABLE and has 48 requests of 4 KiB queued for A
+                    while 200 short packets of A arrive. Because ack flits go
+                    ahead of data, at least half of B's ack flits on port 0
+                    must arrive inside an open request rather than between
+                    two, and every packet must be delivered and acked.
+==================  ===========================================================
+
+The figures below are from ``make build/sim/top/<test>.<seed>.result`` on the
+current design, with the processor time of each run on a shared machine.
+
+==================  ====  ======  =====  ==========================================
+Test                Seed  Result  Time   Log
+==================  ====  ======  =====  ==========================================
+adapt_cost          1     pass    3 s    hinted port took no packet, the other
+                                         three 7 to 9 each; hint 10 took 12 of
+                                         12 both ways round; port 1 took 12 of
+                                         12 beside the held port
+adapt_cost          2     pass    3 s    the same, 6 to 11 per port
+egress_down_queued  1     pass    5 s    DISCARD 8 and 3, the 16 packets of B
+                                         timed out
+egress_down_queued  2     pass    5 s    the same
+ack_room            1     pass    4 s    288 pairs unacked during the hold, 12
+                                         ack flits from each held port, 24 of
+                                         26 ack flits inside a request
+ack_room            2     pass    5 s    285 pairs unacked, 12 ack flits each,
+                                         26 of 26 inside a request
+==================  ====  ======  =====  ==========================================
+
+With one expected value of each test changed in a copy of the testbench (the
+hinted port expected to take one packet, DISCARD of the queued port expected
+one higher, at most 11 ack flits allowed from a held port), adapt_cost,
+egress_down_queued and ack_room failed at seed 1, as they should.
+
 Performance figures
 -------------------
 
