@@ -1456,6 +1456,13 @@ eject_acks             A holds its streams low while B sends two-beat packets
                        its ACK event once (the scoreboard fails a second one),
                        ID_STATUS must read 4,096 and STALE_ACK zero at rest,
                        and every payload must match.
+eject_tready           Two drains of two-beat packets on the four ports, each
+                       released with a 16-cycle tready pattern per stream,
+                       two different patterns drawn from 5555, 00FF, 1111,
+                       B5C3, 7FFF and 8001 (hexadecimal, bit 0 first). The
+                       window must hold a beat in every cycle with tready
+                       high, and the ejection host checks that a stalled beat
+                       holds its valid and data.
 =====================  ======================================================
 
 The figures below are from one run of ``.ci/run`` on a clean clone of the
@@ -1483,6 +1490,11 @@ eject_stream_two       2     0.9993, 0.9786    0       pass
 eject_acks             1     1.0000, 1.0000    0       pass
 eject_acks             2     1.0000, 1.0000    0       pass
 =====================  ====  ================  ======  ======
+
+``eject_tready`` was run later with ``make build/sim/top/eject_tready.<seed>.result``
+and passed at seeds 1 to 4 with no miss. At seed 1 the patterns were 00FF and
+5555, then B5C3 and 5555, and at seed 2 00FF and 1111, then B5C3 and 5555.
+Its window figure is the share of cycles with tready high, not the target.
 
 Before the coalescer took two deliveries per cycle, each stream took a beat
 in about every other cycle with one-beat packets (0.49 to 0.55 beats per

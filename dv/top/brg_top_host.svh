@@ -86,9 +86,11 @@ class brg_ej_host;
   brg_top_sb sb;
   int inst;
 
-  // ready modes: 0 random, 1 held low, 2 held high
+  // ready modes: 0 random, 1 held low, 2 held high, 3 a 16-cycle pattern from bit 0 up
   int mode[M_STREAMS];
   int ready_pct;
+  bit [15:0] pattern[M_STREAMS];
+  int pattern_step;
   bit ready[M_STREAMS];
   bit [511:0] beats[M_STREAMS][$];
   bit [63:0] keeps[M_STREAMS][$];
@@ -165,10 +167,12 @@ class brg_ej_host;
       case (mode[s])
         0: ready[s] = ($urandom_range(99) < ready_pct);
         1: ready[s] = 0;
+        3: ready[s] = pattern[s][pattern_step%16];
         default: ready[s] = 1;
       endcase
       vif.ej_tready[s] <= ready[s];
     end
+    pattern_step++;
   endfunction
 endclass
 

@@ -236,6 +236,7 @@ class brg_top_tests;
       "adapt_cost": adapt_cost();
       "egress_down_queued": egress_down_queued();
       "ack_room": ack_room();
+      "eject_tready": eject_tready();
       default: begin
         $display("FAIL unknown test %s", test);
         $fatal(1, "unknown test");

@@ -1,4 +1,38 @@
-  // egress and port choice tests
+  // ejection, egress and port choice tests
+
+  // complete packets wait at B with both streams held, then drain under tready patterns
+  task eject_tready();
+    bit [15:0] patterns[6] = '{16'h5555, 16'h00FF, 16'h1111, 16'hB5C3, 16'h7FFF, 16'h8001};
+    brg_rate_monitor mon;
+    int ports[$];
+    int expect_packets;
+    int pick[M_STREAMS];
+    env.bringup();
+    mon = new(env.vif[1], sb, 1, name);
+    fork
+      mon.run();
+    join_none
+    rate_setup(1, 16'd80, 96);
+    for (int round = 0; round < 2; round++) begin
+      env.ej[1].mode = '{1, 1};
+      env.wait_cycles(800);
+      ports = '{0, 1, 2, 3};
+      rate_load(0, ports, 150, 1, 40);
+      expect_packets = 0;
+      for (int i = 0; i < sb.all.size(); i++) if (sb.all[i].src == 0) expect_packets++;
+      rate_settle(mon, 1, expect_packets);
+      pick[0] = $urandom_range(5);
+      do pick[1] = $urandom_range(5); while (pick[1] == pick[0]);
+      $display("%s: round %0d, %0d packets held at B, tready patterns %h and %h", name, round,
+               mon.complete, patterns[pick[0]], patterns[pick[1]]);
+      mon.arm();
+      for (int s = 0; s < M_STREAMS; s++) env.ej[1].pattern[s] = patterns[pick[s]];
+      env.ej[1].mode = '{3, 3};
+      env.drain(80000);
+      rate_judge(mon);
+    end
+    finish();
+  endtask
 
   function void set_hints(int s, int hints[M_PORTS]);
     for (int p = 0; p < M_PORTS; p++) env.fab.link[s][p].hint = 8'(hints[p]);
