@@ -1491,10 +1491,11 @@ eject_acks             1     1.0000, 1.0000    0       pass
 eject_acks             2     1.0000, 1.0000    0       pass
 =====================  ====  ================  ======  ======
 
-``eject_tready`` was run later with ``make build/sim/top/eject_tready.<seed>.result``
-and passed at seeds 1 to 4 with no miss. At seed 1 the patterns were 00FF and
-5555, then B5C3 and 5555, and at seed 2 00FF and 1111, then B5C3 and 5555.
-Its window figure is the share of cycles with tready high, not the target.
+``eject_tready`` is not part of that run. With ``make
+build/sim/top/eject_tready.<seed>.result`` it passed at seeds 1 to 4 with no
+miss. At seed 1 the patterns were 00FF and 5555, then B5C3 and 5555, and at
+seed 2 00FF and 1111, then B5C3 and 5555. The beats per cycle that its log
+gives for a window are the share of cycles with tready high, not the target.
 
 Before the coalescer took two deliveries per cycle, each stream took a beat
 in about every other cycle with one-beat packets (0.49 to 0.55 beats per
