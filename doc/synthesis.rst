@@ -352,6 +352,14 @@ setting changes only how many buffers the repair may place. The margin, the
 port delays and the checks after routing stay as they are, and a repair that
 reaches the raised limit stops the layout as before.
 
+Clock tree synthesis runs with the flow's arguments and clusters the macro
+clock pins two at a time within 5 um (``CTS_ARGS`` in ``syn/config.mk``), so
+that each 1R1W macro has a leaf buffer of its own. With the flow's clusters of
+up to four pins within 67.2 um, some macros were clocked late and with slews
+over the limit (Results, Macro clock leaves and routing memory). The setting
+changes only the shape of the clock tree. It was measured on a small test top
+and has not yet been confirmed by a layout of a project unit.
+
 Running
 -------
 
@@ -1384,3 +1392,122 @@ The following were not run to the end:
   made with the stock mapping, except that ``brg_ingress``, ``brg_eject`` and
   ``brg_host_tx`` were also run with the map while they were changed (their
   unit documents give those figures).
+
+Macro clock leaves and routing memory
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The clock tree and the routing memory of the brg_ord_tbl layouts were studied
+on small tops that lay out in minutes on one thread. No project unit was laid
+out for this study. The tops were run with the flow's own targets
+(``make place``, ``make cts`` and ``make route`` in the flow folder) and
+``NUM_CORES=1``, on a configuration that takes the platform, corners,
+constraint file, macro halo, hold margin and hold repair wrapper of
+``syn/config.mk``. The tops and that configuration are not kept in the
+repository. The 44-macro array has the macro count and nearly the die of
+brg_ord_tbl at 30% utilization, and like the unit it writes its macros from
+shared registers.
+
+================  ===================================================  ==========
+Top               Contents                                             Die
+================  ===================================================  ==========
+44-macro array    44 fakeregfile_128x64 read and written from one      209.6 um
+                  set of address, data, mask and enable registers,
+                  3,241 cells and 188 flops after synthesis, 30%
+                  utilization
+flop bank         192 input flops and a parity flop, 121 um2 of        50.0 and
+                  cells, no macros, die set by hand                    71.4 um
+================  ===================================================  ==========
+
+Clock tree synthesis builds one tree for the macro clock pins and another
+for the flops, both from the clock input, and then balances their latency.
+With the flow's arguments it clusters the macro pins in groups of up to four
+within 67.2 um, so each leaf buffer of the 44-macro array serves the read and
+write clocks of two macros. The table gives the
+tree after ``make cts`` with its hold repair turned off
+(``SKIP_CTS_REPAIR_TIMING=1``), so that the last column shows how far the
+tree alone leaves the macro pins short. Parasitics are estimated from
+placement, slews and arrivals are at the slow corner, and hold is at the fast
+corner.
+
+.. list-table:: 44-macro array, clock tree by ``clock_tree_synthesis`` arguments
+   :header-rows: 1
+
+   * - Arguments added to the flow's
+     - Leaf buffers
+     - Macro pins over 320 ps
+     - Worst macro pin slew (ps)
+     - Worst leaf input slew (ps)
+     - Clock arrival at macros (ps)
+     - Clock arrival at flops (ps)
+     - Hold at macro pins (ps)
+   * - none
+     - 22
+     - 16 of 88
+     - 476
+     - 507
+     - 322 to 650
+     - 433 to 468
+     - -184.5
+   * - ``-macro_clustering_size 2 -macro_clustering_max_diameter 5``
+     - 44
+     - 2 of 88
+     - 457
+     - 359
+     - 351 to 553
+     - 384 to 418
+     - -115.5
+   * - ``-distance_between_buffers 30``
+     - 22
+     - 16 of 88
+     - 476
+     - 566
+     - 319 to 671
+     - 447 to 491
+     - -186.4
+   * - both of the above
+     - 44
+     - 2 of 88
+     - 465
+     - 368
+     - 351 to 556
+     - 397 to 441
+     - -110.1
+
+One leaf per macro, as the second row gives it, puts the leaf 3 to 122 um
+from its macro pins (median 35 um, against 39 um with clusters) and
+leaves two macro clock pins over the slew limit instead of 16. It shortens the
+spread of the macro clock and reduces the hold shortfall at the macro pins by
+69 ps, but the latest macro is still clocked 135 ps after the latest flop.
+Buffers every 30 um along the tree left the leaves as they were and raised
+the worst leaf input slew. With the
+flow's arguments and the hold repair on, clock tree synthesis repaired 1,092
+endpoints with 233 buffers, and after global routing, with parasitics
+estimated from the global route, six macro clock pins were over the limit
+(375 ps at worst) and hold at the macro pins had 33.9 ps. None of the
+arguments tried removes the late macro clock, so the hold repair at the macro
+pins remains necessary. The hold repair was run with the flow's arguments
+only.
+
+``syn/config.mk`` now clusters the macro clock pins as in the second row
+(Layout settings). The 22% layout of brg_ord_tbl above ran with the same
+arguments and still listed six leaf buffers with input slews of 752 to
+838 ps after global routing, so the setting alone is not expected to clear
+the slew violations of that unit.
+
+Routing memory follows the power grid more than the design. The flow's ASAP7
+grid runs followpin rails on both M1 and M2 and joins each pair with a via
+array along its whole length. The router keeps every cut of these arrays as a
+shape of its own, and their number grows with the area of the standard cell
+rows, whatever the cell count. In the 44-macro array they are 2,335,286 of
+the 2,749,448 fixed shapes that the router reports (V1 of its region query).
+A unit whose die is set by its macros, such as brg_ord_tbl, therefore carries
+many times the grid shapes of a logic unit of the same cell count, such as
+brg_mctl_decide.
+
+``make route`` of the 44-macro array with the flow's grid and
+``DETAILED_ROUTE_END_ITERATION=1`` reached 10% of its first pass after 5.5
+minutes at 3.8 GB by the router's own count, with no violation. It grew by
+about 0.5 GB a minute and was stopped 7 minutes into the pass at 5.2 GB
+resident, when less than 8 GB was left free on the shared machine. This is the
+growth seen in the brg_ord_tbl layouts, on a top of 3,241 cells against
+11,126.
