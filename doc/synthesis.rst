@@ -1418,16 +1418,15 @@ flop bank         192 input flops and a parity flop, 121 um2 of        50.0 and
                   cells, no macros, die set by hand                    71.4 um
 ================  ===================================================  ==========
 
-Clock tree synthesis builds one tree for the macro clock pins and another
-for the flops, both from the clock input, and then balances their latency.
-With the flow's arguments it clusters the macro pins in groups of up to four
-within 67.2 um, so each leaf buffer of the 44-macro array serves the read and
-write clocks of two macros. The table gives the
-tree after ``make cts`` with its hold repair turned off
-(``SKIP_CTS_REPAIR_TIMING=1``), so that the last column shows how far the
-tree alone leaves the macro pins short. Parasitics are estimated from
-placement, slews and arrivals are at the slow corner, and hold is at the fast
-corner.
+Clock tree synthesis builds one tree for the macro clock pins and another for
+the flops, both from the clock input, and then balances their latency. With
+the flow's arguments it clusters the macro pins in groups of up to four within
+67.2 um, so each leaf buffer of the 44-macro array serves the read and write
+clocks of two macros. The table gives the tree after ``make cts`` with its
+hold repair turned off (``SKIP_CTS_REPAIR_TIMING=1``), so that the last column
+shows how far the tree alone leaves the macro pins short. Parasitics are
+estimated from placement, slews and arrivals are at the slow corner, and hold
+is at the fast corner.
 
 .. list-table:: 44-macro array, clock tree by ``clock_tree_synthesis`` arguments
    :header-rows: 1
@@ -1474,16 +1473,16 @@ corner.
      - -110.1
 
 One leaf per macro, as the second row gives it, puts the leaf 3 to 122 um
-from its macro pins (median 35 um, against 39 um with clusters) and
-leaves two macro clock pins over the slew limit instead of 16. It shortens the
-spread of the macro clock and reduces the hold shortfall at the macro pins by
-69 ps, but the latest macro is still clocked 135 ps after the latest flop.
-Buffers every 30 um along the tree left the leaves as they were and raised
-the worst leaf input slew. With the
-flow's arguments and the hold repair on, clock tree synthesis repaired 1,092
-endpoints with 233 buffers, and after global routing, with parasitics
-estimated from the global route, six macro clock pins were over the limit
-(375 ps at worst) and hold at the macro pins had 33.9 ps. None of the
+from its macro pins (median 35 um, against 39 um with clusters) and leaves two
+macro clock pins over the slew limit instead of 16. It shortens the spread of
+the macro clock and reduces the hold shortfall at the macro pins by 69 ps, but
+the latest macro is still clocked 135 ps after the latest flop. Buffers every
+30 um along the tree left the leaves as they were and raised the worst leaf
+input slew. With the flow's arguments and the hold repair on, clock tree
+synthesis repaired 1,092 endpoints with 233 buffers. After global routing,
+with parasitics estimated from the global route, six macro clock pins were
+over the limit (375 ps at worst), and the worst hold slack at the macro pins
+was 33.9 ps at the fast corner. None of the
 arguments tried removes the late macro clock, so the hold repair at the macro
 pins remains necessary. The hold repair was run with the flow's arguments
 only.
@@ -1494,20 +1493,81 @@ arguments and still listed six leaf buffers with input slews of 752 to
 838 ps after global routing, so the setting alone is not expected to clear
 the slew violations of that unit.
 
-Routing memory follows the power grid more than the design. The flow's ASAP7
-grid runs followpin rails on both M1 and M2 and joins each pair with a via
-array along its whole length. The router keeps every cut of these arrays as a
-shape of its own, and their number grows with the area of the standard cell
-rows, whatever the cell count. In the 44-macro array they are 2,335,286 of
-the 2,749,448 fixed shapes that the router reports (V1 of its region query).
-A unit whose die is set by its macros, such as brg_ord_tbl, therefore carries
-many times the grid shapes of a logic unit of the same cell count, such as
-brg_mctl_decide.
+Part of the routing memory comes from the power grid, not the design. The
+flow's ASAP7 grid runs followpin rails on both M1 and M2 and joins each pair
+with a via array along its whole length. The router keeps every cut of these
+arrays as a shape of its own, and their number grows with the area of the
+standard cell rows, whatever the cell count. In the 44-macro array they are
+2,335,286 of the 2,749,448 fixed shapes that the router reports (V1 of its
+region query). A unit whose die is set by its macros, such as brg_ord_tbl,
+therefore carries far more grid shapes than a logic unit of the same cell
+count, whose die is set by its cells. The grid shapes of the layouts of
+brg_ord_tbl and brg_mctl_decide were not counted.
 
 ``make route`` of the 44-macro array with the flow's grid and
 ``DETAILED_ROUTE_END_ITERATION=1`` reached 10% of its first pass after 5.5
 minutes at 3.8 GB by the router's own count, with no violation. It grew by
 about 0.5 GB a minute and was stopped 7 minutes into the pass at 5.2 GB
-resident, when less than 8 GB was left free on the shared machine. This is the
-growth seen in the brg_ord_tbl layouts, on a top of 3,241 cells against
-11,126.
+resident, when less than 8 GB was left free on the shared machine. The
+brg_ord_tbl layouts grew in the same way, with 11,126 cells against 3,241.
+
+The same top was then laid out again from its floorplan with one change to
+the grid, the M1 to M2 cuts spaced 0.54 um apart along the rails
+(``add_pdn_connect`` with ``-cut_pitch``), which keeps every rail and stripe.
+Placement and clock tree came out as before (the same 1,092 hold endpoints
+and 233 buffers). The table gives both runs of the 44-macro array and the
+earlier runs of the flop bank, whose grids were also varied. Every
+run is ``make route`` with ``DETAILED_ROUTE_END_ITERATION=1`` on one
+thread. Memory at 10% is the router's own count, and the flop bank runs were
+stopped once they passed 0.95 GB resident.
+
+.. list-table:: Detailed routing, first pass, by power grid
+   :header-rows: 1
+
+   * - Top and die
+     - Grid
+     - V1 shapes
+     - 10% of the pass
+     - End of the run
+   * - 44-macro array, 209.6 um
+     - flow's grid
+     - 2,335,286
+     - 5.5 min, 3.8 GB
+     - stopped at 5.2 GB, 7 min into the pass, with less than 8 GB free on
+       the machine
+   * - 44-macro array, 209.6 um
+     - M1 to M2 cuts 0.54 um apart
+     - 165,785
+     - 4.6 min, 2.5 GB
+     - 4.1 GB at 20%, 4.7 GB at 30% and 40%, stopped 14 min into the pass
+       at 4.9 GB resident, with less than 8 GB free on the machine
+   * - flop bank, 50.0 um
+     - flow's grid
+     - 239,285
+     - 13 s, 591 MB
+     - passed 0.95 GB before 20%
+   * - flop bank, 71.4 um
+     - flow's grid
+     - 497,171
+     - 23 s, 710 MB
+     - passed 0.95 GB before 20%
+   * - flop bank, 71.4 um
+     - M1 to M2 cuts 0.54 um apart
+     - 35,342
+     - 13 s, 501 MB
+     - passed 0.95 GB after 40%
+   * - flop bank, 71.4 um
+     - M1 rails only, joined to M5
+     - 12,212
+     - 13 s, 486 MB
+     - first pass finished at 944 MB, 70 violations
+
+On the 44-macro array the spaced cuts leave 14 times fewer V1 shapes and
+take a third off the router's memory at 10% of the pass. They do not stop the
+growth, which went on at about 0.35 GB a minute up to 30% and then held. The
+run with the flow's grid was stopped before 20%, so whether it would level
+off in the same way is not known, and what makes up the rest of the memory
+was not studied. The spaced cuts change the power grid, and the flow has no
+IR drop check to show what that costs, so the grid is left as the flow's. No
+setting of ``syn/config.mk`` found in this study avoids the growth, and
+neither grid has been tried on a project unit.
