@@ -60,9 +60,10 @@ Missed targets
   at 10% of the first pass and was stopped. The routed-net count, the router DRC count and the slack at both
   corners from a routed design are missing. Both problems were reproduced on
   a small test top with 44 macros (synthesis document, Macro clock leaves and
-  routing memory). Every unit now gives each 1R1W macro a clock leaf of its
-  own, as the 22% layout did, which reduces but does not remove the late
-  macro clock. No setting was found that avoids the growth of routing memory.
+  routing memory). A clock leaf for each 1R1W macro, as the 22% layout had,
+  reduces but does not remove the late macro clock there, and it is not in
+  the common settings, because no project unit has been laid out with it.
+  No setting was found that avoids the growth of routing memory.
 - The layout of brg_csr (``make pnr UNIT=brg_csr``) misses hold at the fast
   corner by 20 ps on 127 outputs (``o_cfg``, ``o_axil_*``, ``o_irq``), each a
   flop through its output buffer. It is routed with no DRC violation and

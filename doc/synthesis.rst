@@ -355,13 +355,13 @@ setting changes only how many buffers the repair may place. The margin, the
 port delays and the checks after routing stay as they are, and a repair that
 reaches the raised limit stops the layout as before.
 
-Clock tree synthesis runs with the flow's arguments and clusters the macro
-clock pins two at a time within 5 um (``CTS_ARGS`` in ``syn/config.mk``), so
-that each 1R1W macro has a leaf buffer of its own. With the flow's clusters of
-up to four pins within 67.2 um, some macros were clocked late and with slews
-over the limit (Results, Macro clock leaves and routing memory). The setting
-changes only the shape of the clock tree. It was measured on a small test top
-and has not yet been confirmed by a layout of a project unit.
+Clock tree synthesis runs with the flow's arguments. With its clusters of up
+to four macro clock pins within 67.2 um, some macros are clocked late and with
+slews over the limit. Clustering them two at a time within 5 um gives each
+1R1W macro a leaf buffer of its own and halves the spread of the macro clock
+on a small test top (Results, Macro clock leaves and routing memory). That
+setting has not been tried on a project unit, and every layout in this
+document ran without it, so ``syn/config.mk`` does not set it.
 
 Running
 -------
@@ -1875,8 +1875,7 @@ arguments tried removes the late macro clock, so the hold repair at the macro
 pins remains necessary. The hold repair was run with the flow's arguments
 only.
 
-``syn/config.mk`` now clusters the macro clock pins as in the second row
-(Layout settings). The 22% layout of brg_ord_tbl above ran with the same
+``syn/config.mk`` does not set these arguments (Layout settings). The 22% layout of brg_ord_tbl above ran with the same
 arguments and still listed six leaf buffers with input slews of 752 to
 838 ps after global routing, so the setting alone is not expected to clear
 the slew violations of that unit.

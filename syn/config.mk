@@ -79,13 +79,6 @@ ifeq ($(UNIT),brg_ord_tbl)
   export CORE_UTILIZATION = 30
 endif
 
-# clock tree
-# The flow's arguments, with macro clock pins clustered two at a time within 5 um, so that
-# each 1R1W macro gets a leaf of its own. The default clusters of four pins within 67 um put
-# the leaf far from some macros, whose clock then arrives late and with a slew over the
-# limit.
-export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_size 2 -macro_clustering_max_diameter 5
-
 # Hold is repaired with a margin, because the estimate used during repair differs from
 # the extraction after routing by a few picoseconds.
 export HOLD_SLACK_MARGIN ?= 30
