@@ -412,6 +412,11 @@ module tb_csr_unit;
       end
       if (n % 500 == 499) foreach (hot_ctx[i]) hot_ctx[i] = $urandom_range(0, CTXS - 1);
     end
+
+    // Some seeds put fewer than six of the clears above next to an increment of their
+    // context, so clears of the hot contexts go on until six have.
+    for (int n = 0; n < 1000 && clear_with_traffic <= 5; n++)
+      write(R_CTX_SELECT, 32'(hot_ctx[$urandom_range(0, 2)]) | CLEAR);
     traffic_on = 0;
     repeat (4) @(posedge clk);
     read_all();
