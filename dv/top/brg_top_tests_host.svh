@@ -934,6 +934,8 @@
     longint rx_ack[2];
     longint logged[2];
     int ev_before[2];
+    send_t c;
+    bit bad_sent;
 
     env.bringup();
     sb.keep_ack_log = 1;
@@ -1021,6 +1023,21 @@
       need(tx_ack[i] == logged[i] && rx_ack[i] == logged[1-i], $sformatf(
            "inst %0d TX_ACK %0d RX_ACK %0d, ack flits sent %0d and received %0d", i, tx_ack[i],
            rx_ack[i], logged[i], logged[1-i]));
+
+    // Whether an instance drops a packet PIN_DOWN_DROP depends on the seed, so an instance
+    // that has taken no ERROR event sends a packet with a bad opcode.
+    bad_sent = 0;
+    for (int i = 0; i < 2; i++) begin
+      if (sb.ev_count[i][int'(EV_ERROR)] > 0) continue;
+      $display("cfg_traffic: inst %0d has taken no ERROR event and sends a bad opcode", i);
+      c = env.cmd_of(1 - i, 0, 0, 128, 3'd5);
+      void'(env.send_cmd(i, 0, c));
+      bad_sent = 1;
+    end
+    if (bad_sent) begin
+      env.drain(10000);
+      env.wait_cycles(100);
+    end
 
     // every cause of an event taken, each enable alone, and write one to clear
     for (int i = 0; i < 2; i++) begin
