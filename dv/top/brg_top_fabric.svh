@@ -148,6 +148,7 @@ class brg_fab_link;
   longint flits_to_dut;
   longint ctrl_from_dut;
   longint dropped_uninit;
+  longint lost_in_handshake;
   longint inits_from_dut;
   longint restarts;
   longint dut_restarts;
@@ -423,6 +424,28 @@ class brg_fab_link;
     end
   endfunction
 
+  // Bergamo sent the flit before our INIT reached it, so the handshake drops it. It is
+  // checked as sent, and its packet, or the packets its ack pairs name, must time out.
+  function void lose_in_handshake(bit [511:0] flit, int v, longint cycle);
+    ack_t  a;
+    int    dst;
+    string when;
+    if (v == VC_ACK) begin
+      sb.on_tx_ack(side, port, flit, cycle);
+      a   = ack_unpack(flit[255:0]);
+      dst = sb.side_of(a.dst_nid);
+      if (dst == 0 || dst == 1) sb.on_ack_lost(dst, flit);
+    end else begin
+      sb.on_tx_header(side, port, flit, v, cycle);
+      sb.on_lost(side, flit);
+    end
+    lost_in_handshake++;
+    when = "before our INIT left";
+    if (in_init_out) when = $sformatf("%0d cycles after our INIT", cycle - in_init_sent);
+    $display("%s: %s on VC %0d lost in the handshake at cycle %0d, %s", name(),
+             v == VC_ACK ? "ack flit" : "head flit", v, cycle, when);
+  endfunction
+
   function void take_data(brg_top_fabric fab, bit [511:0] flit, side_t sd, longint cycle);
     int v;
     flits_from_dut++;
@@ -450,6 +473,8 @@ class brg_fab_link;
                 v,
                 in_seq
                 ));
+      end else if (sb.track_lost && sd.head) begin
+        lose_in_handshake(flit, v, cycle);
       end
       dropped_uninit++;
       return;
@@ -1114,12 +1139,14 @@ class brg_top_fabric;
       longint fresh;
       longint ignored;
       longint dropped;
+      longint lost;
       inits = 0;
       zero = 0;
       repeats = 0;
       fresh = 0;
       ignored = 0;
       dropped = 0;
+      lost = 0;
       for (int p = 0; p < M_PORTS; p++) begin
         inits += link[s][p].inits_from_dut;
         zero += link[s][p].dut_restarts;
@@ -1127,10 +1154,11 @@ class brg_top_fabric;
         fresh += link[s][p].fresh_inits;
         ignored += link[s][p].returns_ignored;
         dropped += link[s][p].dropped_uninit;
+        lost += link[s][p].lost_in_handshake;
       end
       $display(
-          "fabric %s: %0d INITs from Bergamo (%0d sequence 0, %0d repeats ignored), %0d fresh INITs sent, %0d returns ignored, %0d data flits dropped in the handshake",
-          s == 0 ? "A" : "B", inits, zero, repeats, fresh, ignored, dropped);
+          "fabric %s: %0d INITs from Bergamo (%0d sequence 0, %0d repeats ignored), %0d fresh INITs sent, %0d returns ignored, %0d data flits dropped in the handshake (%0d heads and ack flits counted lost)",
+          s == 0 ? "A" : "B", inits, zero, repeats, fresh, ignored, dropped, lost);
     end
     begin
       longint packets;
