@@ -16,6 +16,8 @@ module tb_match_smoke;
   logic rst_n = 1'b0;
   logic run = 1'b0;
   longint unsigned cycle = 0;
+  // +trace prints every operation taken, every result and every event
+  bit trace = $test$plusargs("trace");
   cfg_t cfg = '0;
 
   always #5 clk = ~clk;
@@ -133,6 +135,15 @@ module tb_match_smoke;
   always @(posedge clk) begin
     for (int p = 0; p < NP; p++) begin
       if (rst_n && mreq_valid[p] && mreq_ready[p]) begin
+        if (trace)
+          $display(
+              "trace %0d take msg %0d ctx %0d rank %0d tag %h",
+              cycle,
+              outstanding[p][int'(mreq[p].ticket)],
+              mreq[p].ctx,
+              mreq[p].rank,
+              mreq[p].tag
+          );
         reqs[outstanding[p][int'(mreq[p].ticket)]].taken = cycle;
         take_cycles.push_back(cycle);
         take_log.push_back('{is_cmd: 1'b0, id: outstanding[p][int'(mreq[p].ticket)], cmd: '0});
@@ -162,6 +173,18 @@ module tb_match_smoke;
   // command driver
   always @(posedge clk) begin
     if (rst_n && cmd_valid && cmd_ready) begin
+      if (trace)
+        $display(
+            "trace %0d take cmd op %0d ctx %0d rank %0d tag %h any_src %0d any_tag %0d cookie %h",
+            cycle,
+            cmd_data.op,
+            cmd_data.ctx,
+            cmd_data.rank,
+            cmd_data.tag,
+            cmd_data.any_src,
+            cmd_data.any_tag,
+            cmd_data.cookie
+        );
       take_cycles.push_back(cycle);
       take_log.push_back('{is_cmd: 1'b1, id: -1, cmd: cmd_data});
     end
@@ -189,6 +212,10 @@ module tb_match_smoke;
         int id;
         id = outstanding[mres.port][int'(mres.ticket)];
         outstanding[mres.port].delete(int'(mres.ticket));
+        if (trace)
+          $display(
+              "trace %0d result msg %0d status %0d handle %h", cycle, id, mres.status, mres.handle
+          );
         reqs[id].has_result = 1'b1;
         reqs[id].status = mres.status;
         reqs[id].handle = mres.handle;
@@ -209,6 +236,14 @@ module tb_match_smoke;
   // events and flow resumes
   always @(posedge clk) begin
     if (rst_n && evt_valid && evt_ready) begin
+      if (trace) begin
+        evt_ctx_t body;
+        evt_handoff_t handoff;
+        body = evt_ctx_t'(evt.body);
+        handoff = evt_handoff_t'(evt.body);
+        $display("trace %0d event %0d ctx %0d cookie %h stamp %h reason %0d", cycle, evt.kind,
+                 body.ctx, body.cookie, body.stamp, handoff.reason);
+      end
       events.push_back(evt);
     end
     if (random_evt_stall) begin

@@ -1119,6 +1119,10 @@ task automatic test_purge();
   int bad_count;
   int ctx;
   int held;
+  int held_ctx[int];
+  int handoffs[int];
+  int handoff_dones[int];
+  int other_count;
   tags[0] = alias_tag(0, 'h5);
   tags[1] = alias_tag(1, 'h5);
   tags[2] = 'h42;
@@ -1134,6 +1138,7 @@ task automatic test_purge();
   for (int round = 0; round < ROUNDS; round++) begin
     for (int c = 0; c < NUM_PURGE_CTX; c++) disabled[c] = 1'b0;
     held = (round * 5) % NUM_PURGE_CTX;
+    held_ctx[FIRST_CTX+held] = 1;
     for (int i = 0; i < 300; i++) begin
       int c;
       c   = int'($urandom % NUM_PURGE_CTX);
@@ -1182,19 +1187,53 @@ task automatic test_purge();
   resume_count = 0;
   bad_count = 0;
   foreach (events[i]) begin
+    int c;
+    evt_handoff_t h;
+    c = int'(ctx_body(events[i]).ctx);
+    h = evt_handoff_t'(events[i].body);
     if (events[i].kind == EVT_DISABLE_DONE) done_count++;
-    if (events[i].kind == EVT_HANDOFF) handoff_count++;
-    if (events[i].kind == EVT_HANDOFF_DONE) handoff_done_count++;
+    if (events[i].kind == EVT_HANDOFF) begin
+      handoff_count++;
+      handoffs[c] = handoffs.exists(c) ? handoffs[c] + 1 : 1;
+      if (h.reason != HOFF_CHAIN) begin
+        fail($sformatf("context %0d handed off with reason %0d", c, h.reason));
+      end
+    end
+    if (events[i].kind == EVT_HANDOFF_DONE) begin
+      handoff_done_count++;
+      handoff_dones[c] = handoff_dones.exists(c) ? handoff_dones[c] + 1 : 1;
+    end
     if (events[i].kind == EVT_RESUME_DONE) resume_count++;
     if (events[i].kind == EVT_ERROR) bad_count++;
   end
   events.delete();
-  if (handoff_count != ROUNDS || handoff_done_count != ROUNDS || resume_count != ROUNDS) begin
+
+  // The random traffic can also fill an unexpected chain that two contexts share, so
+  // other contexts may hand off once. Only the held ones are resumed.
+  other_count = 0;
+  foreach (handoffs[c]) begin
+    if (!held_ctx.exists(c)) other_count++;
+    if (!handoff_dones.exists(c)) handoff_dones[c] = 0;
+    if (handoffs[c] != 1 || handoff_dones[c] != 1) begin
+      fail(
+          $sformatf(
+          "context %0d: %0d hand-offs and %0d HANDOFF_DONE events", c, handoffs[c], handoff_dones[c]
+          ));
+    end
+  end
+  foreach (held_ctx[c]) begin
+    if (!handoffs.exists(c)) fail($sformatf("held context %0d was not handed off", c));
+  end
+  $display("purge: %0d hand-offs of the held contexts and %0d of others", ROUNDS, other_count);
+  if (handoff_count != ROUNDS + other_count || handoff_done_count != handoff_count ||
+      resume_count != ROUNDS) begin
     fail($sformatf(
-         "%0d hand-offs, %0d HANDOFF_DONE and %0d RESUME_DONE events, expected %0d each",
+         "%0d hand-offs, %0d HANDOFF_DONE and %0d RESUME_DONE events, expected %0d, %0d and %0d",
          handoff_count,
          handoff_done_count,
          resume_count,
+         ROUNDS + other_count,
+         ROUNDS + other_count,
          ROUNDS
          ));
   end
