@@ -363,6 +363,21 @@ Weaknesses
   well, and the covergroups sample only the cycles in which the result is
   used.
 
+- The fabric model of the top-level testbench takes every head or ack flit
+  that an instance sends between the fabric's INIT and its INIT_ACK as lost,
+  however long after the INIT it arrives, because the specification bounds
+  only the flits already in the egress pipeline and gives no number of cycles.
+  In the seed sweep such flits arrived at most 6 cycles after the INIT
+  (verification document, Seed sweep).
+- ``unit/match_smoke purge`` accepts a chain hand-off of a context other than
+  the held one of each round without checking that a chain of that context
+  was full, because the test keeps no model of the stores. The two such
+  hand-offs of seed 8 were checked once, outside the test, by a replay of its
+  trace against the chain rules of the specification.
+- The random tests run in CI at the seeds of the test list only. The seed
+  sweep (unit tests at seeds 3 to 12, top-level tests at seeds 3 to 8) is not
+  repeated by CI.
+
 Failing tests
 -------------
 

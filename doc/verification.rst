@@ -1322,7 +1322,96 @@ The rate tests drained 71 and 79 beats (seed 1), 67 and 83 beats (seed 2) and
 delivered 192 packets, 71 to 76 of them MATCHED and 57 to 70 UNEXPECTED, with
 912 to 1,127 non-matching posts on the bins of the messages.
 
+Seed sweep
+----------
 
+``make test`` runs each random test at the one or two seeds of the test list.
+The random tests below were also run at further seeds, each with ``make
+<build>/sim/<testbench>/<test>.<seed>.result``: the unit tests at seeds 3 to 12
+and the top-level tests at seeds 3 to 8. These runs are not part of CI.
+
+=================  ============================================  =====  ==============
+Testbench          Tests                                         Seeds  Result
+=================  ============================================  =====  ==============
+unit/lib           fifo_random, fifo_ram_random,                 3-12   pass
+                   free_list_random, rr_arb_random
+csr/unit           csr_ctx_random                                3-12   fail at 11,
+                                                                        testbench
+unit/host_tx       random, random_noncompliant,                  3-12   pass
+                   random_backpressure, drop_alias, pin_table
+unit/ingress       chaos, basic, reset, result_wait,             3-12   pass
+                   result_hold
+unit/egress        egress                                        3-12   pass
+unit/match         random_exact, random_wild, mask_random,       3-12   pass
+                   hazard_exact, chain_count, ctx_read,
+                   purge_lock
+unit/e2e           ord_hazard, ord_alias, ord_flag_word,         3-12   pass
+                   ord_count_word, ord_reset_traffic,
+                   ord_timeout_keep, e2e_full_rate,
+                   e2e_ack_timeout_race, e2e_stale_gen,
+                   e2e_coal_race, e2e_coal_dual, e2e_coalesce,
+                   e2e_id_exhaust, e2e_quiet
+unit/match_smoke   smoke, stress, commands, handoff, fill,       3-12   fail at 8 of
+                   purge, purge_race, late_lock, reset                  purge,
+                                                                        testbench
+top                fabric_random                                 3-8    fail at 4-8,
+                                                                        testbench
+top                credit_vc                                     3-8    fail at 5 and
+                                                                        6, testbench
+top                cfg_traffic                                   3-8    fail at 5 and
+                                                                        6, testbench
+top                data_random, mask_random, timeout_race,       3-8    pass
+                   resume_race, ord_word, ordered,
+                   ordered_burst, egress_room_edge, ack_burst,
+                   soak_mixed, soak_link, soak_backpressure,
+                   msoak_mixed, msoak_handoff, id_churn
+top                rx_hdr_err, rx_framing, rx_close_limit,       3-8    pass
+                   soak_rsp_behind, ack_forged, alias_timeout,
+                   link_down, reset_traffic, reset_channels,
+                   ctx_counters, eject_acks, eject_stream_two,
+                   eject_drain_two_port, eject_msg_one_port,
+                   eject_msg_two_all, eject_msg_rate_port,
+                   purge_traffic, msoak_full
+=================  ============================================  =====  ==============
+
+Every failure was a fault of the testbench, and no design fault was found.
+
+* The fabric model dropped, without telling the scoreboard, the data and ack
+  flits that an instance sends between a fresh INIT or restart of the fabric
+  end and the moment the instance applies it. Such flits are allowed (brg_egress:
+  fabric egress port, INIT and peer restart), so the packets they carry or ack
+  timed out where the scoreboard expected them acked. The fabric now checks a
+  dropped head or ack flit as sent and expects the packet, or the packets its
+  pairs name, to time out, and the log gives each with its distance from the
+  fabric's INIT. In the runs after the change they arrived up to 6 cycles
+  after that INIT, or before it had left.
+* ``cfg_traffic`` required an ERROR interrupt cause at both instances, but
+  whether an instance drops a packet PIN_DOWN_DROP depends on its random
+  PORT_ENABLE values, and at seeds 5 and 6 one instance dropped none. An
+  instance without an ERROR event now sends one packet with a bad opcode
+  before the interrupt checks.
+* ``csr_ctx_random`` requires more than five CLEAR writes that meet an
+  increment of their context, and seed 11 had five. Clears of the hot
+  contexts are now added until six have met one.
+* ``unit/match_smoke purge`` expected exactly one hand-off per round, that of
+  the context with the overlong posted chain. At seed 8 two more contexts
+  handed off, when headers of contexts 107 and 111, whose keys fold to one
+  ANY_SOURCE bin, would have made that unexpected chain longer than 16.
+  This was found with the test's ``+trace`` output replayed against the chain
+  rules of the Matching section of the interface specification, which
+  predicted exactly the seven HANDOFF events seen. The test now accepts a
+  chain hand-off of any other context, once, with its HANDOFF_DONE.
+
+After these changes, ``fabric_random``, ``credit_vc`` and ``cfg_traffic``
+passed at seeds 1 to 8, and ``csr_ctx_random`` and ``purge`` at seeds 1 to
+12, as did the other ``unit/match_smoke`` tests at seeds 1 and 2. The last
+group of top-level tests in the table ran with the changed testbench, and
+``rx_hdr_err``, ``rx_framing`` and ``rx_close_limit``, whose fabric records
+losses as well, also passed at the seeds of the test list. The other tests ran
+with the testbench as it was before, and the changes do not reach them.
+``resume_race`` (seeds 1 and 2) and ``cfg_traffic`` (seed 2), which the test
+list marks as known failing for a lost RESUME_FLOW, passed with the dispatch
+change that keeps a resume taken after a flow lookup.
 
 Formal proofs
 -------------
