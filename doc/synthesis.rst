@@ -491,12 +491,41 @@ the netlist goes to a file of its own, each unit below the top of
 and the testbench build links the libraries and reads the rest of the netlist.
 The C++ is compiled at ``-O0``.
 
-The netlist below is that of the full design from ``make synth`` on the
-RTL of release 1.0 with the flop map (the 19 ps run below), with 987,010
-cells including 839 macros. ``make gate`` has not been run on version 1.1.
-The build machine was shared with other jobs, so the times are only a guide.
+The netlist of the first table is that of the full design from ``make
+synth`` on the current RTL (Full design with the registered macro ports), with
+1,048,437 cells including 769 macros. On it ``make gate`` first failed in the
+build of the X check, on ``i_cmd_tdata``, which the testbench still gave the
+128 bits of release 1.0 instead of the 256 bits of version 1.1. With the width
+corrected in the testbench, ``make gate_xcheck`` and ``make gate_top`` were
+each run on their own on the same netlist and passed. The build machine was
+shared with a layout and other jobs, so the times are only a guide.
 
-.. list-table:: ``make gate`` on the full design
+.. list-table:: ``make gate`` on the full design of the current RTL
+   :header-rows: 1
+
+   * - Target and test
+     - Build
+     - Run
+     - Result
+   * - ``make gate_top``, ``smoke`` seed 1
+     - 16 libraries in 1,298 s, two at a time, at most 2.8 GB each, then the
+       testbench in 149 s and 1.1 GB
+     - 97 s, 73 MB
+     - passed
+   * - ``make gate_top GATE_TEST=data_random``, seed 1
+     - testbench in 84 s and 1.1 GB
+     - 145 s, 75 MB
+     - passed, 600 packets in both directions delivered and acked
+   * - ``make gate_xcheck`` (6,000 idle cycles)
+     - 296 s, 11.9 GB
+     - 1,915 s, 3.8 GB
+     - passed, 27 control output bits unknown before the first edge and none
+       in the last 16 cycles of reset or after it
+
+The second table is from the netlist of release 1.0 with the flop map (the
+19 ps run below), with 987,010 cells including 839 macros.
+
+.. list-table:: ``make gate`` on the full design of release 1.0
    :header-rows: 1
 
    * - Target and test

@@ -107,7 +107,7 @@ the synthesis document, which are not part of CI.
 | mutants, deliberate one-line test bugs | every row killed, at most two waived | 153 rows: 131 killed, 7 proved equivalent, 2 waived, 13 known survivors without a killing test or proof (missed) | `make mutants` |
 | worst setup slack of the full design at 575 MHz, slow corner, after synthesis | 0 ps or more | +101.39 ps after fanout repair, no failing endpoint, with ideal clocks and no wires | `make synth` |
 | layout, routed, no DRC violation, setup and hold met at both corners | each unit | brg_adapt passes; brg_csr misses fast-corner hold by 20 ps, with the earlier fixed port clock latency; brg_ord_tbl has no routed layout in three attempts, the furthest meeting setup after global routing (112 ps, estimated parasitics) before its detailed routing ran out of memory; of the sub-modules of the large units, brg_mctl_decide, brg_ingress_parse and brg_host_tx_front pass; the others not laid out (missed) | `make pnr UNIT=<unit>` |
-| gate-level check of the synthesized top | passes | not run on version 1.1; on the netlist of release 1.0, `smoke` and `data_random` passed against an RTL peer, and from X every control output was known from reset through 6,000 idle cycles | `make gate` |
+| gate-level check of the synthesized top | passes | on the netlist of the current RTL, `smoke` and `data_random` passed against an RTL peer, and from X every control output was known from reset through 6,000 idle cycles (`make gate_top` and `make gate_xcheck`, run apart after the X check's command width was corrected) | `make gate` |
 | proofs at the formal configuration | each passes at its stated depth | 6 of 6 pass, the ingress buffer by induction (unbounded) and the others bounded (depths in the verification document) | `make formal` |
 
 ## Known issues
