@@ -110,6 +110,28 @@ the synthesis document, which are not part of CI.
 | gate-level check of the synthesized top | passes | on the netlist of the current RTL, `smoke` and `data_random` passed against an RTL peer, and from X every control output was known from reset through 6,000 idle cycles (`make gate_top` and `make gate_xcheck`, run apart after the X check's command width was corrected) | `make gate` |
 | proofs at the formal configuration | each passes at its stated depth | 6 of 6 pass, the ingress buffer by induction (unbounded) and the others bounded (depths in the verification document) | `make formal` |
 
+## Layout
+
+A release needs every unit to pass `make pnr` (routed, no router DRC
+violation, setup and hold met at both corners) in the form below, taken from
+[Synthesis and layout](doc/synthesis.rst), section Layout forms, which gives
+each layout top with its cells and result. The target refuses a top of more
+than 40,000 cells, so five units are laid out by their sub-modules. The logic
+that such a unit's own module holds beside its sub-modules is in no layout
+top.
+
+| Unit | Form | Layout tops that pass `make pnr` |
+|---|---|---|
+| brg_adapt | whole | 1 of 1 |
+| brg_csr | whole | 0 of 1: misses fast-corner hold by 20 ps in an earlier layout with a fixed port clock latency |
+| brg_e2e | whole | 0 of 1: not laid out |
+| brg_ord_tbl | whole | 0 of 1: no routed result in three layouts |
+| brg_egress | 3 sub-modules, 6,275 cells of its own not covered | 0 of 3: not laid out |
+| brg_eject | 2 sub-modules, 19,065 cells of its own not covered | 0 of 2: brg_eject_engine stopped in the floorplan |
+| brg_host_tx | 7 sub-modules, 24,742 cells of its own not covered | 1 of 7: brg_host_tx_front |
+| brg_ingress | 7 sub-modules; brg_ingress_buf holds 63,214 cells of its own, above the limit | 1 of 7: brg_ingress_parse |
+| brg_match | 7 sub-modules, 5,603 cells of brg_mctl not covered | 1 of 7: brg_mctl_decide |
+
 ## Known issues
 
 The main open points of this version are below. The full list, with the
