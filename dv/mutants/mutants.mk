@@ -1,5 +1,8 @@
 # one-line RTL faults, each run against its catching test
 MUTANT_SELECT ?=
+# Mutant builds are compiled at -O0. The rows of unit/e2e run long tests, so -O1 pays
+# for itself there, while the few runs on top and match_smoke do not repay its compile.
+export MUTANT_CFLAGS_unit_e2e ?= -O1
 
 .PHONY: mutants
 mutants:

@@ -7,8 +7,10 @@ the unchanged design. A row whose line cannot be put behind a select is planted
 alone in a copy of its own and built separately. The product is never changed.
 A survivor listed in equivalent.tsv counts only when Yosys elaborates the module
 with the row to the same netlist as the module without it, or proves the two
-equal. The wall and processor time of every build, test run and proof are
-written to build/mutants/times.tsv.
+equal. A run stops at its first failing line, which decides its verdict, and
+the tests of a row run cheapest first, by their time at select 0. The wall and
+processor time of every build, test run and proof are written to
+build/mutants/times.tsv.
 
 usage: dv/mutants/run.py [rtl path prefixes and row ids, comma separated]
 """
@@ -43,23 +45,47 @@ STEPS = []
 STEPS_LOCK = threading.Lock()
 
 
-def execute(command, cwd, log, kind, name):
+def execute(command, cwd, log, kind, name, watch=None):
     """Run command with the time limit; its exit code, or None on a time-out.
 
-    The wall and processor time of the command and all its children are kept
-    for times.tsv.
+    With watch, the log file is read as the command writes it, and the command is
+    stopped at the first line that watch matches, because that line already
+    decides the verdict. The wall and processor time of the command and all its
+    children are kept for times.tsv.
     """
     start = time.time()
     process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT)
-    timer = threading.Timer(LIMIT, process.kill)
+    expired, done = threading.Event(), threading.Event()
+
+    def expire():
+        expired.set()
+        process.kill()
+
+    def follow():
+        with open(watch[0], errors="replace") as text:
+            pending = ""
+            while not done.wait(0.2):
+                pending += text.read()
+                lines = pending.split("\n")
+                pending = lines.pop()
+                if any(watch[1].match(line) for line in lines):
+                    process.kill()
+                    return
+
+    timer = threading.Timer(LIMIT, expire)
     timer.start()
+    watcher = threading.Thread(target=follow) if watch else None
+    if watcher:
+        watcher.start()
     _, status, usage = os.wait4(process.pid, 0)
     timer.cancel()
+    done.set()
+    if watcher:
+        watcher.join()
     process.returncode = os.waitstatus_to_exitcode(status)
-    expired = time.time() - start >= LIMIT and process.returncode < 0
     with STEPS_LOCK:
         STEPS.append((kind, name, time.time() - start, usage.ru_utime + usage.ru_stime))
-    return None if expired else process.returncode
+    return None if expired.is_set() else process.returncode
 
 
 def read_rows(select):
@@ -364,8 +390,8 @@ def top_of(copy, tb):
 
 
 def build(copy, tb, name, extra=()):
-    # the optimization level of the testbench's test build, when make passes one
-    opt = os.environ.get("SIM_CFLAGS_" + tb.replace("/", "_")) or CFLAGS
+    # the optimization level of the folder, when make passes one
+    opt = os.environ.get("MUTANT_CFLAGS_" + tb.replace("/", "_")) or CFLAGS
     command = ["verilator", "--binary", "--timing", "--assert", "--x-initial", "unique",
                "-Wno-fatal", "-MAKEFLAGS", f"OPT_FAST={opt}", "-MAKEFLAGS", f"OPT_GLOBAL={opt}",
                "-MAKEFLAGS", "OPT_SLOW=-O0", "-j", "2", *extra, "-f", f"dv/{tb}/tb.f",
@@ -374,12 +400,21 @@ def build(copy, tb, name, extra=()):
         return execute(command, copy, log, "build", f"dv/{tb} {name}") == 0
 
 
+# a line that makes a run fail, whatever follows it
+FAIL_LINE = re.compile(r"(%Error|%Fatal|FAIL)")
+
+
 def run_test(copy, test, seed, mutant, kind, name):
+    """The verdict of one run, which stops at its first failing line.
+
+    Its output is line buffered, so that the failing line reaches the log at once.
+    """
     log_path = os.path.join(copy, f"run_{test}_{seed}_{mutant}.log")
     with open(log_path, "w") as log:
-        code = execute(["obj/sim", f"+test={test}", f"+seed={seed}", f"+mutant={mutant}",
-                        "+verilator+rand+reset+2", f"+verilator+seed+{seed}"], copy, log,
-                       kind, f"{name} {test} {seed}")
+        code = execute(["stdbuf", "-oL", "-eL", "obj/sim", f"+test={test}", f"+seed={seed}",
+                        f"+mutant={mutant}", "+verilator+rand+reset+2",
+                        f"+verilator+seed+{seed}"], copy, log, kind, f"{name} {test} {seed}",
+                       (log_path, FAIL_LINE))
     if code is None:
         return "timeout"
     text = open(log_path, errors="replace").read()
@@ -389,8 +424,12 @@ def run_test(copy, test, seed, mutant, kind, name):
     return "failed"
 
 
-def verdict_of(copy, row, mutant):
-    for test in row["tests"].split(","):
+def verdict_of(copy, row, mutant, cost=None):
+    """Killed, timeout or survived; with cost, the cheapest tests of the row run first."""
+    tests = row["tests"].split(",")
+    if cost:
+        tests.sort(key=lambda test: cost.get((test, row["seed"]), 0.0))
+    for test in tests:
         result = run_test(copy, test, row["seed"], mutant, "run", f"row {row['id']}")
         if result == "failed":
             return "killed", f"by {test}"
@@ -482,10 +521,13 @@ def main():
             for test in row["tests"].split(","):
                 if "baseline" not in row and baseline[(test, row["seed"])] != "passed":
                     row["baseline"] = f"{test} {baseline[(test, row['seed'])]}"
+        with STEPS_LOCK:
+            cost = {tuple(name.split()[-2:]): cpu for kind, name, _, cpu in STEPS
+                    if kind == "baseline" and name.startswith(f"dv/{tb} ")}
         with ThreadPoolExecutor(max_workers=2) as pool:
             for row, (verdict, detail) in zip(planted, pool.map(
                     lambda r: ("baseline", "unchanged RTL: " + r["baseline"]) if "baseline" in r
-                    else verdict_of(copy, r, r["id"]), planted)):
+                    else verdict_of(copy, r, r["id"], cost), planted)):
                 record(row, verdict, detail, row["at"])
 
     def run_alone(row):
