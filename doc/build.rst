@@ -91,7 +91,8 @@ Folder                Build -O0  Build -O1  Test and seed        Run -O0  Run -O
 With its Slow files at ``-O1`` as well, the top-level build took 312 s, and
 unexp_full ran no faster.
 
-The mutant builds of ``make mutants`` use the same levels. When ``ccache`` is
+The mutant builds of ``make mutants`` are compiled at ``-O0`` apart from
+``unit/e2e`` (see Mutants). When ``ccache`` is
 installed, the compiler output is cached in ``build/ccache``, so Verilator's
 run-time library is compiled once for each set of flags and not once per
 folder. Different folders are built in parallel with ``make -j``, and the
@@ -160,16 +161,20 @@ by a comma-separated list of row ids and paths, a path taking the rows of the
 files below it. Each testbench folder named by a row is copied once, every row
 of that folder is planted in the copy behind a select read from
 ``+mutant=<id>`` at run time, and the copy is built once, without coverage, at
-the folder's level from ``SIM_CFLAGS``. Select 0 is the unchanged design. The
-rows of ``MUTANT_JOBS`` folders (2 by default) are run at a time, with two test
-runs each. The folders of ``LONG_TBS`` in the ``Makefile``, whose builds take
-longest, start first, and the others follow in the order of their number of
-test runs.
+``-O0`` or at the level given for the folder in
+``MUTANT_CFLAGS_<tb_dir>`` (``-O1`` for ``unit/e2e``). Select 0 is the unchanged
+design. The rows of ``MUTANT_JOBS`` folders (2 by default) are run at a time,
+with two test runs each. The folders of ``LONG_TBS`` in the ``Makefile``, whose
+builds take longest, start first, and the others follow in the order of their
+number of test runs.
 
 Every test named by the rows of a folder is first run with select 0. A row
 whose tests do not all pass there is reported as ``baseline``. The tests of a
-row then run in the order of the table, and the row is killed by the first test
-that fails. A row is planted by placing the changed part of its statement,
+row then run in the order of their processor time at select 0, shortest first,
+and the row is killed by the first test that fails. A run is stopped at the
+first line of its log that starts with ``%Error``, ``%Fatal`` or ``FAIL``,
+because that line already makes it fail. Its output is line buffered
+(``stdbuf -oL``), so that the line reaches the log at once. A row is planted by placing the changed part of its statement,
 which may span several lines, in a conditional on the select. When the change
 is in the target of a procedural assignment, an ``if`` on the select chooses
 between the two statements. A row that cannot be planted either way, or whose
