@@ -6,4 +6,4 @@ export MUTANT_CFLAGS_unit_e2e ?= -O1
 
 .PHONY: mutants
 mutants:
-	MUTANT_LONG_TBS="$(LONG_TBS)" python3 dv/mutants/run.py $(MUTANT_SELECT)
+	BUILD_DIR="$(BUILD_DIR)" MUTANT_LONG_TBS="$(LONG_TBS)" python3 dv/mutants/run.py $(MUTANT_SELECT)

@@ -10,7 +10,7 @@ with the row to the same netlist as the module without it, or proves the two
 equal. A run stops at its first failing line, which decides its verdict, and
 the tests of a row run cheapest first, by their time at select 0. The wall and
 processor time of every build, test run and proof are written to
-build/mutants/times.tsv.
+mutants/times.tsv in the build folder (BUILD_DIR, build by default).
 
 usage: dv/mutants/run.py [rtl path prefixes and row ids, comma separated]
 """
@@ -26,7 +26,8 @@ from concurrent.futures import ThreadPoolExecutor
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 HERE = os.path.join(ROOT, "dv", "mutants")
-OUT = os.path.join(ROOT, "build", "mutants")
+BUILD = os.environ.get("BUILD_DIR") or "build"
+OUT = os.path.join(ROOT, BUILD, "mutants")
 LIMIT = int(os.environ.get("MUTANT_TIMEOUT", "900"))
 JOBS = max(1, int(os.environ.get("MUTANT_JOBS", "2")))
 CFLAGS = os.environ.get("MUTANT_CFLAGS", "-O0")
@@ -198,7 +199,9 @@ def read_notes(name):
 
 def copy_repo(dest):
     os.makedirs(dest, exist_ok=True)
-    tar = subprocess.Popen(["tar", "--exclude=./build", "--exclude=./.git", "-cf", "-", "."],
+    build = "./" + os.path.relpath(os.path.join(ROOT, BUILD), ROOT)
+    tar = subprocess.Popen(["tar", "--exclude=./build", f"--exclude={build}", "--exclude=./.git",
+                            "-cf", "-", "."],
                            cwd=ROOT, stdout=subprocess.PIPE)
     subprocess.run(["tar", "-xf", "-"], cwd=dest, stdin=tar.stdout, check=True)
     tar.wait()
