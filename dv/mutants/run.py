@@ -104,6 +104,8 @@ def read_rows(select):
     return rows
 
 
+# Cells that are alike and fed by equal inputs are merged first (equiv_struct), so that
+# the sequential proof is left with fewer cells. Every cell must still be proven.
 EQUIV_SCRIPT = """read_slang -D SYNTHESIS --ignore-assertions -f {root}/gold.f --top {top}
 prep -flatten -top {top}
 memory_map
@@ -120,6 +122,7 @@ design -copy-from gold -as gold gold
 design -copy-from gate -as gate gate
 equiv_make gold gate equiv
 hierarchy -top equiv
+equiv_struct
 equiv_simple -seq 5
 equiv_induct -seq 5
 equiv_status -assert
