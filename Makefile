@@ -130,9 +130,10 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert --x-initial unique \
 SIM_LEVEL = $(or $(SIM_CFLAGS_$(subst /,_,$(1))),$(SIM_CFLAGS))
 
 # The compiler output is cached in the build folder, so that Verilator's run-time
-# library is compiled once for each set of flags and not once per testbench.
+# library is compiled once for each set of flags and not once per testbench. A
+# CCACHE_DIR given from outside is kept, so that a cache can outlive the clone.
 export OBJCACHE := $(if $(shell command -v ccache),ccache)
-export CCACHE_DIR := $(abspath $(BUILD_DIR))/ccache
+export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 
 # A testbench is rebuilt only when a file Verilator read for it has changed, as listed
 # in its dependency file after the previous build.
