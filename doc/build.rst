@@ -92,10 +92,10 @@ With its Slow files at ``-O1`` as well, the top-level build took 312 s, and
 unexp_full ran no faster.
 
 The mutant builds of ``make mutants`` are compiled at ``-O0`` apart from
-``unit/e2e`` (see Mutants). When ``ccache`` is
-installed, the compiler output is cached in ``build/ccache``, so Verilator's
-run-time library is compiled once for each set of flags and not once per
-folder. Different folders are built in parallel with ``make -j``, and the
+``unit/e2e`` (see Mutants). When ``ccache`` is installed, the compiler output
+is cached in ``build/ccache``, or in the folder named by ``CCACHE_DIR`` when
+it is set, so Verilator's run-time library is compiled once for each set of
+flags and not once per folder. Different folders are built in parallel with ``make -j``, and the
 folders with the longest builds and tests start first. The test runs that took
 over 15 s of processor time each are listed in ``LONG_TESTS`` in the
 ``Makefile``, longest first, and make starts them ahead of the other runs of
@@ -161,9 +161,9 @@ by a comma-separated list of row ids and paths, a path taking the rows of the
 files below it. Each testbench folder named by a row is copied once, every row
 of that folder is planted in the copy behind a select read from
 ``+mutant=<id>`` at run time, and the copy is built once, without coverage, at
-``-O0`` or at the level given for the folder in
-``MUTANT_CFLAGS_<tb_dir>`` (``-O1`` for ``unit/e2e``). Select 0 is the unchanged
-design. The rows of ``MUTANT_JOBS`` folders (2 by default) are run at a time,
+``-O0`` or at the level given for the folder in ``MUTANT_CFLAGS_<tb_dir>``
+(``-O1`` for ``unit/e2e``). Select 0 is the unchanged design. The rows of
+``MUTANT_JOBS`` folders (2 by default) are run at a time,
 with two test runs each. The folders of ``LONG_TBS`` in the ``Makefile``, whose
 builds take longest, start first, and the others follow in the order of their
 number of test runs.
@@ -174,7 +174,9 @@ row then run in the order of their processor time at select 0, shortest first,
 and the row is killed by the first test that fails. A run is stopped at the
 first line of its log that starts with ``%Error``, ``%Fatal`` or ``FAIL``,
 because that line already makes it fail. Its output is line buffered
-(``stdbuf -oL``), so that the line reaches the log at once. A row is planted by placing the changed part of its statement,
+(``stdbuf -oL``), so that the line reaches the log at once.
+
+A row is planted by placing the changed part of its statement,
 which may span several lines, in a conditional on the select. When the change
 is in the target of a procedural assignment, an ``if`` on the select chooses
 between the two statements. A row that cannot be planted either way, or whose
@@ -185,8 +187,10 @@ A survivor counts as equivalent only when it is listed in
 without the row. Yosys first elaborates both versions of the module on their
 own, numbers the internal names and drops the source attributes. When the two
 netlists are written out the same, the versions are equal. Otherwise the Yosys
-equivalence proof (``equiv_simple`` and ``equiv_induct`` over 5 cycles) must
-succeed within the time limit of 900 s (``MUTANT_TIMEOUT``). The target fails
+equivalence proof must succeed within the time limit of 900 s
+(``MUTANT_TIMEOUT``). It first merges the cells that are alike and fed by
+equal inputs (``equiv_struct``), and every cell left is then proven with
+``equiv_simple`` and ``equiv_induct`` over 5 cycles. The target fails
 on a row that has no test, is gone from its file, was not built, timed out,
 failed at select 0 or survived, unless the survivor is equivalent, waived in
 ``dv/mutants/waivers.tsv`` or listed in ``dv/mutants/known_survivors.tsv``. It
@@ -282,9 +286,111 @@ equivalence             11     61 s
 ``taskset -c 0,1 make -j 2 test coverage`` on a fresh copy after the changes
 took 1,327 s with 2,380 s of processor time, and passed with 266 tests and the
 2 known failures. Its ten builds took 1,039 s of that, of which ``top`` took
-373 s and ``unit/match_smoke`` 200 s. The whole script was not run on two
-cores. The processor times of the two-core runs and of the 8-core run for the
-other steps add up to about 5,400 s, which is at least 45 minutes on two cores
-and misses the aim of half an hour. Most of what remains is the builds, which
-are made twice for each testbench folder, once with coverage for the tests and
-once with the rows planted for the mutants, and the formal proofs.
+373 s and ``unit/match_smoke`` 200 s.
+
+Mutants on the current RTL
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The mutant step was then changed in three ways. A test run stops at its first
+failing line, and the tests of a row run cheapest first (Mutants). The mutant
+builds are compiled at ``-O0``, except ``unit/e2e``, whose rows run long tests.
+The equivalence proof merges structurally equal cells before its sequential
+proof. The first two changes were in place in every run below, so their effect
+was not measured on its own.
+
+Each run below is ``nice -n 15 make MUTANT_JOBS=2 mutants`` with an empty
+build folder, on the 8-core machine while a full-design synthesis, layouts and
+other builds shared it (a load average of 7 to 25). The runs were not confined
+to two cores, and more than two of their processes ran at times, so the
+processor time compares better than the wall time. The first run was made
+before the equivalence change, and with the row table from before the last
+changes of ``brg_host_tx_dispatch``. The statement of row 75 occurs twice in
+that module and had moved, so the row was reported gone.
+The rows of that module and of ``brg_mctl`` were then moved with their lines,
+and ``make mutants MUTANT_SELECT=75`` killed row 75 by ``drops``. The second
+run kept the ccache folder of the first. The third started from an empty one,
+as CI does.
+
+======  =========  ==============  ============================================
+Run     Wall time  Processor time  Result
+======  =========  ==============  ============================================
+first   1,359 s    1,514 s         failed, row 75 gone, every other row passed
+second  624 s      973 s           passed
+third   804 s      1,246 s         passed
+======  =========  ==============  ============================================
+
+The passing runs gave 131 rows killed, 7 equivalent, 13 known survivors and 2
+waived, with one row (129) built alone. The processor time of each kind of
+step, from ``build/mutants/times.tsv``, is below.
+
+====================  ===========  ===========  ===========
+Step (count, time)    First run    Second run   Third run
+====================  ===========  ===========  ===========
+build                 10, 631 s    10, 257 s    10, 557 s
+test run at select 0  78, 160 s    78, 145 s    78, 145 s
+test run of a row     369, 410 s   370, 365 s   376, 354 s
+equivalence           16, 310 s    16, 203 s    16, 187 s
+====================  ===========  ===========  ===========
+
+The proof of row 104 on ``brg_eject_engine`` is the largest single step. Its
+netlists differ, and ``equiv_simple`` took 268 s of its 273 s in the first
+run. With ``equiv_struct`` ahead of it, 5,391 merges leave 10,006 of its
+17,463 cells to the sequential proof, and it took 163 s in the third run.
+Rows 61 and 62 of ``brg_mctl_decide``, which tests kill, were run through the
+same proof to check that the merge proves nothing false, and both were left
+unproven.
+
+The second run shows what a kept cache gives on unchanged RTL. Its builds
+took 257 s instead of 631 s, and the top-level build 86 s instead of 149 s,
+because Verilator itself still runs. CI starts from a clean clone with an
+empty home folder, so it gains this only when the CI service keeps a folder
+between runs and names it in ``CCACHE_DIR``. The estimate below does not
+count on it.
+
+Proof engines
+^^^^^^^^^^^^^
+
+Other engines were tried on three proofs, each at the depth of its ``.sby``
+file, with ``sby`` run directly under ``nice -n 15`` beside at most one other
+job of the same kind. Bitwuzla was the fastest on match and eject. Abc
+``bmc3`` took half the time of Bitwuzla on order, but it does not check at each
+step that the assumptions can still be met, as ``smtbmc`` does with
+``--presat``, so a harness whose assumptions had become contradictory would
+pass unnoticed. Every proof therefore keeps ``smtbmc bitwuzla``. Credit,
+ingress and ingress_induction were not tried with other engines.
+
+=====  =====  ================  ==============  ===============================
+Proof  Depth  Engine            Processor time  Result
+=====  =====  ================  ==============  ===============================
+match  40     smtbmc bitwuzla   303 s           pass
+match  40     abc bmc3          over 334 s      stopped in step 39
+eject  16     smtbmc bitwuzla   119 s           pass
+eject  16     abc bmc3          over 310 s      stopped in step 14
+eject  16     smtbmc yices      not measured    stopped in step 10 after
+                                                4 minutes of wall time
+order  75     smtbmc bitwuzla   54 s            pass
+order  75     abc bmc3          28 s            pass
+order  75     smtbmc boolector  222 s           pass
+=====  =====  ================  ==============  ===============================
+
+Builds for tests and mutants
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The testbench folders are still built once for the tests and once for the
+mutants. A test build with the rows planted would run the tests on a design
+that carries the mutant selects, and its coverage would count the planted
+branches, so the tests would no longer check the design as it is. The cache
+cannot share work between the two builds of a folder either, because the
+coverage instrumentation of the test build changes the generated code and the
+compiler flags of every file.
+
+Two-core estimate
+^^^^^^^^^^^^^^^^^
+
+The whole script was not run on two cores, and ``.ci/run`` was not run again
+after these changes. The processor times of lint, test with coverage, elab and
+formal from the 8-core run (12 s, 2,388 s, 20 s and 1,425 s) and of the third
+mutant run (1,246 s) add up to about 5,090 s, which is at least 42 minutes on
+two cores. The aim of half an hour is not met. Most of what remains is the
+test step, whose builds took 1,039 s of processor time in its two-core run,
+and the proofs, of which match, credit and ingress take the most.
