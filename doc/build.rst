@@ -350,28 +350,36 @@ count on it.
 Proof engines
 ^^^^^^^^^^^^^
 
-Other engines were tried on three proofs, each at the depth of its ``.sby``
-file, with ``sby`` run directly under ``nice -n 15`` beside at most one other
-job of the same kind. Bitwuzla was the fastest on match and eject. Abc
+Other engines were tried on the proofs, each at the depth of its ``.sby``
+file, with ``sby`` run directly under ``nice -n 15`` on the same shared
+machine, beside at most one other proof or equivalence run. Bitwuzla was the fastest on every proof but order. Abc
 ``bmc3`` took half the time of Bitwuzla on order, but it does not check at each
 step that the assumptions can still be met, as ``smtbmc`` does with
 ``--presat``, so a harness whose assumptions had become contradictory would
-pass unnoticed. Every proof therefore keeps ``smtbmc bitwuzla``. Credit,
-ingress and ingress_induction were not tried with other engines.
+pass unnoticed. Every proof therefore keeps ``smtbmc bitwuzla``. A run that
+was clearly slower than Bitwuzla was stopped, and its time is given where it
+was read before the stop.
 
-=====  =====  ================  ==============  ===============================
-Proof  Depth  Engine            Processor time  Result
-=====  =====  ================  ==============  ===============================
-match  40     smtbmc bitwuzla   303 s           pass
-match  40     abc bmc3          over 334 s      stopped in step 39
-eject  16     smtbmc bitwuzla   119 s           pass
-eject  16     abc bmc3          over 310 s      stopped in step 14
-eject  16     smtbmc yices      not measured    stopped in step 10 after
-                                                4 minutes of wall time
-order  75     smtbmc bitwuzla   54 s            pass
-order  75     abc bmc3          28 s            pass
-order  75     smtbmc boolector  222 s           pass
-=====  =====  ================  ==============  ===============================
+=================  =========  ================  ==============  ====================
+Proof              Depth      Engine            Processor time  Result
+=================  =========  ================  ==============  ====================
+match              40         smtbmc bitwuzla   303 s           pass
+match              40         abc bmc3          over 334 s      stopped in step 39
+credit             26         smtbmc bitwuzla   206 s           pass
+credit             26         smtbmc yices      over 274 s      stopped in step 24
+ingress            11         smtbmc bitwuzla   262 s           pass
+ingress            11         smtbmc yices      over 379 s      stopped in step 9
+ingress_induction  2, prove   smtbmc bitwuzla   50 s            pass
+ingress_induction  2, prove   smtbmc yices      over 233 s      stopped in the
+                                                                induction step
+eject              16         smtbmc bitwuzla   119 s           pass
+eject              16         abc bmc3          over 310 s      stopped in step 14
+eject              16         smtbmc yices      not read        stopped in step 10
+                                                                after 4 minutes
+order              75         smtbmc bitwuzla   54 s            pass
+order              75         abc bmc3          28 s            pass
+order              75         smtbmc boolector  222 s           pass
+=================  =========  ================  ==============  ====================
 
 Builds for tests and mutants
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -391,6 +399,9 @@ The whole script was not run on two cores, and ``.ci/run`` was not run again
 after these changes. The processor times of lint, test with coverage, elab and
 formal from the 8-core run (12 s, 2,388 s, 20 s and 1,425 s) and of the third
 mutant run (1,246 s) add up to about 5,090 s, which is at least 42 minutes on
-two cores. The aim of half an hour is not met. Most of what remains is the
+two cores. The six proofs with Bitwuzla in the table above took 994 s
+together when run one or two at a time, as ``make -j 2 formal`` runs them.
+With that figure in place of 1,425 s, the sum is about 4,660 s, or at least
+39 minutes. The aim of half an hour is not met. Most of what remains is the
 test step, whose builds took 1,039 s of processor time in its two-core run,
-and the proofs, of which match, credit and ingress take the most.
+and the proofs, of which match, ingress and credit take the most.

@@ -42,9 +42,9 @@ Missed targets
   (2,196 s for 153 rows) and the proofs (1,425 s) take most of it, and the
   testbench builds, made once for the tests and once for the mutants, take
   about 1,900 s of the first two. ``make mutants`` alone has since passed
-  with 1,246 s of processor time, which brings the estimate for the whole
-  script to about 42 minutes on two cores (build document, Two-core
-  estimate).
+  with 1,246 s of processor time, and the six proofs took 994 s when run
+  one or two at a time, which brings the estimate for the whole script to
+  39 to 42 minutes on two cores (build document, Two-core estimate).
 
 - The layout of brg_ord_tbl has no routed result after three attempts on
   the RTL with registered write ports and 44 macros (``make pnr
