@@ -402,6 +402,8 @@ mutant run (1,246 s) add up to about 5,090 s, which is at least 42 minutes on
 two cores. The six proofs with Bitwuzla in the table above took 994 s
 together when run one or two at a time, as ``make -j 2 formal`` runs them.
 With that figure in place of 1,425 s, the sum is about 4,660 s, or at least
-39 minutes. The aim of half an hour is not met. Most of what remains is the
+39 minutes. The test list has grown from 284 to 314 lines since the 8-core
+run, so both sums leave out the processor time of the added runs, which was
+not measured. The aim of half an hour is not met. Most of what remains is the
 test step, whose builds took 1,039 s of processor time in its two-core run,
 and the proofs, of which match, ingress and credit take the most.

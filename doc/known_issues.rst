@@ -44,7 +44,8 @@ Missed targets
   about 1,900 s of the first two. ``make mutants`` alone has since passed
   with 1,246 s of processor time, and the six proofs took 994 s when run
   one or two at a time, which brings the estimate for the whole script to
-  39 to 42 minutes on two cores (build document, Two-core estimate).
+  39 to 42 minutes on two cores (build document, Two-core estimate). The
+  30 test lines added since then are not counted in it.
 
 - The layout of brg_ord_tbl has no routed result after three attempts on
   the RTL with registered write ports and 44 macros (``make pnr
