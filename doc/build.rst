@@ -323,13 +323,6 @@ The passing runs gave 131 rows killed, 7 equivalent, 13 known survivors and 2
 waived, with one row (129) built alone. The processor time of each kind of
 step, from ``build/mutants/times.tsv``, is below.
 
-Rows 162 to 170 were added to the table after these runs. A fourth run, with
-the cache of the third kept, passed with all 162 rows: 140 killed, 7
-equivalent, 13 known survivors and 2 waived, with rows 129, 164, 166, 167 and
-169 built alone. It took 1,103 s with 1,244 s of processor time. Its 14
-builds took 549 s of that, because testbenches had changed since the third
-run and the rows built alone had no cached build.
-
 ====================  ===========  ===========  ===========
 Step (count, time)    First run    Second run   Third run
 ====================  ===========  ===========  ===========
@@ -338,6 +331,13 @@ test run at select 0  78, 160 s    78, 145 s    78, 145 s
 test run of a row     369, 410 s   370, 365 s   376, 354 s
 equivalence           16, 310 s    16, 203 s    16, 187 s
 ====================  ===========  ===========  ===========
+
+Rows 162 to 170 were added to ``dv/mutants/mutants.tsv`` after these runs. A
+fourth run, with the cache of the third kept, passed with all 162 rows: 140
+killed, 7 equivalent, 13 known survivors and 2 waived, with rows 129, 164,
+166, 167 and 169 built alone. It took 1,103 s with 1,244 s of processor time. Its 14
+builds took 549 s of that, because testbenches had changed since the third
+run and the rows built alone had no cached build.
 
 The proof of row 104 on ``brg_eject_engine`` is the largest single step. Its
 netlists differ, and ``equiv_simple`` took 268 s of its 273 s in the first
