@@ -335,9 +335,9 @@ equivalence           16, 310 s    16, 203 s    16, 187 s
 Rows 162 to 170 were added to ``dv/mutants/mutants.tsv`` after these runs. A
 fourth run, with the cache of the third kept, passed with all 162 rows: 140
 killed, 7 equivalent, 13 known survivors and 2 waived, with rows 129, 164,
-166, 167 and 169 built alone. It took 1,103 s with 1,244 s of processor time. Its 14
-builds took 549 s of that, because testbenches had changed since the third
-run and the rows built alone had no cached build.
+166, 167 and 169 built alone. It took 1,103 s with 1,244 s of processor
+time. Its 14 builds took 549 s of that, because testbenches had changed since
+the third run and the rows built alone had no cached build.
 
 The proof of row 104 on ``brg_eject_engine`` is the largest single step. Its
 netlists differ, and ``equiv_simple`` took 268 s of its 273 s in the first
