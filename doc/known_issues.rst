@@ -196,7 +196,7 @@ Weaknesses
   a later packet of the same port is exempt as well. The ack coalescer takes
   a delivery from each stream per cycle, but makes the second one wait a cycle
   when both would push a record, both need a new slot, or one would take the
-  slot the other uses (brg_e2e: end-to-end tracking, Coalescing). The top
+  slot the other uses (brg_e2e: end-to-end tracking, Ack coalescing). The top
   rate tests saw no such wait with one-beat packets.
 - A packet that an ejection engine starts before its tail keeps the stream
   until its tail, so a complete packet of another port behind it waits while
