@@ -1699,9 +1699,9 @@ group of top-level tests in the table ran with the changed testbench, and
 ``rx_hdr_err``, ``rx_framing`` and ``rx_close_limit``, whose fabric records
 losses as well, also passed at the seeds of the test list. The other tests ran
 with the testbench as it was before, and the changes do not reach them.
-``resume_race`` (seeds 1 and 2) and ``cfg_traffic`` (seed 2), which the test
-list marks as known failing for a lost RESUME_FLOW, passed with the dispatch
-change that keeps a resume taken after a flow lookup.
+``resume_race`` (seeds 1 and 2) and ``cfg_traffic`` (seed 2), which were
+listed as known failing for a lost RESUME_FLOW, passed with the dispatch
+change that keeps a resume taken after a flow lookup, and are no longer listed.
 
 Formal proofs
 -------------
