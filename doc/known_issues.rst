@@ -66,7 +66,8 @@ Missed targets
   a small test top with 44 macros (synthesis document, Macro clock leaves and
   routing memory). A clock leaf for each 1R1W macro, as the 22% layout had,
   reduces but does not remove the late macro clock there, and it is not in
-  the common settings, because no project unit has been laid out with it.
+  the common settings, because no layout of a project unit with it has
+  finished.
   No setting was found that avoids the growth of routing memory.
 - The layout of brg_csr (``make pnr UNIT=brg_csr``) misses hold at the fast
   corner by 20 ps on 127 outputs (``o_cfg``, ``o_axil_*``, ``o_irq``), each a

@@ -358,10 +358,10 @@ reaches the raised limit stops the layout as before.
 Clock tree synthesis runs with the flow's arguments. With its clusters of up
 to four macro clock pins within 67.2 um, some macros are clocked late and with
 slews over the limit. Clustering them two at a time within 5 um gives each
-1R1W macro a leaf buffer of its own and halves the spread of the macro clock
-on a small test top (Results, Macro clock leaves and routing memory). That
-setting has not been tried on a project unit, and every layout in this
-document ran without it, so ``syn/config.mk`` does not set it.
+1R1W macro a leaf buffer of its own and shortens the spread of the macro clock
+on a small test top (Results, Macro clock leaves and routing memory). Of the
+layouts of project units, only the 22% layout of brg_ord_tbl ran with that
+setting, and it did not finish, so ``syn/config.mk`` does not set it.
 
 Running
 -------
