@@ -993,7 +993,7 @@ shared machine.
      - 86 min, 17 of them in detailed routing
      - 9.8 GB
      - ``make pnr UNIT=brg_ord_tbl NUM_CORES=2``
-   * - brg_ingress_parse
+   * - brg_ingress_parse, earlier
      - 2,866
      - none
      - clock tree synthesis, hold repair reached the flow's buffer limit
@@ -1001,7 +1001,7 @@ shared machine.
      - 4 min
      - 0.5 GB
      - ``make pnr UNIT=brg_ingress_parse NUM_CORES=2``
-   * - brg_host_tx_front
+   * - brg_host_tx_front, earlier
      - 8,540
      - none
      - start of detailed routing, stopped with less than 10 GB of memory free
