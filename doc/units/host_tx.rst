@@ -553,7 +553,11 @@ freed-slot register. The flags, the pin table and the per-stream selection
 add 16,060 cells. The full-design synthesis of version 1.1 includes this
 selection, and its worst path runs from the S1 register of the dispatch to the
 view register of a class queue of stream 1 (Synthesis and layout, Units
-changed in version 1.1).
+changed in version 1.1). In the full design of the current RTL the worst path
+of the whole design, +101.39 ps after fanout repair, runs from the adaptive
+request register of the dispatch to the view register of a class queue of
+stream 0 (Synthesis and layout, Full design with the registered macro
+ports).
 
 Registered macro ports
 ~~~~~~~~~~~~~~~~~~~~~~
