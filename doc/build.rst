@@ -217,24 +217,26 @@ The proofs are not run beside the mutants. When they were, on two cores of a
 loaded machine, the ingress and matching proofs ran past their limit, which
 was then 300 s.
 
-The last run of ``.ci/run`` on a clean clone with an empty home folder, on all
-8 cores while a full-design synthesis shared the machine, gave the times below
-with 8 jobs, after the changes to the mutant step described below. It ran 284
-test lines, 153 mutant rows and 6 proofs. The aim is about half an hour on two
-cores. Its processor time of about 6,040 s suggests about 50 minutes there,
-which misses the aim (known issues). The run before the changes to the mutant
-step took 1,768 s with 7,260 s of processor time for 268 test lines and 112
-rows. Release 1.0 took 1,033 s on two cores, with 2,018 s of processor time.
+The last run of ``.ci/run`` on a clean clone with an empty home folder, on 8
+cores while a layout shared the machine, gave the times below. The free
+memory allowed 4 jobs. It ran 314 test lines, 162 mutant rows and 6 proofs,
+and passed. The aim is about half an hour on two cores. Its processor time of
+about 4,140 s suggests at least 35 minutes there, which misses the aim (known
+issues). The 8-core run before the changes to the mutant step and to the
+equivalence proofs described below, with 284 test lines and 153 rows, took
+1,300 s with 6,041 s of processor time (2,388 s for test and coverage, 2,196 s
+for mutants and 1,425 s for formal). Release 1.0 took 1,033 s on two cores,
+with 2,018 s of processor time.
 
 =================  =========  ==============
 Step               Wall time  Processor time
 =================  =========  ==============
-lint               12 s       12 s
-test and coverage  373 s      2,388 s
-elab               20 s       20 s
-mutants            481 s      2,196 s
-formal             414 s      1,425 s
-whole script       1,300 s    6,041 s
+lint               9 s        9 s
+test and coverage  432 s      1,710 s
+elab               12 s       12 s
+mutants            297 s      1,405 s
+formal             292 s      1,008 s
+whole script       1,042 s    4,144 s
 =================  =========  ==============
 
 Two-core figures
@@ -402,15 +404,14 @@ compiler flags of every file.
 Two-core estimate
 ^^^^^^^^^^^^^^^^^
 
-The whole script was not run on two cores, and ``.ci/run`` was not run again
-after these changes. The processor times of lint, test with coverage, elab and
-formal from the 8-core run (12 s, 2,388 s, 20 s and 1,425 s) and of the third
-mutant run (1,246 s) add up to about 5,090 s, which is at least 42 minutes on
-two cores. The six proofs with Bitwuzla in the table above took 994 s
-together when run one or two at a time, as ``make -j 2 formal`` runs them.
-With that figure in place of 1,425 s, the sum is about 4,660 s, or at least
-39 minutes. The test list has grown from 284 to 314 lines since the 8-core
-run, so both sums leave out the processor time of the added runs, which was
-not measured. The aim of half an hour is not met. Most of what remains is the
+The whole script was not run on two cores. Before the last run of
+``.ci/run``, the processor times of lint, test with coverage, elab and formal
+from the earlier 8-core run (12 s, 2,388 s, 20 s and 1,425 s) and of the third
+mutant run (1,246 s) added up to about 5,090 s, at least 42 minutes on two
+cores. The six proofs with Bitwuzla in the table above took 994 s together
+when run one or two at a time, as ``make -j 2 formal`` runs them. The last run
+of ``.ci/run`` (Continuous integration), with the 314 test lines of the
+present list, took 4,144 s of processor time, at least 35 minutes on two
+cores. The aim of half an hour is not met. Most of what remains is the
 test step, whose builds took 1,039 s of processor time in its two-core run,
 and the proofs, of which match, ingress and credit take the most.

@@ -35,17 +35,13 @@ Missed targets
 --------------
 
 - ``.ci/run`` aims at about half an hour on two cores. Its last run took
-  1,300 s on 8 cores with a synthesis sharing the machine, with 6,041 s of
-  processor time, which suggests about 50 minutes on two cores (build
-  document, Continuous integration). The whole script was not run on two
-  cores. The tests (2,388 s of processor time for 284 runs), the mutants
-  (2,196 s for 153 rows) and the proofs (1,425 s) take most of it, and the
-  testbench builds, made once for the tests and once for the mutants, take
-  about 1,900 s of the first two. ``make mutants`` alone has since passed
-  with 1,246 s of processor time, and the six proofs took 994 s when run
-  one or two at a time, which brings the estimate for the whole script to
-  39 to 42 minutes on two cores (build document, Two-core estimate). The
-  30 test lines added since then are not counted in it.
+  1,042 s on 8 cores with 4 jobs and a layout sharing the machine, with
+  4,144 s of processor time, which suggests at least 35 minutes on two
+  cores (build document, Continuous integration). The whole script was not
+  run on two cores. The tests (1,710 s of processor time for 314 runs), the
+  mutants (1,405 s for 162 rows) and the proofs (1,008 s) take nearly all of
+  it, and the testbench builds, made once for the tests and once for the
+  mutants, take more than half of the first two.
 
 - The layout of brg_ord_tbl has no routed result after three attempts on
   the RTL with registered write ports and 44 macros (``make pnr

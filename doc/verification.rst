@@ -2075,8 +2075,8 @@ branch points  1,414       1,414   100%    90%
 cover points   118         118     all     all
 =============  ==========  ======  ======  ======
 
-The figures are from one run of ``make -j2 test coverage`` in a clean build
-folder. Of the 285 test runs of the two lists, 283 passed and wrote their
+The figures are from the last run of ``.ci/run``, whose ``make test coverage``
+ran in a clean clone. Of the 314 test runs of the two lists, 312 passed and wrote their
 data, and the two known failures (``mask_overflow`` of the matching unit and
 of the top) wrote none. A line point is a source line of a block that
 Verilator counts. Nine points are excluded, on the six lines listed below.
