@@ -2087,7 +2087,7 @@ round-robin pick of the ejection engine (line 55 of
 182 and 185 of ``brg_mctl_ctx.sv``). Verilator 5.052 removes the counter of
 such an arm, so the three arms read zero in every test. The covergroups
 ``cg_req_pick`` and ``cg_count_source`` below count the same conditions in
-their place, and in the run above they saw 111,234 request picks ahead of the
+their place, and in an earlier coverage run they saw 111,234 request picks ahead of the
 pointer, 122,709 count words forwarded from the write register and 6,760 from
 the write before it. The bypass arm on line 137 of ``brg_ingress_mreq.sv`` is
 taken only when the last request leaves the RAM and a push follows in the
