@@ -79,7 +79,7 @@ ifeq ($(UNIT),brg_ord_tbl)
   export CORE_UTILIZATION = 30
 endif
 
-# brg_mctl_purge has 3,260 ports, which need a die edge of about 313 um for the pins. At 40%
+# brg_mctl_purge has 3,260 ports, which need a die perimeter of about 313 um for the pins. At 40%
 # its 6,000 cells give 181 um.
 ifeq ($(UNIT),brg_mctl_purge)
   export CORE_UTILIZATION = 12
