@@ -10,8 +10,7 @@ Features not yet built
   parameters, and because the tables are macros while most cells are 512-bit
   datapath and control, smaller tables were judged not to bring the top near
   the 40,000 cells that ``make pnr`` takes (a judgement, not a measurement).
-  ``make pnr`` passes on brg_adapt only. brg_csr misses fast-corner hold
-  (Missed targets). The layout of brg_ord_tbl has no result from a routed
+  ``make pnr`` passes on brg_adapt and brg_csr. The layout of brg_ord_tbl has no result from a routed
   design (Missed targets). brg_e2e (100 macros) has not been laid out.
   The units above 40,000 cells (brg_host_tx, brg_egress, brg_ingress,
   brg_eject, brg_match) cannot be laid out by the target. Of their
@@ -65,17 +64,6 @@ Missed targets
   the common settings, because no layout of a project unit with it has
   finished.
   No setting was found that avoids the growth of routing memory.
-- The layout of brg_csr (``make pnr UNIT=brg_csr``) misses hold at the fast
-  corner by 20 ps on 127 outputs (``o_cfg``, ``o_axil_*``, ``o_irq``), each a
-  flop through its output buffer. It is routed with no DRC violation and
-  meets setup at both corners (139 and 675 ps) and hold at the slow corner
-  (71 ps). The flow's hold repair saw no violation, so the extraction after
-  routing finds these paths at least 50 ps faster than its estimate. A second
-  layout with a hold margin of 80 ps stopped in clock tree synthesis at the
-  flow's limit of hold buffers. Both layouts timed the ports against a fixed
-  clock latency of 250 ps, 64 ps later than the block's tree at the fast
-  corner. The constraints now time the ports from the block's own tree at
-  each corner, and brg_csr has not been laid out with them.
 
 - The match rate misses one decision per 4 cycles when masked posts overflow
   the ANY_TAG bank. In the unit test mask_overflow (``make test``, 2,560

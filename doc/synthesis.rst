@@ -952,6 +952,16 @@ stock flop mapping and with the ports timed against a virtual clock of a fixed
      - 814.45
      - 29.61
      - ``make pnr UNIT=brg_host_tx_front NUM_CORES=3``
+   * - brg_csr
+     - 38,536
+     - 24
+     - 44,104 of 44,104
+     - 0
+     - 86.90
+     - 50.33
+     - 697.87
+     - 27.03
+     - ``make pnr UNIT=brg_csr NUM_CORES=3``
 
 A run that stopped before detailed routing ended has no routed figures. The
 table below gives the stage at which it stopped, the time from the end of its
@@ -1072,8 +1082,7 @@ when each layout was run, and not run where there is none.
      - brg_csr
      - 38,536
      - 24
-     - failed, 20 ps short of hold at the fast corner after routing, with the
-       earlier port timing, and not run with the present constraints
+     - passed
    * - brg_e2e
      - whole
      - brg_e2e
@@ -1657,9 +1666,17 @@ pessimistic than neighbors on the same tree, and input hold at that corner
 as much more optimistic. At the slow corner the error had the opposite sign. The constraints now take the port clock from a flop of the
 block (Constraints), so that each corner times the ports with its own tree,
 and an error in the estimated tree moves both ends of a port path alike.
-``brg_csr`` has not been laid out with them. A layout of its size took almost
-two hours with four threads, and the time was given to ``brg_ord_tbl``. Its
-fast-corner hold result is therefore still the one above.
+``make pnr UNIT=brg_csr NUM_CORES=3`` with them passed (Results, first
+table). Synthesis gave 38,536 cells and 24 macros, on the RTL that writes the
+counter RAMs from registers. The hold repair buffered 487 endpoints with 917
+buffers after clock tree synthesis and 10 after global routing, and the
+routed design meets hold at the fast corner by 27.03 ps. Detailed routing
+took 63 minutes with three threads at up to 15.9 GB and cleared its
+violations in four passes. A first layout of the same RTL had been killed by
+the system for lack of memory at 10% of the first pass of detailed routing,
+while a full-design synthesis shared the machine. The neighbors' clock is
+therefore modeled per corner by the constraints, and no buffering of these
+paths was added to the flow.
 
 ``make pnr UNIT=brg_ord_tbl NUM_CORES=3`` was run twice on the earlier RTL of
 the unit, which kept one entry per word of the count tables and wrote its
@@ -1798,7 +1815,6 @@ The following were not run to the end:
 * layout of any unit of more than 40,000 cells, which ``make pnr`` refuses,
   or of the full design, and layout at reduced size,
 * layout of ``brg_ord_tbl`` to the end, as described above,
-* layout of ``brg_csr`` with the present constraints,
 * layout of ``brg_eject_engine`` to the end, and of the sub-modules other
   than it, ``brg_host_tx_front``, ``brg_mctl_decide`` and
   ``brg_ingress_parse`` at all,

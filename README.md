@@ -106,7 +106,7 @@ the synthesis document, which are not part of CI.
 | cover points of the test plan | all hit | 118 of 118 | `make coverage` |
 | mutants, deliberate one-line test bugs | every row killed, at most two waived | 162 rows: 140 killed, 7 proved equivalent, 2 waived, 13 known survivors without a killing test or proof (missed) | `make mutants` |
 | worst setup slack of the full design at 575 MHz, slow corner, after synthesis | 0 ps or more | +101.39 ps after fanout repair, no failing endpoint, with ideal clocks and no wires | `make synth` |
-| layout, routed, no DRC violation, setup and hold met at both corners | each unit | brg_adapt passes; brg_csr misses fast-corner hold by 20 ps, with the earlier fixed port clock latency; brg_ord_tbl has no routed layout in three attempts, the furthest meeting setup after global routing (112 ps, estimated parasitics) before its detailed routing ran out of memory; of the sub-modules of the large units, brg_mctl_decide, brg_ingress_parse and brg_host_tx_front pass; the others not laid out (missed) | `make pnr UNIT=<unit>` |
+| layout, routed, no DRC violation, setup and hold met at both corners | each unit | brg_adapt and brg_csr pass; brg_ord_tbl has no routed layout in three attempts, the furthest meeting setup after global routing (112 ps, estimated parasitics) before its detailed routing ran out of memory; of the sub-modules of the large units, brg_mctl_decide, brg_ingress_parse and brg_host_tx_front pass; the others not laid out (missed) | `make pnr UNIT=<unit>` |
 | gate-level check of the synthesized top | passes | on the netlist of the current RTL, `smoke` and `data_random` passed against an RTL peer, and from X every control output was known from reset through 6,000 idle cycles (`make gate_top` and `make gate_xcheck`, run apart after the X check's command width was corrected) | `make gate` |
 | proofs at the formal configuration | each passes at its stated depth | 6 of 6 pass, the ingress buffer by induction (unbounded) and the others bounded (depths in the verification document) | `make formal` |
 
@@ -123,7 +123,7 @@ top.
 | Unit | Form | Layout tops that pass `make pnr` |
 |---|---|---|
 | brg_adapt | whole | 1 of 1 |
-| brg_csr | whole | 0 of 1: misses fast-corner hold by 20 ps in an earlier layout with a fixed port clock latency |
+| brg_csr | whole | 1 of 1 |
 | brg_e2e | whole | 0 of 1: not laid out |
 | brg_ord_tbl | whole | 0 of 1: no routed result in three layouts |
 | brg_egress | 3 sub-modules, 6,275 cells of its own not covered | 0 of 3: not laid out |
@@ -138,12 +138,10 @@ The main open points of this version are below. The full list, with the
 limits of each proof, the weaknesses found in review and the failing tests, is
 in [Known issues](doc/known_issues.rst).
 
-- Not a release. `make pnr` passes on the unit brg_adapt and on
-  three sub-modules, brg_mctl_decide of brg_match, brg_ingress_parse of
-  brg_ingress and brg_host_tx_front of brg_host_tx, and on nothing else. brg_csr
-  misses fast-corner hold by 20 ps in a layout made before the ports were
-  timed from the block's own clock tree at each corner, and has not been laid
-  out again. brg_ord_tbl, which now writes its tables from registers with
+- Not a release. `make pnr` passes on the units brg_adapt and brg_csr
+  and on three sub-modules, brg_mctl_decide of brg_match, brg_ingress_parse
+  of brg_ingress and brg_host_tx_front of brg_host_tx, and on nothing else.
+  brg_ord_tbl, which now writes its tables from registers with
   four flows to a word (44 macros), has no routed layout in three attempts.
   The furthest met setup after global routing (112 ps at the slow corner with
   estimated parasitics) before its detailed routing ran out of memory.
