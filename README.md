@@ -11,7 +11,8 @@ packets with coalesced acks and timeouts, and an MPI tag-matching engine with
 This is version 1.1 of the RTL, which adds tag ignore masks to the matching
 engine. Its VERSION register reads 0x00010001, given as `BRG_VERSION_VALUE`
 in the register header. It is not a release: a release needs every unit to
-pass `make pnr`, and only brg_adapt does (Known issues). Every unit is
+pass `make pnr`, and only brg_adapt and brg_csr do as a whole, with three
+sub-modules of the larger units (Layout). Every unit is
 instantiated in `brg_top` and has its own unit tests, and the two-instance
 top-level testbench carries traffic end to end through a fabric model with
 sixteen remote nodes, with acks back to the sender. No data corruption or
