@@ -166,6 +166,8 @@ in [Known issues](doc/known_issues.rst).
   induction, in 644 and 815 seconds of its 1,800-second limit.
 - Thirteen mutant rows survive with neither a killing test nor a finished
   equivalence proof and are listed as known survivors.
+- `.ci/run` took 4,144 s of processor time in its last run, at least 35
+  minutes on two cores against an aim of about half an hour.
 
 ## Build and test
 
