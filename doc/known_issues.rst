@@ -14,8 +14,8 @@ Features not yet built
   design (Missed targets). brg_e2e (100 macros) has not been laid out.
   The units above 40,000 cells (brg_host_tx, brg_egress, brg_ingress,
   brg_eject, brg_match) cannot be laid out by the target. Of their
-  sub-modules, brg_mctl_decide, brg_ingress_parse and brg_host_tx_front pass
-  ``make pnr``. The
+  sub-modules, brg_mctl_decide, brg_mctl_purge, brg_ingress_parse,
+  brg_host_tx_front and brg_host_tx_events pass ``make pnr``. The
   other sub-modules have no finished layout. Even with every sub-module laid
   out, the logic of these units' own modules and of brg_mctl itself stays
   outside any layout, and brg_ingress_buf is above the limit without its

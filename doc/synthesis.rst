@@ -962,6 +962,26 @@ stock flop mapping and with the ports timed against a virtual clock of a fixed
      - 697.87
      - 27.03
      - ``make pnr UNIT=brg_csr NUM_CORES=3``
+   * - brg_mctl_purge
+     - 6,494
+     - none
+     - 10,838 of 10,838
+     - 0
+     - 435.27
+     - 53.80
+     - 763.48
+     - 31.96
+     - ``make pnr UNIT=brg_mctl_purge NUM_CORES=4``
+   * - brg_host_tx_events
+     - 3,020
+     - none
+     - 3,678 of 3,678
+     - 0
+     - 609.72
+     - 52.44
+     - 879.19
+     - 34.05
+     - ``make pnr UNIT=brg_host_tx_events NUM_CORES=3``
 
 A run that stopped before detailed routing ended has no routed figures. The
 table below gives the stage at which it stopped, the time from the end of its
@@ -1168,7 +1188,7 @@ when each layout was run, and not run where there is none.
      - brg_host_tx_events
      - 3,343
      - none
-     - not run
+     - passed
    * -
      -
      - brg_ram_2p, ``PARAMS="DEPTH 256 WIDTH 512"``, 2 instances (flit
@@ -1290,7 +1310,7 @@ when each layout was run, and not run where there is none.
      - brg_mctl_purge
      - 6,199
      - none
-     - not run
+     - passed
    * -
      -
      - brg_mctl_write
@@ -1678,6 +1698,13 @@ while a full-design synthesis shared the machine. The neighbors' clock is
 therefore modeled per corner by the constraints, and no buffering of these
 paths was added to the flow.
 
+``make pnr UNIT=brg_mctl_purge NUM_CORES=4`` first stopped in pin placement.
+The sub-module has 3,260 ports, and the die of its cells at the common 40%
+utilization has a perimeter of 181 um, against the 313 um that the pins
+need. ``syn/config.mk`` therefore lays it out at 12%, and the second layout
+passed, with 8.5 minutes of detailed routing at up to 6.1 GB. ``make pnr
+UNIT=brg_host_tx_events NUM_CORES=3`` passed on the common settings.
+
 ``make pnr UNIT=brg_ord_tbl NUM_CORES=3`` was run twice on the earlier RTL of
 the unit, which kept one entry per word of the count tables and wrote its
 tables from stage 1, and finished neither time. Synthesis gave 8,338 cells and
@@ -1816,8 +1843,7 @@ The following were not run to the end:
   or of the full design, and layout at reduced size,
 * layout of ``brg_ord_tbl`` to the end, as described above,
 * layout of ``brg_eject_engine`` to the end, and of the sub-modules other
-  than it, ``brg_host_tx_front``, ``brg_mctl_decide`` and
-  ``brg_ingress_parse`` at all,
+  than it and the five that passed at all,
 * layout of ``brg_e2e`` (33,612 cells, 100 macros), which is small enough but
   was left out for time. It runs on the common settings, whose routing limit
   of M7 was too low for the 140 macros of the earlier ``brg_ord_tbl``,
