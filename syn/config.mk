@@ -85,6 +85,12 @@ ifeq ($(UNIT),brg_mctl_purge)
   export CORE_UTILIZATION = 12
 endif
 
+# brg_host_tx_engine has 1,207 ports for about 800 cells, a perimeter of 116 um against 85 um
+# at 40%.
+ifeq ($(UNIT),brg_host_tx_engine)
+  export CORE_UTILIZATION = 20
+endif
+
 # Hold is repaired with a margin, because the estimate used during repair differs from
 # the extraction after routing by a few picoseconds.
 export HOLD_SLACK_MARGIN ?= 30
