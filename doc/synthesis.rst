@@ -992,6 +992,16 @@ stock flop mapping and with the ports timed against a virtual clock of a fixed
      - 930.03
      - 34.22
      - ``make pnr UNIT=brg_ingress_link NUM_CORES=3``
+   * - brg_ingress_evt
+     - 891
+     - none
+     - 956 of 956
+     - 0
+     - 689.61
+     - 58.94
+     - 882.26
+     - 40.07
+     - ``make pnr UNIT=brg_ingress_evt NUM_CORES=3``
 
 A run that stopped before detailed routing ended has no routed figures. The
 table below gives the stage at which it stopped, the time from the end of its
@@ -1241,7 +1251,7 @@ when each layout was run, and not run where there is none.
      - brg_ingress_evt
      - 2,836
      - none
-     - not run
+     - passed
    * -
      -
      - brg_ingress_buf, split below
@@ -1326,7 +1336,8 @@ when each layout was run, and not run where there is none.
      - brg_mctl_write
      - 2,094
      - none
-     - not run
+     - not possible alone: it has no flop, and the constraints take the
+       port clock from a flop of the top
    * -
      -
      - brg_mctl itself
@@ -1713,8 +1724,12 @@ The sub-module has 3,260 ports, and the die of its cells at the common 40%
 utilization has a perimeter of 181 um, against the 313 um that the pins
 need. ``syn/config.mk`` therefore lays it out at 12%, and the second layout
 passed, with 8.5 minutes of detailed routing at up to 6.1 GB. ``make pnr
-UNIT=brg_host_tx_events NUM_CORES=3`` and ``make pnr UNIT=brg_ingress_link
-NUM_CORES=3`` passed on the common settings.
+UNIT=brg_host_tx_events NUM_CORES=3``, ``make pnr UNIT=brg_ingress_link
+NUM_CORES=3`` and ``make pnr UNIT=brg_ingress_evt NUM_CORES=3`` passed on the
+common settings. ``make pnr UNIT=brg_mctl_write NUM_CORES=3`` stopped in
+synthesis, because the sub-module is the combinational select of the store
+write ports and has no flop from which the constraints can take the port
+clock. It can only be laid out with brg_mctl, which is above the limit.
 
 ``make pnr UNIT=brg_ord_tbl NUM_CORES=3`` was run twice on the earlier RTL of
 the unit, which kept one entry per word of the count tables and wrote its
@@ -1854,7 +1869,7 @@ The following were not run to the end:
   or of the full design, and layout at reduced size,
 * layout of ``brg_ord_tbl`` to the end, as described above,
 * layout of ``brg_eject_engine`` to the end, and of the sub-modules other
-  than it and the six that passed at all,
+  than it, ``brg_mctl_write`` and the seven that passed at all,
 * layout of ``brg_e2e`` (33,612 cells, 100 macros), which is small enough but
   was left out for time. It runs on the common settings, whose routing limit
   of M7 was too low for the 140 macros of the earlier ``brg_ord_tbl``,
