@@ -151,8 +151,8 @@ in [Known issues](doc/known_issues.rst).
   brg_e2e has not been laid out. brg_egress, brg_host_tx, brg_ingress,
   brg_eject and brg_match are above the 40,000 cells that the target takes
   and have no layout as a whole. Of their other sub-modules,
-  brg_eject_engine was stopped before the end, and the rest have not been
-  laid out. The synthesis figure of the full design has
+  brg_eject_engine was stopped before the end, brg_mctl_write has no flop
+  and cannot be laid out alone, and the rest have not been laid out. The synthesis figure of the full design has
   no wire delay in it.
 - The match rate misses one decision per 4 cycles when masked posts overflow
   the ANY_TAG bank: 0.2493 per cycle in the unit and 0.248 at the top, whose
