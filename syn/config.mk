@@ -85,10 +85,10 @@ ifeq ($(UNIT),brg_mctl_purge)
   export CORE_UTILIZATION = 12
 endif
 
-# brg_host_tx_engine has 1,207 ports for about 800 cells, a perimeter of 116 um against 85 um
-# at 40%.
+# brg_host_tx_engine has 1,207 ports for about 800 cells. At 40% its die has a perimeter of
+# 85 um, and the pins did not fit at 20% either.
 ifeq ($(UNIT),brg_host_tx_engine)
-  export CORE_UTILIZATION = 20
+  export CORE_UTILIZATION = 15
 endif
 
 # Hold is repaired with a margin, because the estimate used during repair differs from
