@@ -15,8 +15,8 @@ Features not yet built
   The units above 40,000 cells (brg_host_tx, brg_egress, brg_ingress,
   brg_eject, brg_match) cannot be laid out by the target. Of their
   sub-modules, brg_mctl_decide, brg_mctl_purge, brg_ingress_parse,
-  brg_ingress_link, brg_ingress_evt, brg_host_tx_front and
-  brg_host_tx_events pass ``make pnr``. brg_mctl_write, the combinational
+  brg_ingress_link, brg_ingress_evt, brg_host_tx_front, brg_host_tx_events
+  and brg_host_tx_engine pass ``make pnr``. brg_mctl_write, the combinational
   select of the store write ports, has no flop for the constraints to take
   the port clock from and cannot be laid out alone. The
   other sub-modules have no finished layout. Even with every sub-module laid

@@ -1002,6 +1002,16 @@ stock flop mapping and with the ports timed against a virtual clock of a fixed
      - 882.26
      - 40.07
      - ``make pnr UNIT=brg_ingress_evt NUM_CORES=3``
+   * - brg_host_tx_engine
+     - 1,296
+     - none
+     - 3,013 of 3,013
+     - 0
+     - 582.83
+     - 45.62
+     - 825.33
+     - 31.67
+     - ``make pnr UNIT=brg_host_tx_engine NUM_CORES=4``
 
 A run that stopped before detailed routing ended has no routed figures. The
 table below gives the stage at which it stopped, the time from the end of its
@@ -1221,7 +1231,7 @@ when each layout was run, and not run where there is none.
      - brg_host_tx_engine, 2 instances
      - 789 each
      - none
-     - not run
+     - passed
    * -
      -
      - brg_host_tx itself
@@ -1729,7 +1739,11 @@ NUM_CORES=3`` and ``make pnr UNIT=brg_ingress_evt NUM_CORES=3`` passed on the
 common settings. ``make pnr UNIT=brg_mctl_write NUM_CORES=3`` stopped in
 synthesis, because the sub-module is the combinational select of the store
 write ports and has no flop from which the constraints can take the port
-clock. It can only be laid out with brg_mctl, which is above the limit.
+clock. It can only be laid out with brg_mctl, which is above the limit. ``make pnr
+UNIT=brg_host_tx_engine NUM_CORES=4`` stopped twice in pin placement, at the
+common 40% and at 20% utilization, because the sub-module has 1,207 ports for
+about 800 cells. ``syn/config.mk`` lays it out at 15%, and the third layout
+passed.
 
 ``make pnr UNIT=brg_ord_tbl NUM_CORES=3`` was run twice on the earlier RTL of
 the unit, which kept one entry per word of the count tables and wrote its
@@ -1869,7 +1883,7 @@ The following were not run to the end:
   or of the full design, and layout at reduced size,
 * layout of ``brg_ord_tbl`` to the end, as described above,
 * layout of ``brg_eject_engine`` to the end, and of the sub-modules other
-  than it, ``brg_mctl_write`` and the seven that passed at all,
+  than it, ``brg_mctl_write`` and the eight that passed at all,
 * layout of ``brg_e2e`` (33,612 cells, 100 macros), which is small enough but
   was left out for time. It runs on the common settings, whose routing limit
   of M7 was too low for the 140 macros of the earlier ``brg_ord_tbl``,
