@@ -1742,7 +1742,7 @@ write ports and has no flop from which the constraints can take the port
 clock. It can only be laid out with brg_mctl, which is above the limit. ``make pnr
 UNIT=brg_host_tx_engine NUM_CORES=4`` stopped twice in pin placement, at the
 common 40% and at 20% utilization, because the sub-module has 1,207 ports for
-about 800 cells. ``syn/config.mk`` lays it out at 15%, and the third layout
+1,296 cells. ``syn/config.mk`` lays it out at 15%, and the third layout
 passed.
 
 ``make pnr UNIT=brg_ord_tbl NUM_CORES=3`` was run twice on the earlier RTL of

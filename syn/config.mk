@@ -85,7 +85,7 @@ ifeq ($(UNIT),brg_mctl_purge)
   export CORE_UTILIZATION = 12
 endif
 
-# brg_host_tx_engine has 1,207 ports for about 800 cells. At 40% its die has a perimeter of
+# brg_host_tx_engine has 1,207 ports for 1,296 cells. At 40% its die has a perimeter of
 # 85 um, and the pins did not fit at 20% either.
 ifeq ($(UNIT),brg_host_tx_engine)
   export CORE_UTILIZATION = 15
