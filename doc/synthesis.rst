@@ -4,14 +4,12 @@ Synthesis and layout
 Bergamo-RTR is synthesized and laid out with the OpenROAD flow on the ASAP7
 PDK at one clock of 575 MHz (1,739 ps). The flow reads the same RTL as
 simulation, except that the two RAM wrappers are replaced by versions that
-place the PDK's memory macros. Synthesis and layout run outside CI and need the
-flow installed, with ``FLOW_HOME`` pointing to its ``flow`` folder.
-
-The full design is synthesized module by module and timed as a whole. Layout is run on one unit
-at a time, on a sub-module of a larger unit, or on a top level at reduced size,
-because ``make pnr`` refuses a top of more than 40,000 cells and the full
-design is far above that. Every run uses the one configuration and constraint
-file described below.
+place the PDK's memory macros. The full design is synthesized and timed as a
+whole. Layout is run on one unit at a time, or on the sub-modules of a unit
+of more than 40,000 cells, because ``make pnr`` refuses a larger top and the
+full design has about a million cells. Every run uses the same configuration
+and constraint file. Synthesis and layout run outside CI and need the flow
+installed, with ``FLOW_HOME`` pointing to its ``flow`` folder.
 
 Files
 -----
@@ -36,9 +34,7 @@ File                            Contents
                                 cells per module
 ``syn/pnr_report.tcl``          routed-net count and slack per corner after
                                 layout
-``syn/repair_hold.tcl``         hold repair with a raised buffer limit,
-                                sourced by the flow before clock tree
-                                synthesis and global routing
+``syn/repair_hold.tcl``         hold repair with a raised buffer limit
 ``syn/ram/``                    synthesis RAM wrappers, macro selection
                                 package and macro shells
 ``syn/macros/``                 simulation models of the macros
@@ -49,15 +45,335 @@ File                            Contents
                                 flop models for Verilator
 ==============================  ==============================================
 
+Flow
+----
+
+Every target is run from the repository root and writes below
+``build/syn/<run>``, where the run is named by ``UNIT`` and ``PARAMS``. A
+unit is read with ``rtl/brg.f``, every package in ``rtl`` and the file list of
+its own folder, so it can be run before it joins ``rtl/brg.f``. A top in
+``syn/test`` is found the same way.
+
+==================  ============================  ==============================
+Variable            Default                       Use
+==================  ============================  ==============================
+``UNIT``            ``brg_top``                   top module, in ``rtl/*/`` or
+                                                  ``syn/test/``
+``PARAMS``          none                          top-level parameters as name
+                                                  and value pairs, for a run at
+                                                  reduced size or a library
+                                                  module at the size of its
+                                                  instance
+``NUM_CORES``       number of processors          threads of the flow, 2 on a
+                                                  shared machine
+``BUILD_DIR``       ``build``                     build folder
+``SYNTH_TIMEOUT``   3,600 s, 7,200 s for          limit of each synthesis step
+                    ``brg_top``
+``PNR_TIMEOUT``     21,600 s                      limit of the layout steps
+``PNR_CELL_LIMIT``  40,000                        largest top that ``make pnr``
+                                                  lays out
+==================  ============================  ==============================
+
+.. code-block:: none
+
+   make synth UNIT=brg_csr NUM_CORES=2
+   make synth_cells UNIT=brg_mctl NUM_CORES=2
+   make pnr UNIT=brg_adapt NUM_CORES=2
+   make pnr UNIT=brg_fifo PARAMS="WIDTH 152 DEPTH 8" NUM_CORES=2
+   make ram_equiv
+
+.. list-table:: Targets
+   :header-rows: 1
+
+   * - Target
+     - Runs
+     - Fails on
+   * - ``make synth``
+     - the flow's synthesis and its report, and a second timing after fanout
+       repair
+     - a flow failure or time-out, a missing figure or section, a line of the
+       timing log that it cannot read, negative slack after repair
+   * - ``make synth_cells``
+     - the flow's Yosys steps with every module kept
+     - a Yosys failure or time-out, module rows that do not add up to the whole
+   * - ``make pnr``
+     - ``make synth``, the flow to its final report, and the layout report
+     - a top above ``PNR_CELL_LIMIT``, an unrouted net, no net counted, a
+       router DRC violation, a missing figure, a line of the timing report that
+       it cannot read, negative setup or hold slack at either corner
+   * - ``make pnr_report``
+     - the layout report of a finished layout
+     - as ``make pnr``
+   * - ``make ram_equiv``
+     - the RAM wrappers against the behavioral ones (RAM mapping)
+     - a mismatch, too few compared reads
+   * - ``make dff_map_equiv``
+     - the flop map against the synthesis tool's cell models (Flop mapping)
+     - a difference in the output of a flop
+   * - ``make gate``
+     - ``make gate_xcheck`` and ``make gate_top`` on the full-design netlist
+       (Gate-level check)
+     - no netlist, or either target failing
+
+Synthesis
+~~~~~~~~~
+
+``make synth`` runs the flow's synthesis step and its post-synthesis report.
+It prints the area and cell count from the Yosys statistics and the macros
+used. The setup slack is taken twice, with ideal clocks and no wires. The
+first figure is the flow's own report. Synthesis leaves high-fanout nets
+unbuffered, and a net such as a row address that fans out to dozens of
+macros then takes nanoseconds. ``syn/synth_timing.tcl`` therefore repairs
+slew, capacitance and fanout as the floorplan step will, and times the
+netlist again. This second figure, with its start and end points, decides the
+result. The flow's report and the second timing read the same netlist and run
+side by side.
+
+The reset net reaches nearly every flop, and it gets a buffer tree only once
+the flops are placed. The second timing therefore reports the paths from
+``i_rst_n`` on a line of their own (``reset slack``) and leaves them out of
+the slack after repair, the table per instance and the list of failing
+endpoints. Layout times them with every other path.
+
+After repair, ``syn/synth_timing.tcl`` times each instance of the top. A cell
+belongs to the first instance on its path, which is the first name that
+starts with ``u_``, together with the generate scopes in front of it. The
+instances named in ``BRG_SYN_PARTS`` are split once more into their own
+instances. For each instance, the worst setup slack is taken over three
+classes of paths: register to register with either end in the instance,
+input port to a register in the instance, and a register in the instance to
+an output port. Macros count as registers. Cells and macros are counted per
+instance before repair. ``syn/synth_units.py`` turns these lines of the log
+into ``synth_units.txt`` in the build folder. The log also lists each failing
+endpoint with its worst path, as slack, startpoint, endpoint and the cells
+between them.
+
+A unit synthesized alone is flattened, and only its flops, the reset gates
+that the flop map puts in front of them and its macros keep the name of their
+instance. Every other gate is named at the top, so the table per instance of
+a unit gives the logic of its sub-modules to the unit itself. Cells per
+module are counted by ``make synth_cells`` instead.
+
+Full-design synthesis
+~~~~~~~~~~~~~~~~~~~~~
+
+The full design is synthesized hierarchically (``SYNTH_HIERARCHICAL``, set
+for ``brg_top`` only), because mapping it flat takes hours. Yosys keeps every
+module estimated above 1,000 NAND2 equivalents (the flow's ASAP7 setting) as
+a level of hierarchy, flattens smaller ones into their parents, and maps each
+kept module on its own. The slang frontend gives every instance its own
+module, so the four egress units are mapped four times. Nothing is optimized
+across a kept boundary, and ABC maps each module as if its inputs arrived at
+the clock edge, so a path through several modules is mapped less tightly than
+in a flat run. OpenROAD links the netlist flat, so repair and timing see the
+whole design, with every path that crosses a boundary.
+
+A unit synthesized alone has its port budgets in place of its neighbors, so
+a path that crosses units is timed only in the full design.
+
+Cells per module
+~~~~~~~~~~~~~~~~
+
+``make synth_cells`` runs the flow's Yosys steps with the flow's frontend,
+carry map, flop map, ABC script and clock period, but flattens no module. It
+lists the cells, flops and macros of each module of ``UNIT``, and the rows
+must add up to the count of the whole. Nothing is shared or removed across a
+module boundary, so the total is somewhat above that of a flat run. The
+target takes no timing and writes below ``build/syn/<run>_cells``.
+
+Layout
+~~~~~~
+
+``make pnr`` runs ``make synth`` and then the whole flow to its final
+report. It refuses a top of more than ``PNR_CELL_LIMIT`` cells, as counted by
+its own synthesis step. Negative slack after synthesis does not stop it,
+because placement buffers and resizes the paths on which that estimate is
+based. After layout, ``syn/pnr_report.tcl`` loads the routed design with its
+extracted parasitics and propagated clocks, counts the signal nets with two
+or more pins that carry wires, and reports the worst setup and hold slack at
+each corner over all path groups. The router DRC count is the last count in
+the detailed route log. ``make pnr_report`` takes the same report again from
+a finished layout.
+
+Settings
+--------
+
+``syn/config.mk`` holds every setting, and a setting that applies to one top
+is selected by ``UNIT``. The flow's own defaults apply to everything that the
+table does not list.
+
+.. list-table:: Flow settings in ``syn/config.mk``
+   :header-rows: 1
+
+   * - Setting
+     - Value
+     - Reason
+   * - ``SYNTH_HDL_FRONTEND``
+     - ``slang``
+     - reads the SystemVerilog of the RTL and its packages
+   * - ``SYNTH_ARGS``
+     - ``-noabc``
+     - leaves technology mapping to the flow's own ABC step, which maps
+       against the clock period
+   * - ``ADDER_MAP_FILE``
+     - empty
+     - no full-adder map, as in the flow's ASAP7 settings for macros
+   * - ``SYNTH_HIERARCHICAL``
+     - 1 for ``brg_top``
+     - mapping the full design flat takes hours
+   * - ``BRG_SYN_PARTS``
+     - ``u_match``
+     - the timing per instance also gives the control and the two stores of
+       the matching engine
+   * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``
+     - the twelve macros of RAM mapping
+     - the macros that the RAM wrappers can choose
+   * - ``GDS_ALLOW_EMPTY``
+     - ``fake.*``
+     - the fake macros have no layout data
+   * - ``CORNER``
+     - WC
+     - the flow optimizes at the slow corner
+   * - ``CORNERS``
+     - WC BC
+     - layout is checked for setup and hold at the slow and the fast corner
+   * - ``WC_LIB_FILES``, ``BC_LIB_FILES``
+     - the corner's cell libraries and the macro libraries
+     - the macro libraries have one corner, which is used at both
+   * - ``CORE_UTILIZATION``
+     - 40%, with the exceptions below
+     - common setting
+   * - ``PLACE_DENSITY``
+     - 0.60
+     - common setting
+   * - ``MACRO_PLACE_HALO``
+     - 2 um on every side
+     - the halo that the macro choice of the RAM wrappers counts
+   * - ``HOLD_SLACK_MARGIN``
+     - 30 ps
+     - the parasitic estimate used during repair differs from the extraction
+       after routing. A layout of brg_adapt without a margin missed hold by
+       13 ps at the fast corner.
+   * - ``BRG_HOLD_BUFFER_PERCENT``
+     - 50
+     - the hold repairs after clock tree synthesis and after global routing
+       may insert buffers for up to half the instances (Hold repair)
+   * - ``PRE_CTS_TCL``, ``PRE_GLOBAL_ROUTE_TCL``
+     - ``syn/repair_hold.tcl``
+     - passes that limit to the flow's ``repair_timing``
+   * - ``DFF_MAP_FILE``
+     - ``syn/brg_dff_map.v``
+     - a flop with a synchronous reset gets a library gate at its D pin (Flop
+       mapping)
+
+Utilization
+~~~~~~~~~~~
+
+Three tops are laid out at a lower core utilization than 40%. The die of a
+top with many pins must have a perimeter that holds them, and the die of a
+top with many macros must leave room between them for the buffers of the
+repairs.
+
+======================  ===========  ==========================================
+Top                     Utilization  Reason
+======================  ===========  ==========================================
+brg_ord_tbl             30%          at 40% detailed placement found no legal
+                                     site among the 44 macros for a buffer of
+                                     the repair after global routing
+                                     (DPL-0036)
+brg_mctl_purge          12%          3,260 ports need a die perimeter of about
+                                     313 um, and 40% gives 181 um
+brg_host_tx_engine      15%          1,207 ports for 1,296 cells, which did not
+                                     fit at 40% (a perimeter of 85 um) or at
+                                     20%
+======================  ===========  ==========================================
+
+Hold repair
+~~~~~~~~~~~
+
+OpenROAD's ``repair_timing`` stops once it has inserted buffers for a fifth
+of the instances, and the flow does not pass its ``-max_buffer_percent``
+option. ``syn/repair_hold.tcl`` is sourced at the start of clock tree
+synthesis and of global routing and wraps ``repair_timing`` to add the option
+with ``BRG_HOLD_BUFFER_PERCENT``, and the log of each step names the limit. A
+flop loaded from an input with no logic between sees only the 20 ps of
+minimum input delay and its wire, so it can need a buffer or more to reach
+the 30 ps margin. brg_ingress_parse has 533 such endpoints and reached the
+default limit. The setting changes only how many buffers the repair may
+place, and a repair that reaches the raised limit stops the layout.
+
+Clock tree and power grid
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Clock tree synthesis runs with the flow's arguments, which serve the macro
+clock pins in clusters of up to four within 67.2 um from one leaf buffer.
+Clustering them two at a time within 5 um gives each 1R1W macro a leaf of its
+own. On a test top of 44 fakeregfile_128x64 written from one set of
+registers, with nearly the die of brg_ord_tbl, laid out with the flow's own
+``make cts`` and ``make route`` on one thread and not kept in the repository,
+that cut the
+hold shortfall at the macro pins by 69 ps, but the latest macro was still
+clocked 135 ps after the latest flop, and the only layout of a project unit
+with it did not finish. ``syn/config.mk`` therefore leaves the arguments as
+the flow's, and the hold repair at the macro pins remains necessary.
+
+The power grid is the flow's. Its M1 and M2 followpin rails are joined by via
+arrays along their whole length, and the detailed router keeps every cut as a
+shape of its own, so their number grows with the area of the cell rows. On
+the 44-macro test top they were 2.3 million of the 2.7 million fixed shapes.
+Spacing the cuts 0.54 um apart took a third off the router's memory at 10%
+of its first pass without stopping its growth, and the flow has no IR drop
+check to show what a sparser grid costs.
+
+Signal routing uses the flow's layers, M2 to M7.
+
+Constraints
+-----------
+
+``i_clk`` is the only clock. Every other input and every output is timed with
+separate minimum and maximum delays. The neighbors of the block are
+registered on the same clock, so the maximum delays give them a fifth of the
+period, and the minimum delays stand for their clock-to-output time and their
+hold time. No input is given a driving cell, and the constraints hold no
+timing exception.
+
+==============================  ========
+Constraint                      Value
+==============================  ========
+clock period                    1,739 ps
+input delay, maximum            348 ps
+input delay, minimum            20 ps
+output delay, maximum           348 ps
+output delay, minimum           -20 ps
+==============================  ========
+
+The neighbors also sit on the block's clock tree, so their flops are clocked
+as late as the block's own at every corner. The port delays are therefore
+given with ``-reference_pin`` against the clock pin of one flop of the block,
+the first in the order of names. Once the clock is propagated, each corner
+times the ports from the arrival of its own tree at that pin, so the slow
+corner sees the slow tree and the fast corner the fast one. Before clock tree
+synthesis the clock is ideal and reaches that pin with every other flop, so
+the port paths are timed as if the tree had no delay. A port path therefore
+sees the skew between its own flop and the reference flop, which stands for
+the skew between the block's flop and the neighbor's, and no figure in the
+constraints depends on the layout. A virtual port clock with a fixed latency
+cannot follow the tree at both corners. With 250 ps at both, it made the
+output hold checks of brg_csr at the fast corner 64 ps more pessimistic than
+neighbors on the same tree, and that layout missed hold by 20 ps.
+
+A top without a flop has no pin to take the port clock from, and the
+constraints stop with an error.
+
 RAM mapping
 -----------
 
 Every table over 4,096 bits sits behind ``brg_ram_1p`` (one port) or
-``brg_ram_2p`` (one read and one write port). For synthesis the file list takes
-``syn/ram/brg_ram_1p.sv`` and ``syn/ram/brg_ram_2p.sv`` instead of the
-behavioral wrappers in ``rtl/lib``. They have the same module names, parameters
-and ports. An array of 4,096 bits or fewer stays in flops, written exactly as
-in the behavioral wrapper. A larger array is tiled onto macros.
+``brg_ram_2p`` (one read and one write port). For synthesis the file list
+takes ``syn/ram/brg_ram_1p.sv`` and ``syn/ram/brg_ram_2p.sv`` instead of the
+behavioral wrappers in ``rtl/lib``. They have the same module names,
+parameters and ports. An array of 4,096 bits or fewer stays in flops, written
+exactly as in the behavioral wrapper. A larger array is tiled onto macros.
 
 ================  ====================================================
 Wrapper           Macros it can choose
@@ -73,8 +389,8 @@ A wrapper of ``DEPTH`` by ``WIDTH`` uses one macro type, in
 ``ceil(DEPTH / macro depth)`` rows and ``ceil(WIDTH / macro width)`` columns.
 The macro type is picked at elaboration by a function in
 ``brg_ram_syn_pkg``. It takes the type whose macros cover the array with the
-smallest total outline, counted with the 2 um placement halo on every side, so
-that a few large macros win over many small ones of the same capacity. The
+smallest total outline, counted with the 2 um placement halo on every side,
+so that a few large macros win over many small ones of the same capacity. The
 macro outlines in the package are copied from the PDK's LEF files. The upper
 address bits select the row. Write data is split across the columns, and the
 unused bits of the last column are written as zero and never read.
@@ -82,8 +398,8 @@ unused bits of the last column are written as zero and never read.
 The columns of one row share its enables, and only the addressed row is
 enabled. The row of the last read is kept in a register, and the read data is
 selected from that row's macros after the clock edge. Read data therefore
-arrives one cycle after the read, as in the behavioral wrapper, with the macro
-delay (about 220 ps) and the row mux ahead of the first flop. Every
+arrives one cycle after the read, as in the behavioral wrapper, with the
+macro delay (about 220 ps) and the row mux ahead of the first flop. Every
 ``fakeregfile`` write mask is tied high, so each write is a whole word.
 
 The wrappers rely on the following macro behavior, which the models in
@@ -95,22 +411,21 @@ The wrappers rely on the following macro behavior, which the models in
   the old data.
 * A set write mask bit enables the write of its data bit.
 
-These behaviors match the behavioral wrappers, so a design that works on those
-works on the macros. An unknown enable or address on a macro corrupts its read
-data, and an unknown write corrupts the whole array, so a gate-level simulation
-from an unknown state does not hide a write from an unknown address.
+These behaviors match the behavioral wrappers, so a design that works on
+those works on the macros. An unknown enable or address on a macro model
+corrupts its read data, and an unknown write corrupts the whole array, so a
+gate-level simulation from an unknown state does not hide a write from an
+unknown address.
 
-Equivalence test
-~~~~~~~~~~~~~~~~
-
-``make ram_equiv`` builds ``syn/test/brg_ram_equiv_tb.sv`` with Verilator. It
-drives the synthesis wrapper on the macro models and the behavioral wrapper
-(renamed in the build folder) with the same random reads and writes, and
-compares their read data in every cycle once a written address has been read.
-About a quarter of the accesses go to a few hot addresses, including the first
-and last. On the 1R1W wrapper one read address in sixteen is the write address
-of the same cycle. A pair fails on any mismatch, on fewer than 2,000 compared reads in
-20,000 cycles, or, for ``brg_ram_2p``, if no read met a write to its address.
+``make ram_equiv`` builds ``syn/test/brg_ram_equiv_tb.sv`` with Verilator.
+It drives the synthesis wrapper on the macro models and the behavioral
+wrapper (renamed in the build folder) with the same random reads and writes,
+and compares their read data in every cycle once a written address has been
+read. About a quarter of the accesses go to a few hot addresses, including
+the first and last. On the 1R1W wrapper one read address in sixteen is the
+write address of the same cycle. A pair fails on any mismatch, on fewer than
+2,000 compared reads in 20,000 cycles, or, for ``brg_ram_2p``, if no read met
+a write to its address. ``SYN_EQUIV_SEED`` sets the seed (1 by default).
 
 ======  =========  ====================================================
 Port    Size       Tiling
@@ -131,157 +446,22 @@ Port    Size       Tiling
 2p      32x200     fakeregfile_32x46, 5 columns
 ======  =========  ====================================================
 
-Registered macro ports
-~~~~~~~~~~~~~~~~~~~~~~
-
-Synthesis times a macro pin as if it sat next to its driver, but after
-placement the macros of one table spread over the die and the wires to them
-can take half the cycle, as the layout of brg_ord_tbl showed (Results). The
-address, write data and enables of every macro therefore come from a flop or
-from one small multiplexer of flops, and no adder, compare or RAM read data
-sits in front of a write port or in front of an address or enable that fans
-out to more than a few macros. A path that breaks this rule for a reason is
-listed here with that reason, and in the Timing section of its unit document.
-
-In the matching stores (brg_mpost and brg_munexp) the seven bin tables of
-16 macros and the age list heads (2 macros) are written from a write stage
-in the store one cycle after their write ports, and a read of the same row in
-that cycle takes the registered word, so that every read returns what it did
-before. The append pointers leave the stores from registers. Two groups of
-paths remain. The key, next and prev arrays are single-port macros used in
-every cycle of the matching frame, so their writes stay in slot 3, and the
-next and prev words are written from the write logic of brg_mctl with the
-head and tail compares of an unlink in front of their enables. A walk
-addresses its next read with the pointer that the previous read returned,
-and a register there would halve the walk rate and stretch the frame of
-every chain of two. The read enable of a walk start also includes the zero
-test of the length read from the bin table. The free list queues of the
-stores decode their enables from their own counts in ``brg_free_list`` and
-were not changed. ``brg_fifo_ram`` decides in the cycle of each push whether
-the entry goes to its output stage or to the RAM, and reads the RAM only when
-an output slot is free for the data of the next cycle, so that a pop in every
-cycle sees no bubble. The count compares and the output stage arithmetic
-therefore reach the enables of the 16 macros of each posted bank and the 64
-of the unexpected store.
-
-The read ports of the bin tables and the age list heads are driven from
-brg_mctl in the cycle of the read. In slot 0 the operation's read is
-addressed through the select of the issue arbitration and enabled by the
-arbitration and the room test of the event queue, so that the decision costs
-no cycle from the offer. The purge's header and row lock reads are enabled by
-the lock compares against both operation stages, in the late slot in which
-the lock is taken, and its row scan enables each next read from the zero test
-of the lengths just read from the posted bin macros. The one read enable of
-the four posted tables reaches 64 macros, and that of the unexpected tables
-and the age list heads 50.
-
-The post sequence table (one fakeram7_256x32 in brg_mctl_ctx) is written with
-the stage 2 sequence plus one. The increment is taken from the stage 1
-sequence and registered beside the stage 2 sequence, so the write data comes
-from that register or from the cookie of a context enable, and the write
-stays in the same slot.
-
-The list of every store macro and its drivers is in the Timing section of the
-matching engine document.
-Synthesized alone with these changes, brg_mpost has 359 ps and brg_munexp
-448 ps of slack after fanout repair (``make synth UNIT=brg_mpost`` and
-``make synth UNIT=brg_munexp``), with no failing endpoint. In both, the worst
-path that starts and ends at a register or macro is a walk start, from a bin
-macro to the address of the key macros (651 ps and 496 ps).
-``make synth UNIT=brg_match NUM_CORES=2`` on the same RTL gives 133,996
-cells and 355 ps after fanout repair with no failing endpoint, on the path
-from ``i_run`` through the bin row of the issue decision to the bypass
-register of a posted bin table. That run predates the registered sequence
-increment, and brg_match has not been synthesized alone since. The full
-design with it is timed below (Full design with the registered macro
-ports).
-
-In brg_ingress the two flit RAM copies (32 macros), the ack record queue (6)
-and the match request queue (4) are written from registers. Each write enable
-is a flop gated only by the reset, each address a slot or pointer register and
-each data word a register. A flit is written in the cycle after it is stored,
-which is also the first cycle in which brg_eject can read it, so a read of that
-flit takes the write register in place of the RAM. The read ports of the flit
-RAM are the exception. Their address is a two-way select of queue head
-registers and their enable the read request, both driven by ``i_ej_rd_req``
-and ``i_ej_rd_vc``, which end the loop from the queue heads through brg_eject.
-A register there would add a cycle to every read, so the request reaches the
-16 macros of a copy through that select. The read enable of the match request
-RAM is formed in the cycle from its counts and ``i_mreq_ready`` and reaches
-its four macros (brg_ingress: fabric receive port, Timing).
-``make synth UNIT=brg_ingress_mreq`` gives 988 ps after fanout repair, from
-``i_mreq_ready`` to the row register of the RAM's read side. ``make synth
-UNIT=brg_ingress NUM_CORES=2`` on this RTL gives 103,533 cells, 42 macros
-and 582 ps after fanout repair with no failing endpoint, from
-``i_ej_rd_req`` to a queue head register of the buffer. Its worst path
-between registers has 814 ps.
-
-In brg_csr each counter lane adds in stage 2 and writes both of its RAM copies
-from the sum register in stage 3, so the RAM read data, the forward select
-and the 32-bit adders end in a register. The read of stage 1 then misses two
-words of its context, which are forwarded from the sum register and the
-last-write register. The read enable of the read copies is decoded at the
-address handshake into a register of its own. Counts and read latency are
-unchanged (brg_csr: registers, counters and events, Context counters).
-``make synth UNIT=brg_csr`` then gives 466 ps after fanout repair with no
-failing endpoint, and the add path ends in the sum register with 601 ps.
-
-In brg_host_tx each stream's flit buffer is written from a write stage
-register of the front end and read from a read register of the engine. The
-link to the next flit is kept in flops beside the buffer, so the engine no
-longer forms its next read address from the buffer's read data, and the
-buffer takes 16 macros rather than 18. The engine's output register is gone,
-so the latency of the unit is unchanged. The descriptor RAM is written from
-the enqueue register. Its read is left in the fetch cycle, where the fetch
-arbiter and the address select reach its 4 macros, because a registered
-fetch would slow the refill of a class. In brg_egress the flit RAM is written
-from a write stage register, and a flit selected in the cycle after it was
-kept is taken from a copy of that stage. Its read is left in the selection
-cycle, with the flit selection in front of the enables of its 16 macros, to
-keep the head flit latency at 4 cycles.
-
-On this RTL ``make synth UNIT=brg_host_tx`` gives 144,662 cells, 40 macros
-and 272 ps of slack after fanout repair, and ``make synth`` on
-``brg_egress_buf`` alone gives 341 ps. ``make synth UNIT=brg_egress
-NUM_CORES=2`` gives 53,840 cells, 16 macros and 262 ps after fanout repair
-with no failing endpoint, from ``i_cr_due`` to the room register of the
-buffer, and 461 ps between registers. The unit documents give the figures.
-The path from the host flit buffers through the port select to the egress
-write stage is timed across the units in the full design (Full design with
-the registered macro ports).
-
-In brg_e2e the record and scan tables (32 macros each) and both copies of the
-freed-generation table (2 macros each) are written from registers, and the
-recycled queue (32 macros) is pushed from a register. The F0 read of the
-record table and of the free pipeline copy of the freed-generation table (34
-macros) is enabled whenever a timeout candidate or an ack pair waits, from the
-count register of the candidate queue and the valid flop of the pair, and does
-not wait for F1 to complete, so the live and generation compares on the read
-data stay off these enables. A read made while F1 stalls is not used, because
-in the cycle after a stalled cycle F1 takes its record and word from its hold
-registers. Two groups of read and queue enables keep logic in front of them.
-The scanner's step adds the stage 1 valid bit to the candidate count and
-compares the sum with the queue depth in the cycle of the read, so that the
-scanner waits only while its queue could overflow, and that step enables the
-other 34 macros. The recycled queue is a ``brg_fifo_ram``, whose enables
-follow its counts and the pop of the offer refill in the same cycle, as in the
-free lists of the matching stores (brg_e2e: end-to-end tracking, Timing). On this RTL
-``make synth UNIT=brg_e2e NUM_CORES=2`` gives 33,612 cells, 100 macros and
-386 ps of slack after fanout repair with no failing endpoint, between
-registers in the scanner (Results).
-
 Flop mapping
 ------------
 
 ASAP7 has no flop with a synchronous reset. The flow's stock mapping turns a
-reset into logic in front of a plain flop and lets technology mapping merge it
-into the data cone, where it can end up taking the reset value through the
+reset into logic in front of a plain flop and lets technology mapping merge
+it into the data cone, where it can end up taking the reset value through the
 flop's own output. Such a flop resets in hardware, but in a gate-level
-simulation that starts unknown it stays unknown through reset. So
-``syn/brg_dff_map.v`` maps every flop whose synchronous set or reset acts
-whatever its enable to a library gate (AND2, OR2, NAND2 or NOR2) in front of
-the D pin, with the reset on one input. Technology mapping does not
-restructure library cells, so with the reset asserted the gate drives the
+simulation that starts unknown it stays unknown through reset. With the stock
+mapping the X check failed in this way, on bit 4 of ``ram_count_r`` in the
+match request queue of each ingress port, which made ``o_cmd_tready`` and
+``o_evt_tvalid`` unknown once the matching engine started.
+
+``syn/brg_dff_map.v`` therefore maps every flop whose synchronous set or
+reset acts whatever its enable to a library gate (AND2, OR2, NAND2 or NOR2)
+in front of the D pin, with the reset on one input. Technology mapping does
+not restructure library cells, so with the reset asserted the gate drives the
 reset value whatever the data logic gives. The gate adds one cell to the data
 path of each such flop. A set or reset that acts only while the flop is
 enabled stays generic logic, as in the stock flow. The RTL writes its reset
@@ -289,828 +469,211 @@ ahead of every enable, so the synthesis tool infers that form only from clear
 terms of the data path, such as zeros shifted into a register. A library gate
 on those as well cost 18 percent more cells and 97 ps of slack in
 ``make synth UNIT=brg_ingress``, against 1 percent more cells and 36 ps with
-the mapping as it is.
+the map as it is.
 
 ``make dff_map_equiv`` runs each of the 21 flop types of the map beside the
 synthesis tool's own model of the same cell in Icarus, on the PDK's cell
 models, for 4,000 cycles of random data, enable and reset, and fails on any
 difference in the flop's output.
 
-Constraints
------------
+Registered macro ports
+----------------------
 
-``i_clk`` is the only clock. Every other input and every output is timed with
-separate minimum and maximum delays. The neighbors of the block are registered
-on the same clock, so the maximum delays give them a fifth of the period, and
-the minimum delays stand for their clock-to-output time and their hold time.
+Synthesis times a macro pin as if it sat next to its driver, but after
+placement the macros of one table spread over the die, and the wires to them
+can take half the cycle. The address, write data and enables of every macro
+must therefore come from a flop or from one small multiplexer of flops. No
+adder, compare or RAM read data may sit in front of a write port, or in front
+of an address or enable that fans out to more than a few macros.
 
-The neighbors also sit on the block's clock tree, so their flops are clocked
-as late as the block's own at every corner. The port delays are therefore given
-with ``-reference_pin`` against the clock pin of one flop of the block, the
-first in the order of names. Once the clock is propagated, each corner times
-the ports from the arrival of its own tree at that pin, so the slow corner sees
-the slow tree and the fast corner the fast one. Before clock tree synthesis the
-clock is ideal and reaches that pin at the same time as every other flop, so
-the port paths are timed as if the tree had no delay. A port path therefore
-sees the skew between its own flop and the reference flop, which stands for
-the skew between the block's flop and the neighbor's. No figure in the
-constraints depends on the layout. No input is given a driving cell, and the
-constraints hold no timing exception.
+Where the logic that forms a write would break the rule, the write is made
+one cycle later from a write stage register. A read of the same row in that
+cycle takes the registered word, so that every read returns what it would
+have returned without the stage.
 
-==============================  ========
-Constraint                      Value
-==============================  ========
-clock period                    1,739 ps
-input delay, maximum            348 ps
-input delay, minimum            20 ps
-output delay, maximum           348 ps
-output delay, minimum           -20 ps
-==============================  ========
+.. list-table:: Tables written from registers
+   :header-rows: 1
 
-The configuration follows the flow's ASAP7 settings for macros. Synthesis uses
-the slang frontend with ``-noabc`` in ``SYNTH_ARGS`` and no adder map. The flow
-optimizes at the slow corner (WC), and layout is checked for setup and hold at
-both the slow and the fast (BC) corner. The macro libraries have one corner,
-which is used at both. The macro halo is 2 um, and the core
-utilization is 40% with a placement density of 0.60. Hold is repaired to a
-margin of 30 ps, because the parasitic estimate used during repair differs from
-the extraction after routing. brg_ord_tbl is laid out at a utilization of 30%,
-as described with its layout below, and every other unit with these settings.
+   * - Unit
+     - Tables
+     - Macros
+   * - brg_match
+     - the seven bin tables and the age list heads of the stores, the post
+       sequence table (written with an increment registered beside the
+       stage 2 sequence) and the count table of brg_mctl_ctx
+     - 7 x 16, 2, 1 and 2
+   * - brg_ingress
+     - the two flit RAM copies, the ack record queue and the match request
+       queue of each port
+     - 32, 6 and 4
+   * - brg_csr
+     - both copies of each counter RAM, from the sum register of stage 3
+     - 24
+   * - brg_host_tx
+     - the flit buffer and the descriptor RAM of each stream
+     - 2 x 16 and 2 x 4
+   * - brg_egress
+     - the flit RAM of each port
+     - 16
+   * - brg_e2e
+     - the record and scan tables, both copies of the freed-generation table
+       and the recycled queue
+     - 32, 32, 2 x 2 and 32
+   * - brg_ord_tbl
+     - every table and flag bank, from stage 2
+     - 44
 
-Layout settings
----------------
+The ports in the table below break the rule, each for the reason given. The
+Timing section of each unit document describes them, and that of the
+matching engine document lists every store macro with its drivers.
 
-The hold repair after clock tree synthesis and the one after global routing
-may each insert buffers for up to half the instances of the design
-(``BRG_HOLD_BUFFER_PERCENT`` in ``syn/config.mk``, 50). OpenROAD's
-``repair_timing`` stops at a fifth by default, and the flow does not pass its
-``-max_buffer_percent`` option. ``syn/repair_hold.tcl`` is therefore sourced at
-the start of both steps (``PRE_CTS_TCL`` and ``PRE_GLOBAL_ROUTE_TCL``) and wraps
-``repair_timing`` to add the option, and the log of each step names the limit.
-A flop loaded from an input with no logic between sees only the 20 ps of
-minimum input delay and its wire, so it can need a buffer or more to reach
-the 30 ps margin. A unit with a wide input of this kind, such as
-brg_ingress_parse with 533 such endpoints, reaches the default limit. The
-setting changes only how many buffers the repair may place. The margin, the
-port delays and the checks after routing stay as they are, and a repair that
-reaches the raised limit stops the layout as before.
+.. list-table:: Macro ports with logic in front of them
+   :header-rows: 1
 
-Clock tree synthesis runs with the flow's arguments. With its clusters of up
-to four macro clock pins within 67.2 um, some macros are clocked late and with
-slews over the limit. Clustering them two at a time within 5 um gives each
-1R1W macro a leaf buffer of its own and shortens the spread of the macro clock
-on a small test top (Results, Macro clock leaves and routing memory). Of the
-layouts of project units, only the 22% layout of brg_ord_tbl ran with that
-setting, and it did not finish, so ``syn/config.mk`` does not set it.
-
-Running
--------
-
-All targets are run from the repository root and write below
-``build/syn/<unit>``. ``UNIT`` names the top module (default ``brg_top``). A
-unit is read with ``rtl/brg.f``, every package in ``rtl``, and the file list of
-its own folder, so it can be run before it joins ``rtl/brg.f``. A top in
-``syn/test`` is found the same way. ``PARAMS`` passes top-level parameters as
-name and value pairs, for a run at reduced size, and names its own build
-folder. ``NUM_CORES`` defaults to the number of processors and should be set to
-2 on a shared machine.
-
-.. code-block:: none
-
-   make synth UNIT=brg_csr NUM_CORES=2
-   make synth_cells UNIT=brg_mctl NUM_CORES=2
-   make pnr UNIT=brg_adapt NUM_CORES=2
-   make pnr UNIT=brg_match PARAMS="POSTED_ENTRIES 512 UNEXP_ENTRIES 512" NUM_CORES=2
-   make ram_equiv
-
-``make synth`` runs the flow's synthesis step and its post-synthesis report. It
-prints the area and cell count from the Yosys statistics and the macros used.
-The setup slack is taken twice, with ideal clocks and no wires. The first figure
-is the flow's own report. Synthesis leaves high-fanout nets unbuffered, and a
-net such as a row address that fans out to dozens of macros then takes
-nanoseconds, so ``syn/synth_timing.tcl`` repairs slew, capacitance and fanout
-as the floorplan step will, and times the design again. The second figure, with
-its start and end points, decides the result. The flow's report and this
-second timing read the same netlist and run side by side. The target fails if
-the flow fails or times out (one hour, two for ``brg_top``), if any figure is
-missing, or if the slack after repair is negative.
-
-The reset net reaches nearly every flop, and it gets a real buffer tree only
-once the flops are placed. The second timing therefore times data paths only.
-Paths from ``i_rst_n`` are reported on their own line (``reset slack``) and
-left out of the slack after repair, the table per instance and the list of
-failing endpoints. Layout times them with every other path.
-
-After repair, ``syn/synth_timing.tcl`` also times each instance of the top.
-A cell belongs to the first instance on its path, which is the first name that
-starts with ``u_``, together with the generate scopes in front of it. The
-instances named in ``BRG_SYN_PARTS`` in ``syn/config.mk`` (``u_match``) are
-split once more into their own instances. For each instance, the worst setup
-slack is taken over three classes of paths: register to register with either
-end in the instance, input port to a register in the instance, and a register
-in the instance to an output port. Macros count as registers. Cells and macros
-are counted per instance before repair. ``syn/synth_units.py`` turns these
-lines of the log into ``synth_units.txt`` in the build folder, and the target
-fails on a missing section or a line it cannot read. The log also lists each
-failing endpoint with its worst path, as slack, startpoint, endpoint and the
-cells between them.
-
-In a unit synthesized alone the design is flattened, and only its flops, the
-reset gates that the flop map puts in front of them and its macros keep the
-name of their instance. Every other gate is named at the top, so the table per
-instance gives the logic of the sub-modules to the unit itself. ``make
-synth_cells`` counts cells by module instead. It runs the flow's Yosys steps
-with the flow's frontend, flop map, adder map, ABC script and clock period,
-but flattens no module, and lists the cells, flops and macros of each module
-of ``UNIT``. The rows must add up to the count of the whole, or the target
-fails, as it does when Yosys fails or times out. Nothing is shared or removed
-across a module boundary, so the total is somewhat above that of a flat run.
-The target takes no timing and writes below ``build/syn/<unit>_cells``.
-
-The full design is synthesized hierarchically (``SYNTH_HIERARCHICAL``, set in
-``syn/config.mk`` for ``brg_top`` only), because mapping it flat takes hours.
-Yosys keeps every module estimated above 1,000 NAND2 equivalents (the flow's
-ASAP7 setting) as a level of hierarchy, flattens smaller ones into their
-parents, and maps each kept module on its own. The slang frontend gives every
-instance its own module, so the four egress units are mapped four times.
-Nothing is optimized across a kept boundary, and ABC maps each module as if its
-inputs arrived at the clock edge, so a path through several modules is mapped
-less tightly than in a flat run. OpenROAD links the netlist flat,
-so repair and timing see the whole design, with every path that crosses a
-boundary. A unit synthesized alone is still mapped flat.
-
-``make pnr`` runs synthesis and then the whole flow to the final report. It
-refuses a top of more than 40,000 cells. After layout,
-``syn/pnr_report.tcl`` loads the routed design with its extracted parasitics
-and propagated clocks, counts the signal nets with two or more pins that carry
-wires, and reports the worst setup and hold slack at each corner. The target
-fails on an unrouted net, a count of no nets, a router DRC violation (the last
-count in the detailed route log), a missing figure, a line of the timing
-report it cannot read, or a negative slack at either corner.
-``make pnr_report`` takes the same report again from a finished layout.
+   * - Unit
+     - Port
+     - Macros
+     - Logic in front
+     - Reason
+   * - brg_match
+     - writes of the next and prev arrays of the stores
+     - 4 posted next, 32 unexpected prev and next
+     - the head and tail compares of an unlink and the zero test of the bin
+       length, in the write logic of brg_mctl
+     - the entry arrays are single-port macros used in every cycle of the
+       matching frame, and a write stage would need a fifth slot, which
+       lowers the rate below one decision per four cycles
+   * - brg_match
+     - walk reads of the key, next and prev arrays
+     - 6 per posted bank, 44 in the unexpected store
+     - the pointer that the previous read returned, and for a walk start the
+       zero test of the length read from the bin table
+     - a register would take two cycles per entry, so every walk of a chain
+       of two would stretch its frame
+   * - brg_match
+     - reads of the bin tables and the age list heads
+     - 64 posted, 50 unexpected and age list heads
+     - in slot 0 the select of the issue arbitration and the room test of the
+       event queue, and for the purge the lock compares against both
+       operation stages and the zero test of the lengths just read
+     - the decision costs no cycle from the offer, and the purge takes its
+       lock in the slot of its read
+   * - brg_ingress
+     - reads of the flit RAM
+     - 16 per copy
+     - a two-way select of queue head registers by ``i_ej_rd_req`` and
+       ``i_ej_rd_vc``
+     - a register would add a cycle to every read
+   * - brg_egress
+     - reads of the flit RAM
+     - 16
+     - the flit selection, with ``i_cr_due``, the output queue count and the
+       credit tests
+     - the head flit latency stays at 4 cycles
+   * - brg_host_tx
+     - reads of the descriptor RAM
+     - 4 per stream
+     - the fetch arbiter and the fetch address select
+     - a registered fetch would refill a class more slowly than two-flit
+       packets of one class need
+   * - brg_e2e
+     - scanner reads of the record table and of the scan copy of the
+       freed-generation table
+     - 34
+     - the add of the stage 1 valid bit to the candidate count and its
+       compare with the queue depth
+     - the scanner waits only while its queue could overflow
+   * - every ``brg_fifo_ram``, and the match request queue of brg_ingress
+     - enables
+     - 16 per posted bank and 64 in the free lists of the stores, 32 in the
+       recycled queue of brg_e2e, 4 in the match request queue of each
+       ingress port
+     - the count compares, the output stage arithmetic and the push and pop
+       of the cycle, and in the match request queue its counts and
+       ``i_mreq_ready``
+     - the queue decides in the cycle of each push whether the entry goes to
+       its output stage or to the RAM, so that a pop in every cycle sees no
+       bubble
 
 Gate-level check
 ----------------
 
-``make gate`` simulates the netlist of the full design that ``make synth`` left
-in its build folder, ``results/asap7/brg_top/base/1_2_yosys.v`` below
-``build/syn/brg_top``, and fails at once if there is none. It runs
-``make gate_xcheck`` and ``make gate_top``, which can also be run alone, and
-passes only if both pass. Like synthesis it is outside CI. Both read the PDK's
-cell models where the flow installs them, and the macro models in
-``syn/macros``, which read an unwritten word as unknown. The pin names and
-widths of the models match the macros' Liberty and LEF files.
+``make gate`` simulates the netlist of the full design that ``make synth``
+left in its build folder, ``results/asap7/brg_top/base/1_2_yosys.v`` below
+``build/syn/brg_top``, and fails at once if there is none. It runs ``make
+gate_xcheck`` and ``make gate_top``, which can also be run alone, and passes
+only if both pass. Both read the PDK's cell models where the flow installs
+them, and the macro models in ``syn/macros``, which read an unwritten word as
+unknown. The pin names and widths of the models match the macros' Liberty and
+LEF files.
 
-``make gate_xcheck`` builds ``syn/gate/brg_gate_xcheck_tb.sv`` with the netlist
-in Icarus, where every flop and macro word starts unknown. The testbench holds
-``i_rst_n`` low for 64 cycles with every input idle (valids low, readies high,
-every link up), releases it and runs ``GATE_XCHECK_CYCLES`` idle cycles, 6,000 by
-default. It fails on any unknown bit of a control output in the last 16 cycles
-of reset or in any cycle after it, and names the output. It also fails if no
-control output is unknown before the first clock edge, since the simulation
-would then not have started from an unknown state. The init sweep after reset
-takes up to 5,000 cycles, so the check also covers the outputs once it has
-ended. The build fails on a port whose width differs from
-the testbench. The control outputs are
+``make gate_xcheck`` builds ``syn/gate/brg_gate_xcheck_tb.sv`` with the
+netlist in Icarus, where every flop and macro word starts unknown. The
+testbench holds ``i_rst_n`` low for 64 cycles with every input idle (valids
+low, readies high, every link up), releases it and runs
+``GATE_XCHECK_CYCLES`` idle cycles, 6,000 by default. It fails on any unknown
+bit of a control output in the last 16 cycles of reset or in any cycle after
+it, and names the output. It also fails if no control output is unknown
+before the first clock edge, since the simulation would then not have started
+from an unknown state. The init sweep after reset takes up to 5,000 cycles,
+so the check also covers the outputs once it has ended. The build fails on a
+port whose width differs from the testbench. The control outputs are
 ``o_inj_tready``, ``o_inj_room``, ``o_ej_tvalid``, ``o_cmd_tready``,
 ``o_evt_tvalid``, ``o_irq``, ``o_tx_valid`` and the AXI4-Lite ``awready``,
-``wready``, ``bvalid``, ``arready`` and ``rvalid``.
+``wready``, ``bvalid``, ``arready`` and ``rvalid``. Icarus needs about 10 kB
+per cell to build and 3.5 kB per cell to run, so the check needs about 11 GB
+of free memory.
 
-``make gate_top`` runs one test of the top-level testbench, ``GATE_TEST`` with
-seed ``GATE_SEED`` (``smoke`` and 1 by default), with instance ``u_top_a`` taken
-from the netlist and ``u_top_b`` from the RTL, so that the netlist works
-against an RTL peer and the scoreboard. The cover bind files are left out. The
-netlist's modules are renamed with the prefix ``gate_`` in the build folder, so
-that the two tops can share one simulation. Verilator cannot read the PDK's
-flop tables, so the flops are the flow's plain models and
+``make gate_top`` runs one test of the top-level testbench, ``GATE_TEST``
+with seed ``GATE_SEED`` (``smoke`` and 1 by default), with instance
+``u_top_a`` taken from the netlist and ``u_top_b`` from the RTL, so that the
+netlist works against an RTL peer and the scoreboard. The cover bind files are
+left out. The netlist's modules are renamed with the prefix ``gate_`` in the
+build folder, so that the two tops can share one simulation. Verilator cannot
+read the PDK's flop tables, so the flops are the flow's plain models and
 ``syn/gate/brg_gate_flops.v``, and they start at random values, not unknown.
-A single Verilator run of the whole netlist had taken 7.7 GB before it had
-finished reading it, when it was stopped for lack of memory. So each module of
-the netlist goes to a file of its own, each unit below the top of
-``GATE_BLOCK_CELLS`` cells or more (10,000) is verilated alone into a library,
-and the testbench build links the libraries and reads the rest of the netlist.
-The C++ is compiled at ``-O0``.
+A single Verilator run of the whole netlist takes more than 7.7 GB while it
+is still reading it. Each module of the netlist therefore goes to a file of
+its own, each unit below the top of ``GATE_BLOCK_CELLS`` cells or more
+(10,000) is verilated alone into a library, two at a time
+(``GATE_BLOCK_JOBS``), and the testbench build links the libraries and reads
+the rest of the netlist. The C++ is compiled at ``-O0``, because the build
+takes far longer than the test.
 
-The netlist of the first table is that of the full design from ``make
-synth`` on the current RTL (Full design with the registered macro ports), with
-1,048,437 cells including 769 macros. On it ``make gate`` first failed in the
-build of the X check, on ``i_cmd_tdata``, which the testbench still gave the
-128 bits of release 1.0 instead of the 256 bits of version 1.1. With the width
-corrected in the testbench, ``make gate_xcheck`` and ``make gate_top`` were
-each run on their own on the same netlist and passed. The build machine was
-shared with a layout and other jobs, so the times are only a guide.
-
-.. list-table:: ``make gate`` on the full design of the current RTL
-   :header-rows: 1
-
-   * - Target and test
-     - Build
-     - Run
-     - Result
-   * - ``make gate_top``, ``smoke`` seed 1
-     - 16 libraries in 1,298 s, two at a time, at most 2.8 GB each, then the
-       testbench in 149 s and 1.1 GB
-     - 97 s, 73 MB
-     - passed
-   * - ``make gate_top GATE_TEST=data_random``, seed 1
-     - testbench in 84 s and 1.1 GB
-     - 145 s, 75 MB
-     - passed, 600 packets in both directions delivered and acked
-   * - ``make gate_xcheck`` (6,000 idle cycles)
-     - 296 s, 11.9 GB
-     - 1,915 s, 3.8 GB
-     - passed, 27 control output bits unknown before the first edge and none
-       in the last 16 cycles of reset or after it
-
-The second table is from the netlist of release 1.0 with the flop map (the
-19 ps run below), with 987,010 cells including 839 macros.
-
-.. list-table:: ``make gate`` on the full design of release 1.0
-   :header-rows: 1
-
-   * - Target and test
-     - Build
-     - Run
-     - Result
-   * - ``make gate_top``, ``smoke`` seed 1
-     - 15 libraries in 497 s, two at a time, at most 2.2 GB each, then the
-       testbench in 83 s and 1.3 GB
-     - 35 s, 73 MB
-     - passed
-   * - ``make gate_top GATE_TEST=data_random``, seed 1
-     - testbench in 48 s and 1.3 GB
-     - 105 s, 75 MB
-     - passed, 600 packets in both directions delivered and acked
-   * - ``make gate_xcheck`` (6,000 idle cycles)
-     - 183 s, 11.1 GB
-     - 979 s, 3.5 GB
-     - passed, 27 control output bits unknown before the first edge and none
-       in the last 16 cycles of reset or after it
-
-With the stock flop mapping the X check failed: on the netlist of the RTL
-before the cross-unit paths were cut, ``o_cmd_tready`` was unknown from cycle
-4,100 after reset and ``o_evt_tvalid`` from cycle 4,106. The unknown came from
-bit 4 of ``ram_count_r`` in the match-request FIFO of each ingress port, whose
-reset the synthesis had merged into its data input so that the reset value
-came out only through the flop's own output, and reached the outputs when the
-matching engine started. The flop map (above) removes that form. With the map,
-the 6,000-cycle check also passed (27 control output bits unknown before the
-first edge, none after) on the netlist of a working copy of the RTL with
-unfinished edits, and ``make gate_top`` passed ``smoke`` on the netlist of the
-19 ps run before the ejection changes.
-
-Icarus needs about 10 kB per cell to build and 3.5 kB per cell to run, so the
-X check only runs on a machine with about 11 GB free.
-
-Results
--------
-
-Each figure below was measured by the target named in its row, on the RTL
-present when it was run. Slack is the worst setup slack at the slow corner
-against the 1,739 ps period.
-
-The row for brg_syn_hdr_crc was measured with a bit-serial header CRC
-function. The function is now written as one constant XOR mask per CRC bit
-(the same CRC, checked equal on random inputs), and that top has not been
-synthesized again. The rows of brg_e2e, brg_egress, brg_host_tx, brg_ingress
-and brg_match were measured after the cross-unit paths were cut, and the row
-of brg_adapt on RTL that has not changed since, all with the stock flop
-mapping. The row of brg_csr is from the RTL that writes its counter RAMs from
-registers, with the flop map. The row of brg_e2e predates the
-freed-generation write from registers. The row of brg_ord_tbl is from the
-RTL that writes its tables from registers and keeps four entries in a word of
-the count tables, with the flop map. The full design follows the unit
-tables.
-
-.. list-table:: ``make synth UNIT=<top>``
-   :header-rows: 1
-
-   * - Top
-     - Cells
-     - Area (um2)
-     - Macros
-     - Slack (ps)
-     - Worst path after repair
-   * - brg_adapt
-     - 3,863
-     - 516
-     - none
-     - 720
-     - ``i_req_vc[0]`` to ``sel_ptr_r[1]``
-   * - brg_csr
-     - 38,536
-     - 11,663
-     - 24 fakeregfile_128x64
-     - 466
-     - ``i_evt_valid[0]`` to ``err_last_r[124]``
-   * - brg_e2e
-     - 24,799
-     - 30,631
-     - 100 fakeregfile_128x64
-     - 169
-     - ``i_dlv_valid[0]`` to ``o_dlv_ready[0]``
-   * - brg_egress
-     - 48,768
-     - 10,954
-     - 16 fakeregfile_128x64
-     - 346
-     - ``i_cr_due`` to ``u_buf.o_room[3]``
-   * - brg_eject
-     - 77,951
-     - 15,674
-     - 16 fakeregfile_128x64
-     - 344
-     - ``i_q_meta[163]`` to ``o_rd_req[5]``
-   * - brg_host_tx
-     - 105,695
-     - 26,429
-     - 44 fakeregfile_128x64
-     - 287
-     - ``g_stream[0].u_front.pool_used_r[1]`` to ``o_inj_room[5]``
-   * - brg_ingress
-     - 93,030
-     - 21,938
-     - 36 fakeregfile_128x64
-     - 616
-     - ``i_ej_rd_vc[0]`` to ``u_buf.o_q_meta[9]``
-   * - brg_match
-     - 132,506
-     - 297,656
-     - 64 fakeram7_2048x39, 1 fakeram7_256x32, 242 fakeregfile_128x64
-     - 330
-     - ``i_run`` to a posted bin macro of ``u_mpost``
-   * - brg_ord_tbl
-     - 11,126
-     - 13,375
-     - 44 fakeregfile_128x64
-     - 719
-     - ``u_flags.w1_flow_r[8]`` to ``u_flags.w2_data_r[129]``
-   * - brg_syn_fifo_ram
-     - 8,944
-     - 5,481
-     - 16 fakeregfile_128x64
-     - 752
-     - ``i_pop_ready`` to the row select of ``u_fifo.u_ram``
-   * - brg_syn_hdr_crc
-     - 3,032
-     - 547
-     - none
-     - -2,184
-     - ``fields_r[246]`` to the register of ``o_crc[27]``
-
-``brg_syn_fifo_ram`` is a 256 by 512 ``brg_fifo_ram`` and ``brg_syn_hdr_crc`` is
-``hdr_crc`` of ``brg_pkg`` between two registers. Both tops are in
-``syn/test``. The header CRC alone takes about 3.9 ns, because its bit-serial
-loop is mapped as a chain of about 35 XOR levels, and it is the whole of the
-ingress failure. Before repair, the worst path of ``brg_e2e`` (-243 ps) was an
-unbuffered net with a fanout of 36. The worst path of ``brg_ord_tbl`` has the
-same slack before and after repair. The worst path of ``brg_match`` runs from an input to an output through
-the unit, so it takes both port budgets.
-
-The rows of brg_e2e, brg_egress, brg_eject, brg_host_tx, brg_ingress and
-brg_match are not the latest runs of those units. The later figures of
-``make synth UNIT=<unit>``, with slack after fanout repair, are these.
-
-==============  ================================  =========  ======  ==========
-Unit            Section                           Cells      Macros  Slack (ps)
-==============  ================================  =========  ======  ==========
-brg_e2e         Registered macro ports            33,612     100     386
-brg_egress      Registered macro ports            53,840     16      262
-brg_eject       brg_eject: host ejection, Timing  81,790     16      421
-brg_host_tx     Registered macro ports            144,662    40      272
-brg_ingress     Registered macro ports            103,533    42      582
-brg_match       Registered macro ports            133,996    311     355
-==============  ================================  =========  ======  ==========
-
-The brg_e2e run has the freed-generation write from registers, the coalescer
-that takes two deliveries per cycle and the F0 read that does not wait for
-F1. The brg_eject run (``make synth UNIT=brg_eject NUM_CORES=2``) has the
-registered lookup of the flit behind each request queue head, and was made
-on a machine shared with a full-design synthesis and layouts. Its worst path
-runs from the input ``i_q_head_app`` to the output ``o_rd_vc`` and has the
-same slack before and after fanout repair, with no failing endpoint.
-
-.. list-table:: ``make synth`` on the full design of release 1.0, worst setup slack (ps) per instance
-   :header-rows: 1
-
-   * - Instance
-     - Unit
-     - Cells
-     - Macros
-     - Register to register
-     - Input to register
-     - Register to output
-   * - ``u_host_tx``
-     - brg_host_tx
-     - 110,450
-     - 44
-     - 171
-     - 356
-     - 318
-   * - ``u_ord_tbl``
-     - brg_ord_tbl
-     - 7,870
-     - 140
-     - 154
-     - none
-     - none
-   * - ``u_adapt``
-     - brg_adapt
-     - 4,222
-     - 0
-     - 427
-     - none
-     - none
-   * - ``g_port[0].u_egress``
-     - brg_egress
-     - 48,680
-     - 16
-     - 160
-     - 1,145
-     - 989
-   * - ``g_port[1].u_egress``
-     - brg_egress
-     - 48,734
-     - 16
-     - 19
-     - 1,145
-     - 989
-   * - ``g_port[2].u_egress``
-     - brg_egress
-     - 48,734
-     - 16
-     - 19
-     - 1,145
-     - 989
-   * - ``g_port[3].u_egress``
-     - brg_egress
-     - 48,886
-     - 16
-     - 256
-     - 1,145
-     - 989
-   * - ``g_port[0].u_ingress``
-     - brg_ingress
-     - 95,321
-     - 36
-     - 32
-     - 1,312
-     - none
-   * - ``g_port[1].u_ingress``
-     - brg_ingress
-     - 93,827
-     - 36
-     - 19
-     - 1,312
-     - none
-   * - ``g_port[2].u_ingress``
-     - brg_ingress
-     - 93,827
-     - 36
-     - 19
-     - 1,312
-     - none
-   * - ``g_port[3].u_ingress``
-     - brg_ingress
-     - 94,825
-     - 36
-     - 35
-     - 1,312
-     - none
-   * - ``u_e2e``
-     - brg_e2e
-     - 23,658
-     - 100
-     - 239
-     - none
-     - none
-   * - ``u_eject``
-     - brg_eject
-     - 83,276
-     - 16
-     - 226
-     - 872
-     - 834
-   * - ``u_match``
-     - brg_match
-     - 147,655
-     - 307
-     - 289
-     - 808
-     - 848
-   * - ``u_match/u_mctl``
-     - brg_mctl
-     - 120,222
-     - 1
-     - 311
-     - 808
-     - 848
-   * - ``u_match/u_mpost``
-     - brg_mpost
-     - 16,800
-     - 148
-     - 289
-     - none
-     - none
-   * - ``u_match/u_munexp``
-     - brg_munexp
-     - 10,633
-     - 158
-     - 635
-     - none
-     - none
-   * - ``u_csr``
-     - brg_csr
-     - 35,850
-     - 24
-     - 107
-     - 884
-     - 949
-   * - logic of the top itself
-     - brg_top
-     - 1,195
-     - 0
-     - none
-     - none
-     - none
-   * - whole design
-     -
-     - 987,010
-     - 839
-     - 19
-     - 356
-     - 318
-
-An instance with none in a column has no path of that class. This run is on
-the RTL of release 1.0, before brg_ord_tbl and brg_e2e wrote their tables from
-registers, so every row and the figures below are from that RTL. The run on
-version 1.1 is described under Units changed in version 1.1. The full design
-has 987,010 cells, 557,765 um2 and 839 macros (64 fakeram7_2048x39, 1
-fakeram7_256x32, 774 fakeregfile_128x64). It meets 575 MHz with ideal clocks
-and no wires: its worst setup slack after repair is 19 ps, with no failing
-endpoint, and -848 ps before repair, on the unbuffered nets from a count
-macro of the flow table to the 64 macros it writes. The worst path after
-repair runs from the credit return count of an ingress link to the room
-register of the egress buffer of the same port (19 ps). The loop from an
-ingress buffer's queue head through the ejection engines' read request back
-into the buffer's head registers has 32 ps. The worst path from ``i_rst_n``
-has -52 ps, because the reset net reaches every reset gate of the flop map
-unbuffered. It is not counted, since the reset tree is built at placement.
-The worst path from an input to an output has 810 ps. The run took about 40
-minutes, most of them in Yosys.
-
-The runs on the RTL before the cross-unit paths were cut had -674 ps
-with 10,261 failing endpoints. Its worst paths ran from the flow update
-register of the host dispatch through the ordering table's busy answer and the
-host's start and egress allocation into the free list and room counters of the
-egress buffers (-674 ps), from the host stream's skid buffer through the slot
-take into its free list (-576 ps), from the purge state of the matching control
-into the free lists of the unexpected and posted stores (-236 ps and -149 ps),
-from the same dispatch register into the ID free list of the end-to-end tracker
-(-191 ps), from a CSR register into the host free list (-73 ps), and from the
-ingress header stage into the link tables of the ingress buffer (-37 ps). The
-Timing sections of the unit documents describe how each was cut.
-
-The layouts below were each run alone with the target in their row, on the
-RTL present when they were run. Slack is the worst over all path groups, from
-the routed design with extracted parasitics. Cells and macros are those of the
-synthesis step of the same run. The rows without a note ran with the flop map
-and the constraints described above. The rows marked as earlier ran with the
-stock flop mapping and with the ports timed against a virtual clock of a fixed
-250 ps latency.
-
-.. list-table:: ``make pnr UNIT=<top>``, routed layouts
-   :header-rows: 1
-
-   * - Top
-     - Cells
-     - Macros
-     - Routed nets
-     - Router DRC
-     - WC setup (ps)
-     - WC hold (ps)
-     - BC setup (ps)
-     - BC hold (ps)
-     - Target
-   * - brg_adapt
-     - 3,901
-     - none
-     - 4,153 of 4,153
-     - 0
-     - 474.58
-     - 38.89
-     - 983.04
-     - 29.51
-     - ``make pnr UNIT=brg_adapt NUM_CORES=2``
-   * - brg_adapt, earlier
-     - 3,863
-     - none
-     - 4,263 of 4,263
-     - 0
-     - 478
-     - 98
-     - 851
-     - 22
-     - ``make pnr UNIT=brg_adapt``
-   * - brg_csr, earlier
-     - 35,493
-     - 24
-     - 42,495 of 42,495
-     - 0
-     - 139
-     - 71
-     - 675
-     - -20
-     - ``make pnr UNIT=brg_csr NUM_CORES=4``
-   * - brg_mctl_decide
-     - 7,316
-     - none
-     - 9,441 of 9,441
-     - 0
-     - 460.04
-     - 44.32
-     - 789.25
-     - 29.30
-     - ``make pnr UNIT=brg_mctl_decide NUM_CORES=2``
-   * - brg_ingress_parse
-     - 2,866
-     - none
-     - 5,439 of 5,439
-     - 0
-     - 582.23
-     - 35.06
-     - 927.00
-     - 28.41
-     - ``make pnr UNIT=brg_ingress_parse NUM_CORES=3``
-   * - brg_host_tx_front
-     - 11,536
-     - none
-     - 13,098 of 13,098
-     - 0
-     - 106.58
-     - 48.04
-     - 814.45
-     - 29.61
-     - ``make pnr UNIT=brg_host_tx_front NUM_CORES=3``
-   * - brg_csr
-     - 38,536
-     - 24
-     - 44,104 of 44,104
-     - 0
-     - 86.90
-     - 50.33
-     - 697.87
-     - 27.03
-     - ``make pnr UNIT=brg_csr NUM_CORES=3``
-   * - brg_mctl_purge
-     - 6,494
-     - none
-     - 10,838 of 10,838
-     - 0
-     - 435.27
-     - 53.80
-     - 763.48
-     - 31.96
-     - ``make pnr UNIT=brg_mctl_purge NUM_CORES=4``
-   * - brg_host_tx_events
-     - 3,020
-     - none
-     - 3,678 of 3,678
-     - 0
-     - 609.72
-     - 52.44
-     - 879.19
-     - 34.05
-     - ``make pnr UNIT=brg_host_tx_events NUM_CORES=3``
-   * - brg_ingress_link
-     - 1,489
-     - none
-     - 1,516 of 1,516
-     - 0
-     - 679.18
-     - 47.90
-     - 930.03
-     - 34.22
-     - ``make pnr UNIT=brg_ingress_link NUM_CORES=3``
-   * - brg_ingress_evt
-     - 891
-     - none
-     - 956 of 956
-     - 0
-     - 689.61
-     - 58.94
-     - 882.26
-     - 40.07
-     - ``make pnr UNIT=brg_ingress_evt NUM_CORES=3``
-   * - brg_host_tx_engine
-     - 1,296
-     - none
-     - 3,013 of 3,013
-     - 0
-     - 582.83
-     - 45.62
-     - 825.33
-     - 31.67
-     - ``make pnr UNIT=brg_host_tx_engine NUM_CORES=4``
-
-A run that stopped before detailed routing ended has no routed figures. The
-table below gives the stage at which it stopped, the time from the end of its
-synthesis step to the stop, and the peak memory of the flow's steps, on a
-shared machine.
-
-.. list-table:: ``make pnr UNIT=<top>``, runs that did not finish
-   :header-rows: 1
-
-   * - Top
-     - Cells
-     - Macros
-     - Stage and cause of the stop
-     - Time
-     - Peak memory
-     - Target
-   * - brg_ord_tbl, 22% utilization and M9
-     - 11,126
-     - 44
-     - detailed routing, killed by the system for lack of memory at 20% of
-       its first pass
-     - 64 min in detailed routing
-     - 16.2 GB
-     - ``make pnr UNIT=brg_ord_tbl NUM_CORES=2``
-   * - brg_ord_tbl, 40% utilization
-     - 11,126
-     - 44
-     - global routing, detailed placement found no site for a buffer of the
-       repair after routing (DPL-0036)
-     - 42 min
-     - 1.1 GB
-     - ``make pnr UNIT=brg_ord_tbl NUM_CORES=2``
-   * - brg_ord_tbl, 30% utilization
-     - 11,126
-     - 44
-     - detailed routing, stopped at 10% of its first pass with no violation,
-       its memory growing by more than 1 GB a minute with 4 GB left free on
-       the machine
-     - 86 min, 17 of them in detailed routing
-     - 9.8 GB
-     - ``make pnr UNIT=brg_ord_tbl NUM_CORES=2``
-   * - brg_ingress_parse, earlier
-     - 2,866
-     - none
-     - clock tree synthesis, hold repair reached the flow's buffer limit
-       (RSZ-0060)
-     - 4 min
-     - 0.5 GB
-     - ``make pnr UNIT=brg_ingress_parse NUM_CORES=2``
-   * - brg_host_tx_front, earlier
-     - 8,540
-     - none
-     - start of detailed routing, stopped with less than 10 GB of memory free
-       on the machine
-     - 34 min
-     - 0.6 GB
-     - ``make pnr UNIT=brg_host_tx_front NUM_CORES=2``
-   * - brg_eject_engine
-     - 31,812
-     - none
-     - floorplan, stopped because a unit of this size is not laid out beside
-       another layout
-     - 1 min
-     - 0.5 GB
-     - ``make pnr UNIT=brg_eject_engine NUM_CORES=2``
+Each build and run has a time limit (``GATE_BUILD_TIMEOUT``, 7,200 s, and
+``GATE_XCHECK_TIMEOUT`` and ``GATE_TEST_TIMEOUT``, 3,600 s each), and a run
+passes only with a ``TEST PASSED`` line and no failure in its log.
 
 Layout forms
-~~~~~~~~~~~~
+------------
 
-``make pnr`` lays out a top of at most 40,000 cells (``PNR_CELL_LIMIT`` in
-``syn/syn.mk``), as counted by its own synthesis step. brg_adapt, brg_csr,
-brg_e2e and brg_ord_tbl are below the limit and are laid out whole. brg_egress,
-brg_eject, brg_host_tx, brg_ingress and brg_match are above it, so each is laid
-out as a set of sub-modules, every one a top of its own with the common
-configuration and constraints. The port delays of such a top stand for its
-neighbors inside the unit, so its layout checks the sub-module's own paths, and
-a path between two sub-modules is timed only in synthesis.
+brg_adapt, brg_csr, brg_e2e and brg_ord_tbl are below the cell limit of
+``make pnr`` and are laid out whole. brg_egress, brg_eject, brg_host_tx,
+brg_ingress and brg_match are above it, so each is laid out as a set of
+sub-modules, every one a top of its own with the common configuration and
+constraints. The port delays of such a top stand for its neighbors inside the
+unit, so its layout checks the sub-module's own paths, and a path between two
+sub-modules is timed only in synthesis.
 
 ``UNIT`` names a module that has a file of its own. A library module
 (``brg_fifo``, ``brg_free_list``, ``brg_ram_2p``) is laid out with ``PARAMS``
-set to the size of its instance, as given in the table. A module with several
-instances of the same size is laid out once. The two instances of
-``brg_host_tx_front`` differ only in the constant ``SOURCE``, and a layout
-with the default stands for both.
+set to the size of its instance. A module with several instances of the same
+size is laid out once. The two instances of ``brg_host_tx_front`` differ only
+in the constant ``SOURCE``, and a layout with the default stands for both.
 
 A layout takes a module with everything it instantiates. The logic that a
-unit's own module holds beside its sub-modules, or that a sub-module above the
-limit holds beside its own, can therefore not be laid out alone, and the table
-lists it as not covered. The VC arbiter of brg_egress (17 cells) sits directly
-in such a module and is counted with it.
+unit's own module holds beside its sub-modules, or that a sub-module above
+the limit holds beside its own, can therefore not be laid out alone, and the
+table lists it as not covered. The VC arbiter of brg_egress (17 cells) sits
+directly in such a module and is counted with it.
 
-The cells and macros of the sub-modules were counted with ``make synth_cells
-UNIT=<unit> NUM_CORES=1`` on the current RTL. Each figure is the sum of the
-rows of one instance and of every module below it, macros included. The target
-keeps every module, so its counts are somewhat above those of the flat
-synthesis to which ``make pnr`` applies its limit. The rows of the units laid
-out whole give the latest ``make synth UNIT=<unit>`` (Results). The last column
-gives the outcome of ``make pnr`` in the two tables above, on the RTL present
-when each layout was run, and not run where there is none.
+The cells and macros of the sub-modules are from ``make synth_cells
+UNIT=<unit> NUM_CORES=1``. Each figure is the sum of the rows of one instance
+and of every module below it, macros included. The target keeps every module,
+so its counts are somewhat above those of the flat synthesis to which ``make
+pnr`` applies its limit. The rows of the units laid out whole give ``make
+synth UNIT=<unit>`` (Units and sub-modules). The outcome of each layout top is
+in Layout results.
 
 .. list-table:: Layout tops, with cells from ``make synth_cells UNIT=<unit> NUM_CORES=1`` or, for a unit laid out whole, ``make synth UNIT=<unit>``
    :header-rows: 1
@@ -1120,264 +683,245 @@ when each layout was run, and not run where there is none.
      - Layout top
      - Cells
      - Macros
-     - ``make pnr``
    * - brg_adapt
      - whole
      - brg_adapt
      - 3,863
      - none
-     - passed
    * - brg_csr
      - whole
      - brg_csr
      - 38,536
      - 24
-     - passed
    * - brg_e2e
      - whole
      - brg_e2e
      - 33,612
      - 100
-     - not run
    * - brg_ord_tbl
      - whole
      - brg_ord_tbl
      - 11,126
      - 44
-     - no routed result in three runs, the last, with the present settings,
-       stopped in detailed routing
    * - brg_egress
      - sub-modules
      - brg_egress_buf
      - 30,242
      - 16
-     - not run
    * -
      -
      - brg_fifo, ``PARAMS="WIDTH 518 DEPTH 4"`` (``u_out``)
      - 10,714
      - none
-     - not run
    * -
      -
      - brg_fifo, ``PARAMS="WIDTH 152 DEPTH 8"`` (``u_ackq``)
      - 5,978
      - none
-     - not run
    * -
      -
      - brg_egress itself, with ``u_vc_arb``
      - 6,275
-     - none
-     - not covered
+     - none, not covered
    * - brg_eject
      - sub-modules
      - brg_eject_engine, 2 instances
      - 33,584 and 33,552
      - none
-     - stopped by hand in the floorplan
    * -
      -
      - brg_ram_2p, ``PARAMS="DEPTH 256 WIDTH 35"``, 8 instances (result
        tables)
      - 88 each
      - 2 each
-     - not run
    * -
      -
      - brg_eject itself
      - 19,065
-     - none
-     - not covered
+     - none, not covered
    * - brg_host_tx
      - sub-modules
      - brg_host_tx_queue, 2 instances
      - 25,670 and 25,677
      - 4 each
-     - not run
    * -
      -
      - brg_host_tx_dispatch
      - 21,313
      - none
-     - not run
    * -
      -
      - brg_host_tx_front, 2 instances
      - 11,537 and 11,759
      - none
-     - passed
    * -
      -
      - brg_free_list, ``PARAMS="DEPTH 256"``, 2 instances
      - 11,652 and 11,567
      - none
-     - not run
    * -
      -
      - brg_host_tx_events
      - 3,343
      - none
-     - passed
    * -
      -
      - brg_ram_2p, ``PARAMS="DEPTH 256 WIDTH 512"``, 2 instances (flit
        buffers)
      - 1,162 each
      - 16 each
-     - not run
    * -
      -
      - brg_host_tx_engine, 2 instances
      - 789 each
      - none
-     - passed
    * -
      -
      - brg_host_tx itself
      - 24,742
-     - none
-     - not covered
+     - none, not covered
    * - brg_ingress
      - sub-modules, incomplete
      - brg_ingress_parse
      - 2,581
      - none
-     - passed
    * -
      -
      - brg_ingress_pkt
      - 2,477
      - 4
-     - not run
    * -
      -
      - brg_ingress_link
      - 1,313
      - none
-     - passed
    * -
      -
      - brg_ingress_evt
      - 2,836
      - none
-     - passed
    * -
      -
      - brg_ingress_buf, split below
      - 92,438
      - 38
-     - above the limit
    * -
      -
      - brg_ingress_slots
      - 23,072
      - none
-     - not run
    * -
      -
      - brg_ingress_ack
      - 3,828
      - 6
-     - not run
    * -
      -
      - brg_ram_2p, ``PARAMS="DEPTH 256 WIDTH 512"``, 2 instances (flit RAM
        copies)
      - 1,162 each
      - 16 each
-     - not run
    * -
      -
      - brg_ingress_buf itself
      - 63,214
-     - none
-     - not covered, above the limit alone
+     - none, not covered, above the limit alone
    * -
      -
      - brg_ingress itself
      - 14
-     - none
-     - not covered
+     - none, not covered
    * - brg_match
      - sub-modules
      - brg_mpost
      - 21,329
      - 152
-     - not run
    * -
      -
      - brg_munexp
      - 11,863
      - 158
-     - not run
    * -
      -
      - brg_mctl, split below
      - 71,053
      - 3
-     - above the limit
    * -
      -
      - brg_mctl_ctx
      - 31,989
      - 3
-     - not run
    * -
      -
      - brg_mctl_issue
      - 16,497
      - none
-     - not run
    * -
      -
      - brg_mctl_decide
      - 8,671
      - none
-     - passed
    * -
      -
      - brg_mctl_purge
      - 6,199
      - none
-     - passed
    * -
      -
      - brg_mctl_write
      - 2,094
      - none
-     - not possible alone: it has no flop, and the constraints take the
-       port clock from a flop of the top
    * -
      -
      - brg_mctl itself
      - 5,603
-     - none
-     - not covered
+     - none, not covered
 
-The totals of ``make synth_cells`` add up as follows.
+.. list-table:: Totals of ``make synth_cells UNIT=<unit> NUM_CORES=1``
+   :header-rows: 1
 
-===========  ============  ===============  ============  ======
-Unit         Cells         In layout tops   Not covered   Macros
-===========  ============  ===============  ============  ======
-brg_host_tx  151,162       126,420          24,742        40
-brg_match    104,245       98,642           5,603         313
-brg_ingress  101,659       38,431           63,228        42
-brg_eject    86,905        67,840           19,065        16
-brg_egress   53,209        46,934           6,275         16
-===========  ============  ===============  ============  ======
+   * - Unit
+     - Cells
+     - In layout tops
+     - Not covered
+     - Macros
+   * - brg_host_tx
+     - 151,162
+     - 126,420
+     - 24,742
+     - 40
+   * - brg_match
+     - 104,245
+     - 98,642
+     - 5,603
+     - 313
+   * - brg_ingress
+     - 101,659
+     - 38,431
+     - 63,228
+     - 42
+   * - brg_eject
+     - 86,905
+     - 67,840
+     - 19,065
+     - 16
+   * - brg_egress
+     - 53,209
+     - 46,934
+     - 6,275
+     - 16
 
 Every macro of these units is in a layout top, and no unit above the limit is
 covered completely. brg_ingress has no form that covers it, because
-brg_ingress_buf holds 63,214 cells (7,135 flops) beside its sub-modules, which
-is above the limit without them. That logic is the link table of the 264 slots
-of the flit queues, the heads, tails and counts of the queues, and the write
-and bypass registers of the flit RAM. The other logic that is not covered is
-the following.
+brg_ingress_buf holds 63,214 cells (7,135 flops) beside its sub-modules,
+which is above the limit without them. That logic is the link table of the
+264 slots of the flit queues, the heads, tails and counts of the queues, and
+the write and bypass registers of the flit RAM. The other logic that is not
+covered is the following.
 
 * brg_host_tx itself keeps the link to the next flit of each flit buffer in
-  flops (2 by 256 by 8 bits, its 4,096 flops) and selects the flits of the two
-  engines onto the four egress write ports.
+  flops (2 by 256 by 8 bits, its 4,096 flops) and selects the flits of the
+  two engines onto the four egress write ports.
 * brg_eject itself holds the result valid bit of each of the 256 tickets of
   every port (1,024 of its 1,040 flops), looks up the presence of a result
   for each queue head and its successor, and forms the header beat of a
@@ -1387,103 +931,49 @@ the following.
 * brg_mctl itself holds the stage registers of the matching frame and the
   selects at the store ports (Cells of the matching control).
 
-The brg_match total is below the 133,996 cells of the last ``make synth
-UNIT=brg_match``, which was made on earlier RTL, and the difference was not
-traced. brg_mctl takes 71,053 of it, close to the 71,909 of ``make synth_cells
-UNIT=brg_mctl``.
+brg_mctl_write is the combinational select of the store write ports. It has
+no flop from which the constraints can take the port clock, so it can only be
+laid out with brg_mctl, which is above the limit.
 
-Units changed in version 1.1
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Results
+-------
 
-The units changed by the tag ignore masks, the ordered dispatch, the ejection
-choice, the ingress ack record queue, the coalescer and the registered table
-writes were each synthesized alone with ``make synth UNIT=<unit>`` on their
-own RTL before integration. A unit synthesized alone is mapped flat, and its
-port budgets stand for its neighbors, so a path that crosses units is timed
-only in the full design. ``make synth`` on the integrated RTL of version 1.1
-gave -56.95 ps after fanout repair, on the loop from an ingress queue head
-register through the late request select of an ejection engine and its read
-request into the queue head registers of another port's ingress buffer. The
-late select was then replaced by a registered lookup of the flit behind each
-request queue head (brg_eject: host ejection, Timing).
+Each figure below was measured by the target named with it, on the current
+RTL unless its row says otherwise. Synthesis slack is the worst setup slack at
+the slow corner against the 1,739 ps period, after fanout repair, with ideal
+clocks and no wires. The machines were shared with other jobs, so run times
+and memory are only a guide.
 
-``make synth NUM_CORES=4`` on that RTL gives a worst setup slack of +86.71 ps
-after fanout repair (-185.55 ps before repair), with no failing endpoint.
-The design has 1,026,408 cells, 556,086 um2 and 771 macros (68
-fakeram7_2048x39, 1 fakeram7_256x32, 702 fakeregfile_128x64). The worst path
-runs from the S1 register of the host dispatch to the view register of a
-class queue of stream 1. The run was made on a machine shared with other
-builds at a load average of about 25, where Yosys alone took 1 hour 49
-minutes. When the run looked likely to pass the target's two-hour limit on
-the flow's synthesis step, the ``timeout`` process of that limit was stopped
-after 93 minutes so that the flow would run to its end. The step ended after
-about 113 minutes, within the limit, and the timing step and the flow's
-report were then run by hand on the finished netlist with the commands of
-the target. The worst
-register-to-register slack per instance was:
+Full design
+~~~~~~~~~~~
 
-================================  ==========  ======  =====================
-Instance                          Cells       Macros  Slack (ps)
-================================  ==========  ======  =====================
-``u_host_tx``                     125,132     44      86.71
-``u_match``                       147,945     311     260.59
-``u_match/u_mctl``                119,134     1       335.38
-``u_match/u_mpost``               17,860      152     260.59
-``u_match/u_munexp``              10,951      158     635.88
-``u_eject``                       86,414      16      368.54
-``g_port[0..3].u_ingress``        95,997 to   42      157.27 to 167.03
-                                  96,527
-``g_port[0..3].u_egress``         48,955 to   16      167.03 to 178.45
-                                  49,007
-``u_e2e``                         33,133      100     187.55
-``u_csr``                         36,342      24      240.06
-``u_ord_tbl``                     12,115      44      501.58
-``u_adapt``                       4,134       0       561.57
-================================  ==========  ======  =====================
+.. list-table:: ``make synth NUM_CORES=4`` on the full design
+   :header-rows: 1
 
-The worst path of ``u_eject`` now runs from the registered result presence
-to the queue head registers of an ingress buffer, with 368.54 ps. The
-context counts of the matching control in a RAM and the write stage of the
-matching stores' bin tables were merged after this run, and were synthesized
-only in ``make synth UNIT=brg_match`` and its sub-modules (Registered macro
-ports, Cells of the matching control).
+   * - Figure
+     - Value
+   * - worst setup slack after fanout repair
+     - +101.39 ps
+   * - worst setup slack before repair
+     - -63.48 ps
+   * - failing endpoints
+     - none
+   * - worst path
+     - the adaptive request register of the host dispatch to the view
+       register of a class queue of stream 0
+   * - paths from ``i_rst_n``, not counted
+     - +35.82 ps
+   * - cells
+     - 1,048,437
+   * - area
+     - 560,089 um2
+   * - macros
+     - 769 (68 fakeram7_2048x39, 1 fakeram7_256x32, 700 fakeregfile_128x64)
+   * - run time and memory
+     - 42 minutes of Yosys on one core and 13 minutes of the flow's report,
+       which peaked at 6.3 GB
 
-================  =========  ===============  ================================
-Unit              Cells      Slack after      Worst path after repair
-                             repair (ps)
-================  =========  ===============  ================================
-brg_match         131,643    327              stage 2 record to the write data
-                                              of a posted bin macro
-brg_host_tx       122,182    305              engine remaining count to the
-                                              flit buffer read row register
-brg_eject         78,697     201              ``i_q_meta`` to ``o_rd_vc``
-brg_ingress       79,524     655              ``i_ej_rd_vc`` to the buffer's
-                                              head register
-brg_e2e           33,552     317              ``i_dlv`` source NID to
-                                              ``o_dlv_ready``
-brg_ord_tbl       11,126     719              flag word register to the
-                                              stage 2 write data
-================  =========  ===============  ================================
-
-The row of brg_eject is from the RTL with the late select. The registered
-lookup that replaced it was synthesized alone later (Results).
-
-Full design with the registered macro ports
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-``make synth NUM_CORES=4`` was run again on the RTL with every change of
-Registered macro ports, the registered post sequence increment of the
-matching control, the read enable of the brg_e2e free pipeline and the
-FROZEN_DROP that writes no freeze. It gives a worst setup slack of +101.39 ps
-after fanout repair (-63.48 ps before repair), with no failing endpoint, and
-+35.82 ps on the paths from ``i_rst_n``, which are reported apart. The
-design has 1,048,437 cells, 560,089 um2 and 769 macros (68 fakeram7_2048x39,
-1 fakeram7_256x32, 700 fakeregfile_128x64). The worst path runs from the
-adaptive request register of the host dispatch to the view register of a
-class queue of stream 0. The Yosys step took 42 minutes on one core and the
-flow's report 13 minutes, on a machine shared with a layout and other jobs,
-and the report peaked at 6.3 GB. The worst register-to-register slack per
-instance was:
+The worst register-to-register slack per instance was:
 
 ================================  ==========  ======  =====================
 Instance                          Cells       Macros  Slack (ps)
@@ -1507,73 +997,211 @@ Instance                          Cells       Macros  Slack (ps)
 The paths of the ingress and egress rows below 150 ps cross units: from the
 queue count of one port's ingress buffer into the read bypass of another's,
 and from the credit return total of the ingress link into the room register
-of the egress buffer. ``brg_mctl`` takes 72,073 cells here, against 120,222
-before the context counts moved into a RAM.
+of the egress buffer. The worst path of ``u_match`` runs from the read data
+of a posted bin macro to a bypass register of brg_mpost.
+
+Units and sub-modules
+~~~~~~~~~~~~~~~~~~~~~
+
+The rows of brg_adapt and brg_syn_fifo_ram were measured with the stock flop
+mapping, on RTL that has not changed since. The row of brg_match is from the
+RTL before the registered sequence increment of brg_mctl. The rows of
+brg_mctl_issue, brg_mctl_decide and brg_mctl_purge are from RTL of those
+modules that has not changed since. The row of brg_eject_engine is from the
+synthesis step of ``make pnr UNIT=brg_eject_engine NUM_CORES=2``.
+
+.. list-table:: ``make synth UNIT=<top>``
+   :header-rows: 1
+
+   * - Top
+     - Cells
+     - Area (um2)
+     - Macros
+     - Slack (ps)
+     - Worst path after repair
+   * - brg_adapt
+     - 3,863
+     - 516
+     - none
+     - 720
+     - ``i_req_vc[0]`` to ``sel_ptr_r[1]``
+   * - brg_csr
+     - 38,536
+     - 11,663
+     - 24
+     - 466
+     - ``i_evt_valid[0]`` to ``err_last_r[124]``
+   * - brg_e2e
+     - 33,612
+     - 31,618
+     - 100
+     - 386
+     - ``aprev_id_r`` through the scanner's compare to the data of the
+       candidate queue
+   * - brg_egress
+     - 53,840
+     - not recorded
+     - 16
+     - 262
+     - ``i_cr_due`` to the room register of the buffer
+   * - brg_eject
+     - 81,790
+     - 16,010
+     - 16
+     - 421
+     - ``i_q_head_app`` to ``o_rd_vc``
+   * - brg_host_tx
+     - 144,662
+     - 30,559
+     - 40
+     - 272
+     - a response pool counter of the front end to ``o_inj_room``
+   * - brg_ingress
+     - 103,533
+     - not recorded
+     - 42
+     - 582
+     - ``i_ej_rd_req`` to a queue head register of the buffer
+   * - brg_match
+     - 133,996
+     - not recorded
+     - 311
+     - 355
+     - ``i_run`` through the bin row of the issue decision to the bypass
+       register of a posted bin table
+   * - brg_ord_tbl
+     - 11,126
+     - 13,375
+     - 44
+     - 719
+     - ``u_flags.w1_flow_r[8]`` to ``u_flags.w2_data_r[129]``
+   * - brg_egress_buf
+     - 30,424
+     - 8,335
+     - 16
+     - 341
+     - ``i_pop_vc`` to the room register
+   * - brg_eject_engine
+     - 31,812
+     - not recorded
+     - none
+     - 520
+     - not recorded
+   * - brg_host_tx_front
+     - 11,536
+     - not recorded
+     - none
+     - 340
+     - the response pool counter to ``o_room``
+   * - brg_host_tx_engine
+     - 1,296
+     - not recorded
+     - none
+     - 790
+     - ``i_cur_count`` to ``o_go``
+   * - brg_ingress_mreq
+     - 1,892
+     - 1,347
+     - 4
+     - 988
+     - ``i_mreq_ready`` through the read enable to the row register of the
+       RAM's read side
+   * - brg_mctl
+     - 66,936
+     - 9,659
+     - 3
+     - 475
+     - the update register of the count table to the purge state
+   * - brg_mctl_ctx
+     - 31,771
+     - not recorded
+     - 3
+     - 309
+     - the scanner's context register to ``o_done_valid``
+   * - brg_mctl_decide
+     - 7,316
+     - not recorded
+     - none
+     - 627
+     - not recorded
+   * - brg_mctl_issue
+     - 16,505
+     - not recorded
+     - none
+     - 758
+     - not recorded
+   * - brg_mctl_purge
+     - 6,494
+     - not recorded
+     - none
+     - 688
+     - not recorded
+   * - brg_mpost
+     - 19,392
+     - not recorded
+     - 152
+     - 359
+     - ``i_walk_start`` and ``i_walk_list`` to ``o_walk_more``
+   * - brg_munexp
+     - 12,507
+     - not recorded
+     - 158
+     - 448
+     - ``i_walk_start`` and ``i_walk_list`` to ``o_walk_more``
+   * - brg_syn_fifo_ram
+     - 8,944
+     - 5,481
+     - 16
+     - 752
+     - ``i_pop_ready`` to the row select of ``u_fifo.u_ram``
+
+``brg_syn_fifo_ram`` is a 256 by 512
+``brg_fifo_ram`` and ``brg_syn_hdr_crc`` is ``hdr_crc`` of ``brg_pkg``
+between two registers. Both tops are in ``syn/test``. The worst path between
+registers has 814 ps in brg_ingress and 461 ps in brg_egress. In brg_mpost
+and brg_munexp it is a walk start, from a bin macro to the address of the key
+macros (651 ps and 496 ps). In brg_mctl_ctx the worst path from the count
+macros runs through the scanner's compare into the context state (+566 ps).
+A worst path that starts at an input or ends at an output takes the 348 ps
+port budget at that end, and the worst path of brg_eject, from an input to an
+output, takes both.
 
 Cells of the matching control
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-brg_mctl takes 120,222 cells of ``u_match`` in the full design, with one
-macro, on the RTL that kept the context counts in flip-flops. On that RTL
-``make synth UNIT=brg_mctl NUM_CORES=2`` gave 110,133 cells (14,171 um2) with
-one fakeram7_256x32 (the post sequence), and +547 ps after fanout repair, on a
-path from ``i_run`` to ``o_unexp_bin_rd_bin``. The flow's own report of that
-run was not taken. Its table per instance gave 15,427 cells to ``u_ctx``,
-1,336 to ``u_decide``, 1,126 to ``u_issue``, 562 to ``u_purge`` and 91,682 to
-brg_mctl itself. These are names, not modules. The unit is mapped flat, so only flops, their reset
-gates and macros are counted in their instance, and every other gate of the
-sub-modules is counted at the top (Running).
+``make synth_cells UNIT=brg_mctl NUM_CORES=2`` counts brg_mctl by module.
 
-On the current RTL ``make synth UNIT=brg_mctl NUM_CORES=2`` gives 66,936 cells
-(9,659 um2) with three macros (the fakeram7_256x32 of the post sequence and
-the two fakeregfile_128x64 of the count table), and +475 ps after fanout
-repair with no failing endpoint, on the path from the update register of the
-count table to the purge state. Its table per instance gives 8,916 cells to
-``u_ctx`` (4,510 flops, 4,403 gates of the flop map and the three macros),
-1,336 to ``u_decide``, 1,126 to ``u_issue``, 562 to ``u_purge`` and 54,996 to
-brg_mctl itself.
+=====================  ========  =======  ====================================
+Module                 Cells     Flops    Contents
+=====================  ========  =======  ====================================
+brg_mctl itself        5,509     1,121    stage registers, port selects
+brg_mctl_ctx           32,556    4,509    delivery counts, state and purge
+                                          kind, count table control, scanner
+brg_ram_2p (counts)    68        1        read enable and the select of two
+                                          macros
+brg_mctl_issue         16,498    1,096    six decodes of context state, bin
+                                          folds, lock compares
+brg_rr_arb             55        5        arbiter of the heads
+brg_mctl_purge         6,280     544      purge sequence, lock compares
+brg_mctl_decide        3,801     602      outcome, results, events, counter
+                                          lane
+brg_fifo (events)      5,055     1,034    8 events of 128 bits
+brg_mctl_write         2,084     0        store write selects
+macros                 3         0
+whole unit             71,909    8,912
+=====================  ========  =======  ====================================
 
-``make synth_cells UNIT=brg_mctl NUM_CORES=2`` counts the same logic by
-module. The column before is the same target on a copy of the RTL that kept
-the counts in flip-flops, where brg_mctl_ctx had 7,991 flops.
-
-=====================  ========  =======  ===========  ========================
-Module                 Cells     Flops    Cells        Contents
-                                          before
-=====================  ========  =======  ===========  ========================
-brg_mctl itself        5,509     1,121    5,511        stage registers, port
-                                                       selects
-brg_mctl_ctx           32,556    4,509    80,007       delivery counts, state
-                                                       and purge kind, count
-                                                       table control, scanner
-brg_ram_2p (counts)    68        1        none         read enable and the
-                                                       select of two macros
-brg_mctl_issue         16,498    1,096    16,519       six decodes of
-                                                       context state, bin
-                                                       folds, lock compares
-brg_rr_arb             55        5        55           arbiter of the heads
-brg_mctl_purge         6,280     544      6,203        purge sequence, lock
-                                                       compares
-brg_mctl_decide        3,801     602      3,663        outcome, results,
-                                                       events, counter lane
-brg_fifo (events)      5,055     1,034    5,055        8 events of 128 bits
-brg_mctl_write         2,084     0        2,084        store write selects
-macros                 3         0        1
-whole unit             71,909    8,912    119,098
-=====================  ========  =======  ===========  ========================
-
-The whole is 4,973 cells above the flat run, because nothing is shared across
-a module boundary. brg_mctl itself takes 5,509 cells and holds no table. Its
-flops are the stage registers of the frame (the issued record, the bin words
-of both stores and the post sequence in stage 1, and their copies in stage 2).
-Each is loaded once per frame, so each has an enable multiplexer in front of
-it. The rest are the selects between the purge and the operation at the store
-ports. The 54,996 cells that the flat table gives to brg_mctl are mostly the
-gates of brg_mctl_ctx and brg_mctl_issue. On the earlier RTL brg_mctl itself
-had 5,511 cells, and the 91,682 were mostly the gates of the context counts in
-brg_mctl_ctx, of which only 15,427 cells carried its name. The full design
-keeps each of these modules as a level of hierarchy, so its 120,222 cells are
-close to the 119,098 of the column before.
+The whole is 4,973 cells above the flat ``make synth UNIT=brg_mctl``, because
+nothing is shared across a module boundary. brg_mctl itself holds no table.
+Its flops are the stage registers of the frame (the issued record, the bin
+words of both stores and the post sequence in stage 1, and their copies in
+stage 2), each loaded once per frame through an enable multiplexer. The rest
+of its cells are the selects between the purge and the operation at the store
+ports. The flat run names only flops, their reset gates and macros by
+instance, so its table per instance gives 8,916 cells to ``u_ctx`` (4,510
+flops, 4,403 gates of the flop map and the three macros), 1,336 to
+``u_decide``, 1,126 to ``u_issue``, 562 to ``u_purge`` and 54,996, mostly the
+gates of brg_mctl_ctx and brg_mctl_issue, to brg_mctl itself.
 
 Three structures take more than half of the unit. They were measured with
 ``make synth_cells`` on copies of the RTL with one structure taken out, so
@@ -1592,14 +1220,12 @@ copy whose six decodes read context 0       4,966        11,487 for the six
                                                          256-way selects
 ==========================================  ===========  =====================
 
-The delivery count holds 3,072 flops, and each context has its own 12-bit
-add of the deliveries of both streams, with the decode of the two delivery
+The delivery count holds 3,072 flops, and each context has its own 12-bit add
+of the deliveries of both streams, with the decode of the two delivery
 contexts and the scanner's 256-way select. The selects of brg_mctl_issue read
 4 bits of state and purge kind for each queue head and for the restart
-register in every cycle.
-
-None of the tables that remain in flip-flops can be held by a RAM at one read
-and one write per cycle.
+register in every cycle. The tables that stay in flops cannot be held by a
+RAM of one read and one write per cycle.
 
 ==========================  ===========  ======================================
 Table                       Bits         Accesses per cycle
@@ -1617,455 +1243,478 @@ event queue                 8 x 128      one push and one pop
 ==========================  ===========  ======================================
 
 The first three need more than one read per cycle. Split by stream, the
-delivery count would give each stream one add per cycle, but the scanner would
-still need a second read of both halves. Every table is also at or under the
-4,096 bits at which the RAM wrappers begin to use macros (RAM mapping), so
+delivery count would give each stream one add per cycle, but the scanner
+would still need a second read of both halves. Every table is also at or
+under the 4,096 bits at which the RAM wrappers begin to use macros, so
 ``brg_ram_2p`` would hold it in flops as well, and the event queue has fewer
-rows than any macro. The RTL is therefore unchanged.
+rows than any macro.
 
-The count table change moved the entry and result counts into a 256 by 26
-``brg_ram_2p``, which maps to two fakeregfile_128x64. Before it, brg_mctl_ctx
-held 7,680 bits of flip-flops for the 256 contexts, 1,024 for state and purge
-kind, 3,584 for the entry count and 3,072 for the undelivered count, and
-every context had its own update of the undelivered count, which added the
-result of slot 1 and subtracted each of the two delivery streams in one
-cycle. The write port of the count table is driven from registers, the update
-adds between the read data and the write register, and the two words not yet
-in the table at the read are forwarded (brg_mctl_ctx in Matching engine,
-Stores). State and purge kind stay in flip-flops for the reasons above.
-``make synth UNIT=brg_mctl_ctx NUM_CORES=2`` on the current RTL gives 31,771
-cells with three macros, and +309 ps after fanout repair, on the path from the
-scanner's context register to ``o_done_valid``, which takes the output budget.
-The worst path from the count macros runs through the scanner's compare into
-the context state (+566 ps).
+The brg_match total of ``make synth_cells`` (Layout forms) is below the
+133,996 cells of ``make synth UNIT=brg_match``, which was run on earlier RTL,
+and the difference was not traced. brg_mctl takes 71,053 cells of it, close
+to the 71,909 of ``make synth_cells UNIT=brg_mctl``.
 
-The sub-modules were also synthesized alone with ``make synth``, before
-``make synth_cells`` existed, on RTL that the count table change left as it
-was. ``UNIT=brg_mctl_issue`` gives 16,505 cells (+758 ps after fanout
-repair), ``UNIT=brg_mctl_decide`` 7,316 cells (+627 ps) with its event queue,
-which has 8,856 in the rows above, and ``UNIT=brg_mctl_purge`` 6,494 cells
-(+688 ps).
+Equivalence tests
+~~~~~~~~~~~~~~~~~
 
-What was run and what was not
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+========================================  ====================================
+Target                                    Result
+========================================  ====================================
+``make ram_equiv``                        passed, each of the 14 wrappers
+                                          with at least 6,237 reads compared
+                                          and no mismatch
+``make ram_equiv SYN_EQUIV_SEED=7``       passed, each of the 14 wrappers
+                                          with at least 6,084 reads compared
+                                          and no mismatch
+``make dff_map_equiv``                    passed, 21 flop types, 83,895
+                                          compares and no error
+========================================  ====================================
 
-``make synth`` on the full design was started twelve times with hierarchical
-synthesis and ran to the end nine times. Three runs on the RTL
-before the cross-unit paths were cut (two of them on RTL that differed only in
-``brg_eject``) each gave -674 ps. With the stock flop mapping, the RTL with the
-cross-unit paths cut gave -33 ps with 83 failing endpoints, all on the loop
-through the ingress buffer's read grant, and a variant of the ingress buffer
-with a registered non-empty flag per queue gave -176 ps and was taken back.
-With the flop map, the RTL with the read grant in its own flop gave 19 ps,
-before the ejection changes of the table's run. A run that added a per-stream
-head selection to the host dispatch gave -94 ps with 1,547 failing endpoints,
-all from the dispatch's S1 register through head selection into the class
-queues, and that selection was taken back. The table above is from the run on
-the RTL of release 1.0. One more ran to the end on a working copy with unfinished
-edits in the host dispatch (-152 ps) and is not counted. Two runs were stopped
-when the flop map or the RTL changed under them, and one stopped when the disk
-filled. The first gate-level runs with the flop map were made on
-their netlists, as described in the gate-level section. The per-instance step was
-also run on ``brg_adapt`` alone. ``make ram_equiv`` passed with seeds 1 and 7. ``make synth`` was run on every
-unit in the tables and on the two tops in ``syn/test``, one unit at a time and
-each on the RTL present when it was run. The units ``brg_egress``,
-``brg_ingress`` and ``brg_match`` were synthesized before the
-target took the second timing figure, and for them ``syn/synth_timing.tcl`` was
-run afterwards on the same netlist. ``make synth`` with ``PARAMS`` was run on a
-1,024 by 64 ``brg_syn_fifo_ram`` and on ``brg_csr_lane`` with ``SLOTS 8``. ``make
-synth_cells NUM_CORES=1`` was run on brg_egress, brg_eject, brg_host_tx,
-brg_ingress and brg_match for the layout forms, and not on the units laid out
-whole.
-``make pnr`` passed on ``brg_adapt``, with the flop map and the present
-constraints and, earlier, with the stock flop mapping and the fixed port
-clock latency. The layout of ``brg_csr`` was made with the stock flop mapping
-and the fixed latency, on its RTL before the counter RAMs were written from
-registers, and those of ``brg_ord_tbl`` with the flop map. A layout of
-``brg_adapt`` before the hold margin was added missed hold by 13 ps at the
-fast corner, on the output ``o_sel_port[0]``.
+Gate-level results
+~~~~~~~~~~~~~~~~~~
 
-``make pnr UNIT=brg_csr NUM_CORES=4`` finished and failed. Synthesis gave
-35,493 cells and 24 fakeregfile_128x64 macros, and the layout is routed
-without DRC violations and meets setup at both corners and hold at the slow
-corner. It misses hold at the fast corner by 20 ps on 127 outputs, among them
-``o_axil_rdata`` and ``o_cfg``, each driven by a flop through its output
-buffer. Hold repair after clock tree synthesis and after global routing saw
-no violation, so the extraction after detailed routing finds these paths at
-least 50 ps faster than the estimate the repair used, more than the 30 ps
-margin.
-The tree reaches the flops of these outputs in about 186 ps at the fast corner
-and 310 ps at the slow corner. The run
-took 1 hour 48 minutes on a shared machine, 76 minutes of it in detailed
-routing, which needed 16 GB of memory with four threads and cleared the
-9,662 violations left by its first pass in six more passes.
+The netlist is that of the full design (Full design). ``make gate`` stopped
+in the build of the X check, because the testbench gave ``i_cmd_tdata`` 128
+bits instead of the 256 of the current command. With the width corrected in
+the testbench, ``make gate_xcheck`` and ``make gate_top`` were each run on
+their own on the same netlist and passed. ``make gate`` as a whole has not
+been run since.
 
-A second layout of ``brg_csr`` with ``HOLD_SLACK_MARGIN=80`` stopped in clock
-tree synthesis. With that margin the hold repair found 6,004 endpoints short,
-inserted 8,146 buffers and stopped at the flow's buffer limit (RSZ-0060), with
-the worst endpoint, ``a_ctx_r`` of a delivery lane of the context counters,
-still 219 ps short of the margin. The first layout, with the 30 ps margin, is
-the best result. Both layouts ran with the default buffer limit, before it was
-raised (Layout settings), and no layout with a margin between 30 and 80 ps was
-run.
-
-Both layouts of ``brg_csr`` timed the ports against a virtual clock,
-``io_clock``, whose source latency of 250 ps was an estimate of the tree's
-insertion delay at the slow corner, the same at both corners. At the fast
-corner the neighbors were therefore modeled as clocked 64 ps after the
-block's output flops. This made the failing output hold check 64 ps more
-pessimistic than neighbors on the same tree, and input hold at that corner
-as much more optimistic. At the slow corner the error had the opposite sign. The constraints now take the port clock from a flop of the
-block (Constraints), so that each corner times the ports with its own tree,
-and an error in the estimated tree moves both ends of a port path alike.
-``make pnr UNIT=brg_csr NUM_CORES=3`` with them passed (Results, first
-table). Synthesis gave 38,536 cells and 24 macros, on the RTL that writes the
-counter RAMs from registers. The hold repair buffered 487 endpoints with 917
-buffers after clock tree synthesis and 10 after global routing, and the
-routed design meets hold at the fast corner by 27.03 ps. Detailed routing
-took 63 minutes with three threads at up to 15.9 GB and cleared its
-violations in four passes. A first layout of the same RTL had been killed by
-the system for lack of memory at 10% of the first pass of detailed routing,
-while a full-design synthesis shared the machine. The neighbors' clock is
-therefore modeled per corner by the constraints, and no buffering of these
-paths was added to the flow.
-
-``make pnr UNIT=brg_mctl_purge NUM_CORES=4`` first stopped in pin placement.
-The sub-module has 3,260 ports, and the die of its cells at the common 40%
-utilization has a perimeter of 181 um, against the 313 um that the pins
-need. ``syn/config.mk`` therefore lays it out at 12%, and the second layout
-passed, with 8.5 minutes of detailed routing at up to 6.1 GB. ``make pnr
-UNIT=brg_host_tx_events NUM_CORES=3``, ``make pnr UNIT=brg_ingress_link
-NUM_CORES=3`` and ``make pnr UNIT=brg_ingress_evt NUM_CORES=3`` passed on the
-common settings. ``make pnr UNIT=brg_mctl_write NUM_CORES=3`` stopped in
-synthesis, because the sub-module is the combinational select of the store
-write ports and has no flop from which the constraints can take the port
-clock. It can only be laid out with brg_mctl, which is above the limit. ``make pnr
-UNIT=brg_host_tx_engine NUM_CORES=4`` stopped twice in pin placement, at the
-common 40% and at 20% utilization, because the sub-module has 1,207 ports for
-1,296 cells. ``syn/config.mk`` lays it out at 15%, and the third layout
-passed.
-
-``make pnr UNIT=brg_ord_tbl NUM_CORES=3`` was run twice on the earlier RTL of
-the unit, which kept one entry per word of the count tables and wrote its
-tables from stage 1, and finished neither time. Synthesis gave 8,338 cells and
-140 fakeregfile_128x64 macros. The first
-run had the common settings and a die of 319 by 319 um. Its clock tree served
-the macro clock pins in clusters of four, up to 67 um across, and reached them
-with slews of 500 to 760 ps and up to 1,100 ps after the clock pin. The flops
-were balanced to that delay, far beyond the 250 ps of ``io_clock``, and hold
-from the inputs was still 250 ps short after repair. Its global routing had
-182,904 overflowing tracks, nearly all horizontal on M2 and M4, and was stopped
-in its overflow iterations 43 minutes after the start, at a peak of 2 GB. The
-macros block M1 to M4, so above them only M6 runs horizontally below the flow's
-limit of M7.
-
-The second run used the settings for brg_ord_tbl in ``syn/config.mk``, which
-are a core utilization of 22% (a die of 429 by 429 um), a placement density of
-0.45, a macro halo of 8 um across and 2 um along the macros, one clock leaf per
-macro and signal routing up to M9. Its clock skew was 413 ps, against 540 ps in
-the first run, and hold was repaired to the margin. A global route of its
-design after clock tree synthesis, without overflow iterations, left 96,965
-overflowing tracks up to M7 and 1,407 up to M9. The routing limit was added
-after clock tree synthesis, and the flow's ``finish`` step was resumed from
-there on the same placement. Each overflow iteration of global routing then
-took 4 to 10 minutes, at a peak of 3.1 GB, and the run was stopped for time in
-the ninth of up to 30, 62 minutes after it was resumed. This unit therefore has
-no routed-net count, router DRC count or slack after routing.
-
-Neither run met setup. After clock tree synthesis, with parasitics estimated
-from placement, the worst slack was -777 ps in the first run and -1,898 ps in
-the second, with about 1,500 and 2,800 failing endpoints. Synthesis gives this
-unit 367 ps with ideal wires. The worst paths are the count updates. The read
-data of one of the 32 macros of ``u_ret_dec`` or ``u_sent_upd`` passes the row
-select and the increment, and is written in the same cycle to all 64 macros of
-that table and its lookup copy (``u_ret_lk`` or ``u_disp_lk``). These macros
-are spread over most of the die, and wires take more than half of the path.
-Neither floorplan came close. The RTL now writes every table from a register
-of stage 2 and keeps four entries in a word of the count tables
-(brg_ord_tbl: ordered-flow table, Timing).
-
-``make pnr UNIT=brg_ord_tbl NUM_CORES=2`` was then run on the current RTL,
-with the settings for brg_ord_tbl in ``syn/config.mk`` unchanged. With 44
-macros the 22% utilization gives a die of 251 by 251 um. Synthesis in that
-run gave 11,126 cells and 719 ps. Clock tree synthesis found no setup
-violation and repaired hold on 1,678 endpoints with 3,662 buffers. Global
-routing routed 22,213 nets without overflow on any layer, and the repair
-after it found no setup violation and 62 hold endpoints. The flow's report
-after global routing, with parasitics estimated from the global route, gives
-a worst setup slack of 112 ps and a worst hold slack of 30 ps at the slow
-corner and a clock skew of 244 ps, and lists six clock leaf buffers with
-input slews of 752 to 838 ps against the 320 ps limit. Detailed routing, on
-a shared machine at a load average of about 20, had finished 10% of its first
-pass after 19 minutes at 7.6 GB and 20% after 46 minutes at 15.6 GB, both
-with no violation, and was killed by the system for lack of memory at 16.2 GB
-after 64 minutes.
-The target therefore failed without a routed-net count, a router DRC count or
-slack at either corner from the routed design.
-
-The settings for brg_ord_tbl had been chosen for 140 macros, so two more
-layouts of the current RTL were run with ``make pnr UNIT=brg_ord_tbl
-NUM_CORES=2`` on the common settings, with the present constraints. The first
-used the common 40% utilization, which gives a die of 187 by 187 um. Clock
-tree synthesis found no setup violation (349 ps after it, with parasitics
-estimated from placement) and repaired hold on 1,894 endpoints with 2,822
-buffers. Global routing routed 20,355 nets and cleared its overflow in 14
-extra iterations, leaving none on any layer. The repair after it inserted 119
-buffers on 66 nets for slew, and detailed placement then found no legal site
-for one of them among the macros (DPL-0036), which stopped the flow 42
-minutes after synthesis. The second run took a utilization of 30%, a die of
-215 by 215 um, which is the only setting for brg_ord_tbl now in
-``syn/config.mk``. Clock tree synthesis again found no setup violation (272 ps
-after it) and repaired hold on 1,019 endpoints with 1,392 buffers, with a
-setup skew of 251 ps. Global routing routed 19,585 nets and cleared its
-overflow in 19 extra iterations. The hold repair after it found 445
-endpoints and ended 43 ps short of the 30 ps margin (RSZ-0064). The flow's
-report after global routing, with parasitics estimated from the global route,
-gives 32 ps of setup slack at the slow corner and four hold violations, the
-worst -29 ps at the fast corner on the write enable of a ``u_ret_dec`` macro,
-with a setup skew of 420 ps.
-Detailed routing reached 10% of its first pass with no violation after
-17 minutes, at 4.7 GB by its own count. Its memory then grew from 8.7 to
-9.8 GB in half a minute, with 4 GB left free on the shared machine, and the
-run was stopped 86 minutes after synthesis. Both runs on the current RTL that
-reached detailed routing thus grew past 9 GB early in the first pass, against
-3.2 GB for ``brg_mctl_decide``.
-
-The clock tree of these runs serves the macro clock pins in clusters of up to
-four from one leaf buffer. In the second run, one such leaf reaches the clock
-pins of ``u_ret_dec`` macros through about 130 ps of wire with a slew of about
-310 ps when the parasitics are estimated from placement, and through 447 ps
-of wire with a slew of 1,062 ps when they are estimated from the global
-route. The macros are then clocked far later than the flops that drive their
-address, enable and write data. After clock tree synthesis these paths had
-42 ps of hold slack at the fast corner, and the repair after global routing
-found 445 hold endpoints, the worst 258 ps short of the margin. The
-endpoints it reported as worst were enable and address pins of the
-``u_ret_dec`` macros.
-The earlier setting of one clock leaf per macro was chosen against this, and
-the runs on the common settings did not use it.
-
-Sub-modules of the units above 40,000 cells were laid out as tops of their
-own, with the common settings and the present constraints, beside the layouts
-of brg_ord_tbl. Their port delays stand for the neighbors inside the unit, so
-they are a check of the sub-module's own paths only.
-``make pnr UNIT=brg_mctl_decide NUM_CORES=2`` passed. Its hold repair after
-clock tree synthesis buffered 124 endpoints with 130 buffers, and detailed
-routing took 54 minutes at up to 3.2 GB and cleared the 2,047 violations of
-its first pass in four more passes. The layout took 76 minutes after
-synthesis on a shared machine.
-The layout of ``brg_ingress_parse`` stopped in clock tree synthesis. Its hold
-repair found 533 endpoints short of the 30 ps margin and stopped at the
-flow's buffer limit (RSZ-0060) after 852 buffers. The worst endpoint was 7 ps
-short of the margin before repair. The endpoints it reported are bits of the
-stage 1 data and side registers, which load the 512-bit flit input with no
-logic between, so each path has only the 20 ps of minimum input delay and its
-wire. The earlier fixed port clock latency would have added the difference
-between 250 ps and the unit's smaller tree to their hold slack, but this
-sub-module was not laid out with it. The buffer limit has since been raised
-(Layout settings). ``make pnr UNIT=brg_ingress_parse NUM_CORES=3`` with the
-raised limit passed. Its hold repair after clock tree synthesis again found
-533 endpoints and inserted 889 buffers, the repair after global routing
-inserted 111 more, and the layout took 12 minutes after synthesis.
-``make pnr UNIT=brg_host_tx_front NUM_CORES=3`` passed as well. Its hold
-repair buffered 32 endpoints after clock tree synthesis and 4 after global
-routing, and detailed routing took 17 minutes at up to 4.7 GB. An earlier
-layout of it was stopped at the start of detailed routing, when less than
-10 GB of memory was free on the machine. Its global route had 10,585 nets, and the flow's report after it gave 33 ps of setup slack at the slow
-corner with estimated parasitics. ``brg_eject_engine`` has 31,812 cells after
-synthesis (520 ps), too many for a layout beside another one, and its layout
-was stopped in the floorplan.
-
-The following were not run to the end:
-
-* layout of ``brg_syn_fifo_ram``, which was stopped in detailed routing with
-  4,382 violations left after the first pass and had no hold margin,
-* layout of any unit of more than 40,000 cells, which ``make pnr`` refuses,
-  or of the full design, and layout at reduced size,
-* layout of ``brg_ord_tbl`` to the end, as described above,
-* layout of ``brg_eject_engine`` to the end, and of the sub-modules other
-  than it, ``brg_mctl_write`` and the eight that passed at all,
-* layout of ``brg_e2e`` (33,612 cells, 100 macros), which is small enough but
-  was left out for time. It runs on the common settings, whose routing limit
-  of M7 was too low for the 140 macros of the earlier ``brg_ord_tbl``,
-* the per-unit runs of the unit table again with the flop map. They were
-  made with the stock mapping, except that ``brg_ingress``, ``brg_eject`` and
-  ``brg_host_tx`` were also run with the map while they were changed (their
-  unit documents give those figures).
-
-Macro clock leaves and routing memory
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The clock tree and the routing memory of the brg_ord_tbl layouts were studied
-on small tops that lay out in minutes on one thread. No project unit was laid
-out for this study. The tops were run with the flow's own targets
-(``make place``, ``make cts`` and ``make route`` in the flow folder) and
-``NUM_CORES=1``, on a configuration that takes the platform, corners,
-constraint file, macro halo, hold margin and hold repair wrapper of
-``syn/config.mk``. The tops and that configuration are not kept in the
-repository. The 44-macro array has the macro count and nearly the die of
-brg_ord_tbl at 30% utilization, and like the unit it writes its macros from
-shared registers.
-
-================  ===================================================  ==========
-Top               Contents                                             Die
-================  ===================================================  ==========
-44-macro array    44 fakeregfile_128x64 read and written from one      209.6 um
-                  set of address, data, mask and enable registers,
-                  3,241 cells and 188 flops after synthesis, 30%
-                  utilization
-flop bank         192 input flops and a parity flop, 121 um2 of        50.0 and
-                  cells, no macros, die set by hand                    71.4 um
-================  ===================================================  ==========
-
-Clock tree synthesis builds one tree for the macro clock pins and another for
-the flops, both from the clock input, and then balances their latency. With
-the flow's arguments it clusters the macro pins in groups of up to four within
-67.2 um, so each leaf buffer of the 44-macro array serves the read and write
-clocks of two macros. The table gives the tree after ``make cts`` with its
-hold repair turned off (``SKIP_CTS_REPAIR_TIMING=1``), so that the last column
-shows how far the tree alone leaves the macro pins short. Parasitics are
-estimated from placement, slews and arrivals are at the slow corner, and hold
-is at the fast corner.
-
-.. list-table:: 44-macro array, clock tree by ``clock_tree_synthesis`` arguments
+.. list-table:: Gate-level check on the full-design netlist
    :header-rows: 1
 
-   * - Arguments added to the flow's
-     - Leaf buffers
-     - Macro pins over 320 ps
-     - Worst macro pin slew (ps)
-     - Worst leaf input slew (ps)
-     - Clock arrival at macros (ps)
-     - Clock arrival at flops (ps)
-     - Hold at macro pins (ps)
-   * - none
-     - 22
-     - 16 of 88
-     - 476
-     - 507
-     - 322 to 650
-     - 433 to 468
-     - -184.5
-   * - ``-macro_clustering_size 2 -macro_clustering_max_diameter 5``
-     - 44
-     - 2 of 88
-     - 457
-     - 359
-     - 351 to 553
-     - 384 to 418
-     - -115.5
-   * - ``-distance_between_buffers 30``
-     - 22
-     - 16 of 88
-     - 476
-     - 566
-     - 319 to 671
-     - 447 to 491
-     - -186.4
-   * - both of the above
-     - 44
-     - 2 of 88
-     - 465
-     - 368
-     - 351 to 556
-     - 397 to 441
-     - -110.1
+   * - Target and test
+     - Build
+     - Run
+     - Result
+   * - ``make gate_top``, ``smoke`` seed 1
+     - 16 libraries in 1,298 s, two at a time, at most 2.8 GB each, then the
+       testbench in 149 s and 1.1 GB
+     - 97 s, 73 MB
+     - passed
+   * - ``make gate_top GATE_TEST=data_random``, seed 1
+     - testbench in 84 s and 1.1 GB
+     - 145 s, 75 MB
+     - passed, 600 packets in both directions delivered and acked
+   * - ``make gate_xcheck`` (6,000 idle cycles)
+     - 296 s, 11.9 GB
+     - 1,915 s, 3.8 GB
+     - passed, 27 control output bits unknown before the first edge and none
+       in the last 16 cycles of reset or after it
 
-One leaf per macro, as the second row gives it, puts the leaf 3 to 122 um
-from its macro pins (median 35 um, against 39 um with clusters) and leaves two
-macro clock pins over the slew limit instead of 16. It shortens the spread of
-the macro clock and reduces the hold shortfall at the macro pins by 69 ps, but
-the latest macro is still clocked 135 ps after the latest flop. Buffers every
-30 um along the tree left the leaves as they were and raised the worst leaf
-input slew. With the flow's arguments and the hold repair on, clock tree
-synthesis repaired 1,092 endpoints with 233 buffers. After global routing,
-with parasitics estimated from the global route, six macro clock pins were
-over the limit (375 ps at worst), and the worst hold slack at the macro pins
-was 33.9 ps at the fast corner. None of the
-arguments tried removes the late macro clock, so the hold repair at the macro
-pins remains necessary. The hold repair was run with the flow's arguments
-only.
+Layout results
+~~~~~~~~~~~~~~
 
-``syn/config.mk`` does not set these arguments (Layout settings). The 22% layout of brg_ord_tbl above ran with the same
-arguments and still listed six leaf buffers with input slews of 752 to
-838 ps after global routing, so the setting alone is not expected to clear
-the slew violations of that unit.
+The table lists every layout top of Layout forms in the same order. Each was
+run alone with the target in its row, with the flop map, the constraints and
+the settings described above, on the RTL present when it was run. Slack is
+the worst over all path groups, in ps, from the routed design with extracted
+parasitics. Cells and macros are those of the synthesis step of the same run.
+A layout top that has not been laid out has its state in the column of routed
+nets.
 
-Part of the routing memory comes from the power grid, not the design. The
-flow's ASAP7 grid runs followpin rails on both M1 and M2 and joins each pair
-with a via array along its whole length. The router keeps every cut of these
-arrays as a shape of its own, and their number grows with the area of the
-standard cell rows, whatever the cell count. In the 44-macro array they are
-2,335,286 of the 2,749,448 fixed shapes that the router reports (V1 of its
-region query). A unit whose die is set by its macros, such as brg_ord_tbl,
-therefore carries far more grid shapes than a logic unit of the same cell
-count, whose die is set by its cells. The grid shapes of the layouts of
-brg_ord_tbl and brg_mctl_decide were not counted.
-
-``make route`` of the 44-macro array with the flow's grid and
-``DETAILED_ROUTE_END_ITERATION=1`` reached 10% of its first pass after 5.5
-minutes at 3.8 GB by the router's own count, with no violation. It grew by
-about 0.5 GB a minute and was stopped 7 minutes into the pass at 5.2 GB
-resident, when less than 8 GB was left free on the shared machine. The
-brg_ord_tbl layouts grew in the same way, with 11,126 cells against 3,241.
-
-The same top was then laid out again from its floorplan with one change to
-the grid, the M1 to M2 cuts spaced 0.54 um apart along the rails
-(``add_pdn_connect`` with ``-cut_pitch``), which keeps every rail and stripe.
-Placement and clock tree came out as before (the same 1,092 hold endpoints
-and 233 buffers). The table gives both runs of the 44-macro array and the
-earlier runs of the flop bank, whose grids were also varied. Every
-run is ``make route`` with ``DETAILED_ROUTE_END_ITERATION=1`` on one
-thread. Memory at 10% is the router's own count, and the flop bank runs were
-stopped once they passed 0.95 GB resident.
-
-.. list-table:: Detailed routing, first pass, by power grid
+.. list-table:: ``make pnr UNIT=<top>``
    :header-rows: 1
 
-   * - Top and die
-     - Grid
-     - V1 shapes
-     - 10% of the pass
-     - End of the run
-   * - 44-macro array, 209.6 um
-     - flow's grid
-     - 2,335,286
-     - 5.5 min, 3.8 GB
-     - stopped at 5.2 GB, 7 min into the pass, with less than 8 GB free on
-       the machine
-   * - 44-macro array, 209.6 um
-     - M1 to M2 cuts 0.54 um apart
-     - 165,785
-     - 4.6 min, 2.5 GB
-     - 4.1 GB at 20%, 4.7 GB at 30% and 40%, stopped 14 min into the pass
-       at 4.9 GB resident, with less than 8 GB free on the machine
-   * - flop bank, 50.0 um
-     - flow's grid
-     - 239,285
-     - 13 s, 591 MB
-     - passed 0.95 GB before 20%
-   * - flop bank, 71.4 um
-     - flow's grid
-     - 497,171
-     - 23 s, 710 MB
-     - passed 0.95 GB before 20%
-   * - flop bank, 71.4 um
-     - M1 to M2 cuts 0.54 um apart
-     - 35,342
-     - 13 s, 501 MB
-     - passed 0.95 GB after 40%
-   * - flop bank, 71.4 um
-     - M1 rails only, joined to M5
-     - 12,212
-     - 13 s, 486 MB
-     - first pass finished at 944 MB, 70 violations
+   * - Top
+     - Sizes
+     - Cells
+     - Macros
+     - Routed nets
+     - Router DRC
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - Target
+   * - brg_adapt
+     - full
+     - 3,901
+     - none
+     - 4,153 of 4,153
+     - 0
+     - 474.58
+     - 38.89
+     - 983.04
+     - 29.51
+     - ``make pnr UNIT=brg_adapt NUM_CORES=2``
+   * - brg_csr
+     - full
+     - 38,536
+     - 24
+     - 44,104 of 44,104
+     - 0
+     - 86.90
+     - 50.33
+     - 697.87
+     - 27.03
+     - ``make pnr UNIT=brg_csr NUM_CORES=3``
+   * - brg_e2e
+     - full
+     -
+     -
+     - not laid out
+     -
+     -
+     -
+     -
+     -
+     -
+   * - brg_ord_tbl
+     - full
+     - 11,126
+     - 44
+     - no routed result (Layout of brg_ord_tbl)
+     -
+     -
+     -
+     -
+     -
+     - ``make pnr UNIT=brg_ord_tbl NUM_CORES=2``
+   * - brg_egress_buf
+     - full
+     -
+     -
+     - not laid out
+     -
+     -
+     -
+     -
+     -
+     -
+   * - brg_fifo
+     - ``WIDTH 518 DEPTH 4``
+     -
+     -
+     - not laid out
+     -
+     -
+     -
+     -
+     -
+     -
+   * - brg_fifo
+     - ``WIDTH 152 DEPTH 8``
+     -
+     -
+     - not laid out
+     -
+     -
+     -
+     -
+     -
+     -
+   * - brg_eject_engine
+     - full
+     - 31,812
+     - none
+     - stopped by hand in the floorplan
+     -
+     -
+     -
+     -
+     -
+     - ``make pnr UNIT=brg_eject_engine NUM_CORES=2``
+   * - brg_ram_2p
+     - ``DEPTH 256 WIDTH 35``
+     -
+     -
+     - not laid out
+     -
+     -
+     -
+     -
+     -
+     -
+   * - brg_host_tx_queue
+     - full
+     -
+     -
+     - not laid out
+     -
+     -
+     -
+     -
+     -
+     -
+   * - brg_host_tx_dispatch
+     - full
+     -
+     -
+     - not laid out
+     -
+     -
+     -
+     -
+     -
+     -
+   * - brg_host_tx_front
+     - full
+     - 11,536
+     - none
+     - 13,098 of 13,098
+     - 0
+     - 106.58
+     - 48.04
+     - 814.45
+     - 29.61
+     - ``make pnr UNIT=brg_host_tx_front NUM_CORES=3``
+   * - brg_free_list
+     - ``DEPTH 256``
+     -
+     -
+     - not laid out
+     -
+     -
+     -
+     -
+     -
+     -
+   * - brg_host_tx_events
+     - full
+     - 3,020
+     - none
+     - 3,678 of 3,678
+     - 0
+     - 609.72
+     - 52.44
+     - 879.19
+     - 34.05
+     - ``make pnr UNIT=brg_host_tx_events NUM_CORES=3``
+   * - brg_ram_2p
+     - ``DEPTH 256 WIDTH 512``
+     -
+     -
+     - not laid out
+     -
+     -
+     -
+     -
+     -
+     -
+   * - brg_host_tx_engine
+     - full
+     - 1,296
+     - none
+     - 3,013 of 3,013
+     - 0
+     - 582.83
+     - 45.62
+     - 825.33
+     - 31.67
+     - ``make pnr UNIT=brg_host_tx_engine NUM_CORES=4``
+   * - brg_ingress_parse
+     - full
+     - 2,866
+     - none
+     - 5,439 of 5,439
+     - 0
+     - 582.23
+     - 35.06
+     - 927.00
+     - 28.41
+     - ``make pnr UNIT=brg_ingress_parse NUM_CORES=3``
+   * - brg_ingress_pkt
+     - full
+     -
+     -
+     - not laid out
+     -
+     -
+     -
+     -
+     -
+     -
+   * - brg_ingress_link
+     - full
+     - 1,489
+     - none
+     - 1,516 of 1,516
+     - 0
+     - 679.18
+     - 47.90
+     - 930.03
+     - 34.22
+     - ``make pnr UNIT=brg_ingress_link NUM_CORES=3``
+   * - brg_ingress_evt
+     - full
+     - 891
+     - none
+     - 956 of 956
+     - 0
+     - 689.61
+     - 58.94
+     - 882.26
+     - 40.07
+     - ``make pnr UNIT=brg_ingress_evt NUM_CORES=3``
+   * - brg_ingress_slots
+     - full
+     -
+     -
+     - not laid out
+     -
+     -
+     -
+     -
+     -
+     -
+   * - brg_ingress_ack
+     - full
+     -
+     -
+     - not laid out
+     -
+     -
+     -
+     -
+     -
+     -
+   * - brg_mpost
+     - full
+     -
+     -
+     - not laid out
+     -
+     -
+     -
+     -
+     -
+     -
+   * - brg_munexp
+     - full
+     -
+     -
+     - not laid out
+     -
+     -
+     -
+     -
+     -
+     -
+   * - brg_mctl_ctx
+     - full
+     -
+     -
+     - not laid out
+     -
+     -
+     -
+     -
+     -
+     -
+   * - brg_mctl_issue
+     - full
+     -
+     -
+     - not laid out
+     -
+     -
+     -
+     -
+     -
+     -
+   * - brg_mctl_decide
+     - full
+     - 7,316
+     - none
+     - 9,441 of 9,441
+     - 0
+     - 460.04
+     - 44.32
+     - 789.25
+     - 29.30
+     - ``make pnr UNIT=brg_mctl_decide NUM_CORES=2``
+   * - brg_mctl_purge
+     - full
+     - 6,494
+     - none
+     - 10,838 of 10,838
+     - 0
+     - 435.27
+     - 53.80
+     - 763.48
+     - 31.96
+     - ``make pnr UNIT=brg_mctl_purge NUM_CORES=4``
+   * - brg_mctl_write
+     - full
+     -
+     -
+     - cannot be laid out alone, stopped in synthesis (Layout forms)
+     -
+     -
+     -
+     -
+     -
+     - ``make pnr UNIT=brg_mctl_write NUM_CORES=3``
 
-On the 44-macro array the spaced cuts leave 14 times fewer V1 shapes and
-take a third off the router's memory at 10% of the pass. They do not stop the
-growth, which went on at about 0.35 GB a minute up to 30% and then held. The
-run with the flow's grid was stopped before 20%, so whether it would level
-off in the same way is not known, and what makes up the rest of the memory
-was not studied. The spaced cuts change the power grid, and the flow has no
-IR drop check to show what that costs, so the grid is left as the flow's. No
-setting of ``syn/config.mk`` found in this study avoids the growth, and
-neither grid has been tried on a project unit.
+Ten tops pass ``make pnr``: brg_adapt and brg_csr of the units laid out whole,
+and brg_host_tx_front, brg_host_tx_events, brg_host_tx_engine,
+brg_ingress_parse, brg_ingress_link, brg_ingress_evt, brg_mctl_decide and
+brg_mctl_purge of the units laid out by sub-modules. The layout of
+brg_eject_engine was stopped in the floorplan, because a top of that size is
+not laid out beside another layout on a shared machine. Detailed routing took
+63 minutes with three threads at up to 15.9 GB for brg_csr, 54 minutes at up
+to 3.2 GB for brg_mctl_decide, 17 minutes at up to 4.7 GB for
+brg_host_tx_front and 8.5 minutes at up to 6.1 GB for brg_mctl_purge.
+
+Layout of brg_ord_tbl
+~~~~~~~~~~~~~~~~~~~~~
+
+``make pnr UNIT=brg_ord_tbl NUM_CORES=2`` has no routed result. With the
+present settings (30% utilization, a die of 215 by 215 um) the run went as
+follows.
+
+====================================  ========================================
+Step                                  Result
+====================================  ========================================
+clock tree synthesis                  no setup violation (272 ps with
+                                      parasitics estimated from placement),
+                                      hold repaired on 1,019 endpoints with
+                                      1,392 buffers
+global routing                        19,585 nets, overflow cleared in 19
+                                      extra iterations
+hold repair after global routing      445 endpoints, ended 43 ps short of the
+                                      30 ps margin (RSZ-0064)
+flow's report after global routing,   32 ps of setup slack at the slow corner,
+parasitics from the global route      four hold violations, the worst -29 ps
+                                      at the fast corner on the write enable
+                                      of a ``u_ret_dec`` macro, a setup skew
+                                      of 420 ps
+detailed routing                      10% of the first pass after 17 minutes
+                                      with no violation, then growing from
+                                      8.7 to 9.8 GB in half a minute. Stopped
+                                      86 minutes after synthesis with 4 GB
+                                      left free on the machine.
+====================================  ========================================
+
+The clock tree serves the macro clock pins in clusters of up to four from one
+leaf buffer. One such leaf reaches the clock pins of ``u_ret_dec`` macros
+through 447 ps of wire with a slew of 1,062 ps when the parasitics are
+estimated from the global route, so the macros are clocked far later than the
+flops that drive their ports. The endpoints that the hold repair reported as
+worst were enable and address pins of those macros.
+
+Two more layouts of the same RTL did not finish either. At 40% utilization
+detailed placement found no site for a buffer of the repair after global
+routing (DPL-0036). With the earlier settings of this unit (22% utilization,
+signal routing up to M9 and one clock leaf per macro), the global route had
+no overflow, and the flow's report
+after it gave 112 ps of setup slack and 30 ps of hold slack at the slow corner
+with estimated parasitics, a clock skew of 244 ps, and six clock leaf buffers
+with input slews of 752 to 838 ps against the 320 ps limit. Its detailed
+routing was killed by the system for lack of memory at 16.2 GB at 20% of the
+first pass. The 44-macro test top of Clock tree and power grid grew in memory
+in the same way in detailed routing.
+
+What was not run
+~~~~~~~~~~~~~~~~
+
+* layout of brg_e2e (33,612 cells, 100 macros), which is below the limit,
+* layout of the sub-modules marked as not laid out in Layout results, and of
+  brg_eject_engine to the end,
+* layout of the full design, or of any top at reduced size,
+* ``make synth`` of brg_syn_hdr_crc with the present header CRC function,
+  written as one constant XOR mask per CRC bit,
+* ``make synth`` of brg_adapt and brg_syn_fifo_ram with the flop map, and of
+  brg_match with the registered sequence increment,
+* ``make gate`` as a whole on the current netlist.
