@@ -304,9 +304,8 @@ candidates, and the wait count is updated from the packet start.
      - ``i_q_meta`` to ``o_rd_vc``
      - ``i_q_head_app`` to ``o_rd_vc``
 
-The earlier figures are those of the synthesis document, measured on an
-earlier version of the block. The second result table copy per port doubles
-the macros. The compare of an arriving result sits in the lookup stage and
+The earlier figures were measured on an earlier version of the block. The
+second result table copy per port doubles the macros. The compare of an arriving result sits in the lookup stage and
 leaves the worst slack unchanged. The last two columns come from the flow
 that maps every flop with a synchronous reset through a library gate at its
 D pin, the fourth on the block before the request wait bound. The grant
@@ -318,7 +317,7 @@ the ingress side of the same path about 820 ps from its input. With a clock
 to output time of about 100 ps at the queue registers, the whole path comes
 to about 1,620 ps of the 1,739 ps period before placement. No unit run holds
 both units, so the path is timed as one only in the full-design synthesis
-(Synthesis and layout, Units changed in version 1.1).
+(Synthesis and layout, Full design).
 
 The late result select (last column, same flow) put the request choice on
 the path to ``o_rd_vc``, because the choice between the two request choices

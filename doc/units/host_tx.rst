@@ -516,9 +516,8 @@ with no change of latency.
 In ``make synth UNIT=brg_host_tx`` the worst front end path after these
 changes, from the response pool counter through the split to the enqueue
 register, has 309 ps of slack, and the worst path in the free list, from its
-fresh-slot counter into its recycled-slot RAM, 813 ps. The full-design runs
-of release 1.0 and version 1.1 were made with these changes (Synthesis and
-layout, Results).
+fresh-slot counter into its recycled-slot RAM, 813 ps. The full-design
+synthesis includes these changes (Synthesis and layout, Full design).
 
 The enqueue register adds one cycle to the latency of the unit.
 
@@ -550,14 +549,11 @@ and the worst dispatch path from the S1 register through selection into the
 fetch address of a class queue. Before fanout repair the worst path runs from
 ``i_flow_lk_busy`` through the decision and the engine start to the
 freed-slot register. The flags, the pin table and the per-stream selection
-add 16,060 cells. The full-design synthesis of version 1.1 includes this
-selection, and its worst path runs from the S1 register of the dispatch to the
-view register of a class queue of stream 1 (Synthesis and layout, Units
-changed in version 1.1). In the full design of the current RTL the worst path
-of the whole design, +101.39 ps after fanout repair, runs from the adaptive
-request register of the dispatch to the view register of a class queue of
-stream 0 (Synthesis and layout, Full design with the registered macro
-ports).
+add 16,060 cells. The full-design synthesis includes this selection. In
+``make synth`` on the full design the worst path of the whole design,
++101.39 ps after fanout repair, runs from the adaptive request register of
+the dispatch to the view register of a class queue of stream 0 (Synthesis and
+layout, Full design).
 
 Registered macro ports
 ~~~~~~~~~~~~~~~~~~~~~~

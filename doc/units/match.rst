@@ -637,8 +637,8 @@ and the scanner see the count exactly as when it was a flip-flop. The
 scanner's compare of the result and delivery counts runs from the count
 macros to the context state and to the end-of-purge event, which are
 flip-flops. ``make synth UNIT=brg_mctl_ctx NUM_CORES=2`` gives 31,771 cells
-and +309 ps after fanout repair (Synthesis and layout, Cells of the matching
-control).
+and +309 ps after fanout repair (Synthesis and layout, Units and
+sub-modules).
 
 Macro ports of the stores
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -767,7 +767,7 @@ selects its row. These brg_match figures predate the registered sequence
 increment. ``make synth`` on the full design with it gives ``u_match``
 276.92 ps between registers, on the path from the read data of a posted bin
 macro to a bypass register of brg_mpost, and ``u_match/u_mctl`` 377.51 ps
-(synthesis document, Full design with the registered macro ports).
+(Synthesis and layout, Full design).
 
 Design decisions
 ----------------
