@@ -7,7 +7,7 @@ simulation, except that the two RAM wrappers are replaced by versions that
 place the PDK's memory macros. The full design is synthesized and timed as a
 whole. Layout is run on one unit at a time, or on the sub-modules of a unit
 of more than 40,000 cells, because ``make pnr`` refuses a larger top and the
-full design has about a million cells. Every run uses the same configuration
+full design has about a million cells. All runs use the same configuration
 and constraint file. Synthesis and layout run outside CI and need the flow
 installed, with ``FLOW_HOME`` pointing to its ``flow`` folder.
 
@@ -48,10 +48,10 @@ File                            Contents
 Flow
 ----
 
-Every target is run from the repository root and writes below
+The targets are run from the repository root and write below
 ``build/syn/<run>``, where the run is named by ``UNIT`` and ``PARAMS``. A
 unit is read with ``rtl/brg.f``, every package in ``rtl`` and the file list of
-its own folder, so it can be run before it joins ``rtl/brg.f``. A top in
+its folder, and can therefore be run before it joins ``rtl/brg.f``. A top in
 ``syn/test`` is found the same way.
 
 ==================  ============================  ==============================
@@ -121,7 +121,7 @@ Synthesis
 ``make synth`` runs the flow's synthesis step and its post-synthesis report.
 It prints the area and cell count from the Yosys statistics and the macros
 used. The setup slack is taken twice, with ideal clocks and no wires. The
-first figure is the flow's own report. Synthesis leaves high-fanout nets
+first figure is the flow's report. Synthesis leaves high-fanout nets
 unbuffered, and a net such as a row address that fans out to dozens of
 macros then takes nanoseconds. ``syn/synth_timing.tcl`` therefore repairs
 slew, capacitance and fanout as the floorplan step will, and times the
@@ -161,12 +161,12 @@ The full design is synthesized hierarchically (``SYNTH_HIERARCHICAL``, set
 for ``brg_top`` only), because mapping it flat takes hours. Yosys keeps every
 module estimated above 1,000 NAND2 equivalents (the flow's ASAP7 setting) as
 a level of hierarchy, flattens smaller ones into their parents, and maps each
-kept module on its own. The slang frontend gives every instance its own
-module, so the four egress units are mapped four times. Nothing is optimized
-across a kept boundary, and ABC maps each module as if its inputs arrived at
-the clock edge, so a path through several modules is mapped less tightly than
-in a flat run. OpenROAD links the netlist flat, so repair and timing see the
-whole design, with every path that crosses a boundary.
+kept module on its own. Because the slang frontend gives each instance a
+separate module, the four egress units are mapped four times. Nothing is
+optimized across a kept boundary, and ABC maps each module as if its inputs
+arrived at the clock edge. A path through several modules is therefore mapped
+less tightly than in a flat run. OpenROAD links the netlist flat, and repair
+and timing see the whole design with the paths that cross a boundary.
 
 A unit synthesized alone has its port budgets in place of its neighbors, so
 a path that crosses units is timed only in the full design.
@@ -177,8 +177,8 @@ Cells per module
 ``make synth_cells`` runs the flow's Yosys steps with the flow's frontend,
 carry map, flop map, ABC script and clock period, but flattens no module. It
 lists the cells, flops and macros of each module of ``UNIT``, and the rows
-must add up to the count of the whole. Nothing is shared or removed across a
-module boundary, so the total is somewhat above that of a flat run. The
+must add up to the count of the whole. Because nothing is shared or removed
+across a module boundary, the total is somewhat above that of a flat run. The
 target takes no timing and writes below ``build/syn/<run>_cells``.
 
 Layout
@@ -198,8 +198,8 @@ a finished layout.
 Settings
 --------
 
-``syn/config.mk`` holds every setting, and a setting that applies to one top
-is selected by ``UNIT``. The flow's own defaults apply to everything that the
+``syn/config.mk`` holds the settings, and a setting that applies to one top
+is selected by ``UNIT``. The flow's defaults apply to everything that the
 table does not list.
 
 .. list-table:: Flow settings in ``syn/config.mk``
@@ -213,7 +213,7 @@ table does not list.
      - reads the SystemVerilog of the RTL and its packages
    * - ``SYNTH_ARGS``
      - ``-noabc``
-     - leaves technology mapping to the flow's own ABC step, which maps
+     - leaves technology mapping to the flow's ABC step, which maps
        against the clock period
    * - ``ADDER_MAP_FILE``
      - empty
@@ -309,7 +309,7 @@ Clock tree synthesis runs with the flow's arguments, which serve the macro
 clock pins in clusters of up to four within 67.2 um from one leaf buffer.
 Clustering them two at a time within 5 um gives each 1R1W macro a leaf of its
 own. On a test top of 44 fakeregfile_128x64 written from one set of
-registers, with nearly the die of brg_ord_tbl, laid out with the flow's own
+registers, with nearly the die of brg_ord_tbl, laid out with the flow's
 ``make cts`` and ``make route`` on one thread and not kept in the repository,
 that cut the
 hold shortfall at the macro pins by 69 ps, but the latest macro was still
@@ -318,8 +318,8 @@ with it did not finish. ``syn/config.mk`` therefore leaves the arguments as
 the flow's, and the hold repair at the macro pins remains necessary.
 
 The power grid is the flow's. Its M1 and M2 followpin rails are joined by via
-arrays along their whole length, and the detailed router keeps every cut as a
-shape of its own, so their number grows with the area of the cell rows. On
+arrays along their whole length, and the detailed router keeps each cut as a
+separate shape, and their number grows with the area of the cell rows. On
 the 44-macro test top they were 2.3 million of the 2.7 million fixed shapes.
 Spacing the cuts 0.54 um apart took a third off the router's memory at 10%
 of its first pass without stopping its growth, and the flow has no IR drop
@@ -330,7 +330,7 @@ Signal routing uses the flow's layers, M2 to M7.
 Constraints
 -----------
 
-``i_clk`` is the only clock. Every other input and every output is timed with
+``i_clk`` is the only clock. The other inputs and all outputs are timed with
 separate minimum and maximum delays. The neighbors of the block are
 registered on the same clock, so the maximum delays give them a fifth of the
 period, and the minimum delays stand for their clock-to-output time and their
@@ -351,9 +351,9 @@ The neighbors also sit on the block's clock tree, so their flops are clocked
 as late as the block's own at every corner. The port delays are therefore
 given with ``-reference_pin`` against the clock pin of one flop of the block,
 the first in the order of names. Once the clock is propagated, each corner
-times the ports from the arrival of its own tree at that pin, so the slow
-corner sees the slow tree and the fast corner the fast one. Before clock tree
-synthesis the clock is ideal and reaches that pin with every other flop, so
+times the ports from the arrival of its tree at that pin. The slow corner
+thus sees the slow tree and the fast corner the fast one. Before clock tree
+synthesis the clock is ideal and reaches that pin with the other flops, so
 the port paths are timed as if the tree had no delay. A port path therefore
 sees the skew between its own flop and the reference flop, which stands for
 the skew between the block's flop and the neighbor's, and no figure in the
@@ -399,8 +399,8 @@ The columns of one row share its enables, and only the addressed row is
 enabled. The row of the last read is kept in a register, and the read data is
 selected from that row's macros after the clock edge. Read data therefore
 arrives one cycle after the read, as in the behavioral wrapper, with the
-macro delay (about 220 ps) and the row mux ahead of the first flop. Every
-``fakeregfile`` write mask is tied high, so each write is a whole word.
+macro delay (about 220 ps) and the row mux ahead of the first flop. The
+``fakeregfile`` write masks are tied high, so each write is a whole word.
 
 The wrappers rely on the following macro behavior, which the models in
 ``syn/macros`` implement and the PDK's fake macros do not specify:
@@ -413,14 +413,14 @@ The wrappers rely on the following macro behavior, which the models in
 
 These behaviors match the behavioral wrappers, so a design that works on
 those works on the macros. An unknown enable or address on a macro model
-corrupts its read data, and an unknown write corrupts the whole array, so a
-gate-level simulation from an unknown state does not hide a write from an
-unknown address.
+corrupts its read data, and an unknown write corrupts the whole array. A
+gate-level simulation from an unknown state therefore does not hide a write
+from an unknown address.
 
 ``make ram_equiv`` builds ``syn/test/brg_ram_equiv_tb.sv`` with Verilator.
 It drives the synthesis wrapper on the macro models and the behavioral
 wrapper (renamed in the build folder) with the same random reads and writes,
-and compares their read data in every cycle once a written address has been
+and compares their read data in each cycle once a written address has been
 read. About a quarter of the accesses go to a few hot addresses, including
 the first and last. On the 1R1W wrapper one read address in sixteen is the
 write address of the same cycle. A pair fails on any mismatch, on fewer than
@@ -464,8 +464,8 @@ in front of the D pin, with the reset on one input. Technology mapping does
 not restructure library cells, so with the reset asserted the gate drives the
 reset value whatever the data logic gives. The gate adds one cell to the data
 path of each such flop. A set or reset that acts only while the flop is
-enabled stays generic logic, as in the stock flow. The RTL writes its reset
-ahead of every enable, so the synthesis tool infers that form only from clear
+enabled stays generic logic, as in the stock flow. Because the RTL writes its
+reset ahead of the enable, the synthesis tool infers that form only from clear
 terms of the data path, such as zeros shifted into a register. A library gate
 on those as well cost 18 percent more cells and 97 ps of slack in
 ``make synth UNIT=brg_ingress``, against 1 percent more cells and 36 ps with
@@ -563,7 +563,7 @@ matching engine document lists every store macro with its drivers.
      - 16 per copy
      - a two-way select of queue head registers by ``i_ej_rd_req`` and
        ``i_ej_rd_vc``
-     - a register would add a cycle to every read
+     - a register would add a cycle to each read
    * - brg_egress
      - reads of the flit RAM
      - 16
@@ -621,8 +621,8 @@ port whose width differs from the testbench. The control outputs are
 ``o_inj_tready``, ``o_inj_room``, ``o_ej_tvalid``, ``o_cmd_tready``,
 ``o_evt_tvalid``, ``o_irq``, ``o_tx_valid`` and the AXI4-Lite ``awready``,
 ``wready``, ``bvalid``, ``arready`` and ``rvalid``. Icarus needs about 10 kB
-per cell to build and 3.5 kB per cell to run, so the check needs about 11 GB
-of free memory.
+per cell to build and 3.5 kB per cell to run, which comes to about 11 GB of
+free memory for the full design.
 
 ``make gate_top`` runs one test of the top-level testbench, ``GATE_TEST``
 with seed ``GATE_SEED`` (``smoke`` and 1 by default), with instance
@@ -649,13 +649,13 @@ Layout forms
 
 brg_adapt, brg_csr, brg_e2e and brg_ord_tbl are below the cell limit of
 ``make pnr`` and are laid out whole. brg_egress, brg_eject, brg_host_tx,
-brg_ingress and brg_match are above it, so each is laid out as a set of
-sub-modules, every one a top of its own with the common configuration and
+brg_ingress and brg_match are above it and are laid out as sets of
+sub-modules, each a separate top with the common configuration and
 constraints. The port delays of such a top stand for its neighbors inside the
-unit, so its layout checks the sub-module's own paths, and a path between two
-sub-modules is timed only in synthesis.
+unit. Its layout therefore checks the paths within the sub-module, and a path
+between two sub-modules is timed only in synthesis.
 
-``UNIT`` names a module that has a file of its own. A library module
+``UNIT`` names a module that has a file to itself. A library module
 (``brg_fifo``, ``brg_free_list``, ``brg_ram_2p``) is laid out with ``PARAMS``
 set to the size of its instance. A module with several instances of the same
 size is laid out once. The two instances of ``brg_host_tx_front`` differ only
@@ -669,7 +669,7 @@ directly in such a module and is counted with it.
 
 The cells and macros of the sub-modules are from ``make synth_cells
 UNIT=<unit> NUM_CORES=1``. Each figure is the sum of the rows of one instance
-and of every module below it, macros included. The target keeps every module,
+and of the modules below it, macros included. The target keeps all modules,
 so its counts are somewhat above those of the flat synthesis to which ``make
 pnr`` applies its limit. The rows of the units laid out whole give ``make
 synth UNIT=<unit>`` (Units and sub-modules). The outcome of each layout top is
@@ -1244,7 +1244,7 @@ event queue                 8 x 128      one push and one pop
 
 The first three need more than one read per cycle. Split by stream, the
 delivery count would give each stream one add per cycle, but the scanner
-would still need a second read of both halves. Every table is also at or
+would still need a second read of both halves. Each table is also at or
 under the 4,096 bits at which the RAM wrappers begin to use macros, so
 ``brg_ram_2p`` would hold it in flops as well, and the event queue has fewer
 rows than any macro.
@@ -1305,7 +1305,7 @@ been run since.
 Layout results
 ~~~~~~~~~~~~~~
 
-The table lists every layout top of Layout forms in the same order. Each was
+The table lists the layout tops of Layout forms in the same order. Each was
 run alone with the target in its row, with the flop map, the constraints and
 the settings described above, on the RTL present when it was run. Slack is
 the worst over all path groups, in ps, from the routed design with extracted
