@@ -1284,6 +1284,7 @@ module tb_host_tx;
       "pin_table": test_pin_table();
       "resume_race": test_resume_race();
       "resume_random": test_resume_random();
+      "lookup_ordered": test_lookup_ordered();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     final_checks();

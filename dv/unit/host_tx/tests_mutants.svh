@@ -91,3 +91,51 @@
              pin_most);
     if (pin_compares == 0 || pin_most < 2) fail("pin table never held a flow with two packets out");
   endtask
+
+  // flow lookups only for ordered choices in S1
+  bit lookup_check = 0;
+  bit lookup_none = 0;  // no ordered packet can be in S1
+  int lookup_count = 0;
+  int lookup_choices = 0;
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      #3;
+      if (lookup_check && rst_n) begin
+        if (adapt_req_valid) lookup_choices++;
+        if (flow_lk_valid) begin
+          lookup_count++;
+          if (!adapt_req_valid) fail("flow lookup requested with no choice in S1");
+          if (lookup_none) fail($sformatf("flow lookup of flow %0d for an unordered packet",
+                                          flow_lk_flow));
+        end
+      end
+    end
+  end
+
+  // mixed traffic, an idle stretch after it and then unordered traffic alone;
+  // the unit document makes the S1 lookup request for ordered packets only
+  task automatic test_lookup_ordered();
+    int mixed_lookups;
+    p_gap = 5;
+    p_id = 100;
+    p_evt_ready = 100;
+    p_drain = 100;
+    p_mismatch = 0;
+    p_bad = 0;
+    p_ordered = 60;
+    lookup_check = 1;
+    gen_random(300);
+    run_until_done(100000);
+    mixed_lookups = lookup_count;
+    if (mixed_lookups == 0) fail("no flow lookup in the mixed part");
+    lookup_none = 1;
+    repeat (200) step();
+    p_ordered = 0;
+    gen_random(300);
+    run_until_done(100000);
+    $display("lookup_ordered: %0d lookups in the mixed part, %0d choices in S1 in all",
+             mixed_lookups, lookup_choices);
+    if (lookup_count != mixed_lookups) fail("flow lookups after the last ordered packet");
+  endtask
