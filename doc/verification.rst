@@ -2218,6 +2218,12 @@ unit/ingress result_hold  A one-beat message waits at the request queue head
                           released, because a message without its result is
                           no candidate and holds no response back. Each
                           stream is run in turn. It kills row 143.
+unit/host_tx              Mixed traffic from both streams, an idle stretch
+lookup_ordered            and then unordered packets alone. A flow lookup
+                          must come only with a choice in S1 and never after
+                          the last ordered packet, because S1 requests a
+                          lookup for ordered packets only (host injection
+                          document, Dispatch pipeline). It kills row 42.
 ========================  ====================================================
 
 Rows 126 to 143 were written by hand for the result lookup of the flit behind
@@ -2302,6 +2308,76 @@ runs first, and ``resume_random`` in a run with the older tests ahead of it. In
 a run with the row mapped to the top-level testbench instead, ``top
 resume_race`` killed it as well, and the unchanged design passed that test. The
 row keeps the unit tests, which need no top-level build.
+
+Rows that left the table
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A row may leave the mutant table only when its fault does not build or its
+line is gone from the design, and a later draw only adds rows. The history of
+``dv/mutants/mutants.tsv`` and of its notes files was read against that rule,
+from the first draw of 30 rows up to row 170. Nine rows left the table. Rows 5
+and 9 left while the statement they changed was still in the design, and
+neither had a verdict. Their faults are back as rows 171 and 172, on the lines
+that hold those statements now, and ``make mutants MUTANT_SELECT=171,172``
+killed both. The first draw took its line numbers from the version of
+brg_mctl committed just after the table, in which line 623 raises the error of
+a refused CTX_ENABLE. In the file committed with the table the same text on
+line 623 belongs to a refused CTX_DISABLE, so row 172 follows the draw.
+
+====  ===============================  ===================================  ====================
+Row   Fault                            How it left                          Now
+====  ===============================  ===================================  ====================
+5     read valid of the host           its statement was realigned when     row 171,
+      injection engine reset to one    the engine began to return space     brg_host_tx_engine
+                                       per flit read, and the runner of     line 221, killed by
+                                       that time found a line only by its   ``latency``
+                                       exact text
+6     timeout candidate of             did not build, because the index     not restored
+      brg_e2e_track taken from bit     lies outside ``scan_age`` and the
+      TS_W+1 of its age                runner built with warnings fatal
+                                       (SELRANGE)
+9     no CTX_STATE error for a         its line had moved up two lines,     row 172,
+      refused CTX_ENABLE               and its text occurs seven times in   brg_mctl_decide line
+                                       brg_mctl, so the runner could not    294, killed by
+                                       place it                             ``bad_command``
+13    ordered drop of dispatch         not among the survivors of the       row 41, on the
+      with ``||`` for ``&&``           first recorded run, then its line    replacing line
+                                       was replaced when dispatch was
+                                       pipelined
+24    frozen flags of every flow       not among the survivors of the       not restored
+      cleared in every cycle           first recorded run, then its line
+                                       left when the flags moved into RAM
+32    response reserve left out of     survived its first tests, was        not restored
+      the room of the host front       killed by ``host_room``, then its
+                                       line left when the room check was
+                                       registered
+56    synthetic tail added as a        no verdict, and its line left when   row 17, on the line
+      subtraction in the tail count    the registered-flag ingress buffer   that does the same
+      of brg_ingress_buf               was taken back                       count now
+58    port choice of dispatch          no verdict, and its line left with   not restored
+      without the pin preference       the per-stream head selection in
+                                       the next change
+110   complete-request guess of the    killed by ``tier_order``, its        not restored
+      ejection engine with ``&&``      catching test, then its line left
+      for ``||``                       with the late request select
+====  ===============================  ===================================  ====================
+
+Row 56 now names a fault of the ejection engine, written later. The statement
+of row 58 is in dispatch again (line 472) and no row names it.
+
+Rows were also renumbered when branches were merged. Every row that a notes
+file has listed as waived, equivalent or a known survivor is in the table with
+its fault unchanged. The ack record queue row 61 is row 95, the flow table
+rows 61, 62, 64 and 67 are rows 86, 87, 89 and 92, the dispatch rows 65 to 68
+and 72 are rows 77 to 80 and 84, the ejection rows 64, 66 and 70 are rows
+102, 104 and 108, the coalescer row 75 is row 119, and the matching store row
+123 is row 147. Row 71 kept its number. Five branches wrote rows 120 to 123.
+Those of the match request queue are rows 152 to 155, all killed, those of
+brg_eject are rows 126 to 129, those of the matching stores rows 144 to 147,
+those of the host injection engine and the egress buffer rows 156 to 159, and
+those of brg_mctl_ctx kept their numbers. No row had its fault rewritten.
+Between any two versions of the table a row kept its old and new text, or
+moved with its line.
 
 Not covered
 -----------
