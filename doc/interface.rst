@@ -389,6 +389,49 @@ After reset, arriving acks are dropped and nothing is dispatched until QUIET
 ticks have passed since the end of the init sweep, so that acks from before the
 reset cannot free a new packet.
 
+Class map changes
+~~~~~~~~~~~~~~~~~
+
+Dispatch keeps its own copy of the class map and fixes the VC of each packet
+in the cycle in which it selects the packet. The packet keeps that VC to the
+destination, so a packet queued before a CLASS_VC write and selected after it
+travels on the new VC. Nothing after dispatch reads CLASS_VC.
+
+Each class has an outstanding count of ordered packets, readable in
+ORD_COUNT0..7. An ordered packet is counted from the cycle in which dispatch
+selects it until its packet ID is freed by an ack or a timeout. A selected
+ordered packet that dispatch drops (FROZEN_DROP or PIN_DOWN_DROP) is counted
+until the cycle of its drop. A selected packet that dispatch puts back into its
+queue and selects again later is counted once. The count is 13 bits wide and
+never exceeds 4,096. CLASS_BUSY bit c is set while the count of class c is not
+zero.
+
+A CLASS_VC write is decided in the dispatch stage that selects packets, in one
+cycle, against the counts of that cycle, which include an ordered packet
+selected in the same cycle. Each class is decided on its own:
+
+* A bit that leaves the class's VC unchanged has no effect.
+* A bit that changes the VC of a class whose count is zero is applied. Packets
+  of the class selected from the next cycle on, ordered or not, take the new
+  VC. A packet selected in the cycle of the decision takes the old VC.
+* A bit that changes the VC of a class whose count is not zero is refused. The
+  class keeps its VC, and an ERROR event CLASS_VC_BUSY (source 14) is raised
+  with the refused classes as a mask in bits 7:0 of its detail field. One
+  event is raised for a write, however many of its bits are refused.
+
+The other bits of a partly refused write are applied. Nothing is held: no
+packet waits for a write, and a write never waits for an ack. The write
+response of CLASS_VC is sent once the write has been decided, and a read of
+CLASS_VC, CLASS_BUSY or ORD_COUNT0..7 whose address handshake follows that
+response returns the state after the write. A read whose handshake comes
+earlier may return the state before or after it.
+
+To move a class with ordered traffic to the other VC, software stops ordered
+injection of the class, waits until CLASS_BUSY shows the class idle (or until
+it has seen the ACK or TIMEOUT events of every ordered packet of the class),
+and then writes CLASS_VC. A refused write is repeated in the same way.
+Unordered packets of the class may go on meanwhile.
+
 Receive path
 ------------
 
@@ -649,8 +692,10 @@ The detail field of an ERROR event holds, for the fabric port errors, the VC
 in bits 1:0 and, for HDR_CRC and DST_NID, the source NID of the header in
 bits 21:2; for host
 stream errors, the opcode in bits 15:13 and the length in bits 12:0 of the
-command, or the destination NID for the two dispatch drops; and for receive
-command errors, the context in bits 15:0 and the command op in bits 18:16.
+command, or the destination NID for the two dispatch drops; for receive
+command errors, the context in bits 15:0 and the command op in bits 18:16; and
+for CLASS_VC_BUSY, the refused classes in bits 7:0. The cookie of a
+CLASS_VC_BUSY event is zero.
 
 Error codes:
 
@@ -668,6 +713,7 @@ Code  Name             Source field
 9     BAD_COMMAND      receive command channel (source 15)
 10    CTX_STATE        receive command channel (source 15)
 11    BAD_LENGTH       stream
+12    CLASS_VC_BUSY    register block (source 14)
 ====  ===============  ========================================================
 
 Registers
@@ -686,7 +732,8 @@ Offset   Name            Access  Reset       Fields
 0x0004   VERSION         RO      0x00010001  major 31:16, minor 15:0
 0x0008   CONTROL         RW      0           0: ENABLE
 0x000C   LOCAL_NID       RW      0           19:0 node ID
-0x0010   CLASS_VC        RW      0xF0        bit c set: class c uses the response VC
+0x0010   CLASS_VC        RW      0xF0        bit c set: class c uses the response
+                                             VC (Class map changes)
 0x0014   ADAPT_WEIGHT    RW      0x201       3:0 WQ, 7:4 WC, 11:8 WH
 0x0018   PORT_ENABLE     RW      0xF         bit p: port p may be chosen
 0x001C   PORT_STATUS     RO      0           3:0 link up, 7:4 credits initialized
@@ -701,6 +748,10 @@ Offset   Name            Access  Reset       Fields
 0x0038   ID_STATUS       RO      0x1000      12:0 free packet IDs
 0x003C   STORE_STATUS    RO      0x20002000  13:0 free posted, 29:16 free unexpected
 0x0040   STALE_ACK       RO      0           acks ignored for a stale generation
+0x0044   CLASS_BUSY      RO      0           bit c: class c has ordered packets
+                                             outstanding
+0x0080   ORD_COUNT0..7   RO      0           12:0 ordered packets outstanding of
+                                             class c, at 0x0080 + 4 c
 0x0100   port counters   RO      0           port p at 0x0100 + 0x40 p, below
 0x0200   ERR_COUNT       RO      0           ERROR events raised
 0x0210   ERR_LAST0..3    RO      0           last ERROR record, bits 31:0 at 0x0210
