@@ -48,6 +48,44 @@ The port counters are flops, eleven per port, incremented by the pulses of
 ``i_ing_cnt`` and ``i_egr_cnt``. EVT_LOST is the eleventh. Any ``evt_lost``
 pulse also sets IRQ_CAUSE bit 15.
 
+Class map
+---------
+
+The class map and the ordered counts are held by host injection dispatch,
+which applies or refuses each CLASS_VC write (brg_host_tx: host injection,
+section Class map). The register block keeps registered copies of the map
+and the counts, from which CLASS_VC, CLASS_BUSY and ORD_COUNT0..7 are read.
+CLASS_BUSY bit c is formed from the copy of count c.
+
+=====================  =========  ============================================
+Port                   Direction  Meaning
+=====================  =========  ============================================
+o_class_wr_valid       output     one-cycle pulse, a CLASS_VC write
+o_class_wr_map         output     the eight bits of the map that the write
+                                  asks for, its byte strobes applied to the
+                                  map
+i_class_wr_done        input      one-cycle pulse, the write has been decided
+i_class_wr_refused     input      with ``i_class_wr_done``, the classes
+                                  refused
+i_class_map            input      the map of dispatch
+i_ord_count            input      the 13-bit ordered count of each class
+=====================  =========  ============================================
+
+A CLASS_VC write is taken like any other, but its response waits for the
+decision. The request is registered at the handshake, dispatch registers it
+again and decides in the next cycle, and the answer comes back registered
+with the map and counts of the same edge, so the write response is valid five
+cycles after the handshake and a read taken after the response returns the
+state after the write. No other write is taken while a CLASS_VC write is
+open, and reads go on meanwhile.
+
+A write with refused classes raises ERROR CLASS_VC_BUSY from an event
+register of the register block (source 14, refused classes in detail bits 7:0,
+cookie zero), which joins the event merge beside the port events. A CLASS_VC
+write is not taken while that register still holds the event of the write
+before, so no refusal is lost, and writes of other registers are not held by
+it.
+
 Context counters
 ----------------
 
@@ -223,7 +261,8 @@ figure of the second column is the worst path of ``u_ctx``, which runs in a
 delivery lane, and lane 0 has at least as much slack.
 
 The configuration outputs are registers that fan out to every unit. Host
-injection keeps its own copies of CLASS_VC and LOCAL_NID, because in the full
-design the path from CLASS_VC through the admission of a host stream into its
-free list missed 575 MHz by 73 ps (brg_host_tx: host injection, section
-Timing).
+injection keeps its own copy of LOCAL_NID, and its front end a copy of the
+class map of dispatch, because in the full design the path from CLASS_VC
+through the admission of a host stream into its free list missed 575 MHz by
+73 ps (brg_host_tx: host injection, section Timing). The class map request,
+its answer, the map and the counts are registered at both ends.

@@ -32,14 +32,16 @@ ACK_SLOTS     8        coalescing slots (one source NID each)
 Ports added to the common contract
 ----------------------------------
 
-============  =========  =====================================================
-Port          Direction  Meaning
-============  =========  =====================================================
-o_init_done   output     the init sweep of the freed-generation table is over
-o_stale_ack   output     one-cycle pulse for every ack pair that found its ID
-                         not live or with another generation, for the stale
-                         ack counter
-============  =========  =====================================================
+==============  =========  ===================================================
+Port            Direction  Meaning
+==============  =========  ===================================================
+o_flow_dec_cls  output     class of the ordered ID of ``o_flow_dec_valid``
+o_init_done     output     the init sweep of the freed-generation table is
+                           over
+o_stale_ack     output     one-cycle pulse for every ack pair that found its
+                           ID not live or with another generation, for the
+                           stale ack counter
+==============  =========  ===================================================
 
 Time base and quiet time
 ------------------------
@@ -79,7 +81,7 @@ can be live. This counter advances a cycle after the take, from a register,
 so F1 also treats a fresh ID taken in the cycle before, which equals the
 counter in that cycle, as handed out.
 
-At allocation the record table gets the flow, ordered bit, cookie,
+At allocation the record table gets the flow, class, ordered bit, cookie,
 destination and generation, and the scan table gets the timestamp and
 generation. Both are written in the cycle after the allocation, from
 registers, because the write address and data go to every macro of the two
@@ -91,7 +93,7 @@ Tracker tables
 ================  ===========  ================================================
 Table             Size         Writer and reader
 ================  ===========  ================================================
-record            4,096 x 53   allocation writes, free pipeline reads
+record            4,096 x 56   allocation writes, free pipeline reads
 scan              4,096 x 21   allocation writes, scanner reads
 freed generation  256 x 64     two copies; free pipeline writes, free pipeline
                                and scanner read
@@ -162,7 +164,11 @@ ignored.
 
 The flow decrement (``o_flow_dec_*``) is registered and comes the cycle after
 F1, with ``o_flow_dec_timeout`` set for a timeout. It goes to brg_ord_tbl and
-to the pin prediction of host injection dispatch.
+to host injection dispatch, for its pin prediction and its ordered count per
+class. ``o_flow_dec_cls`` gives the class of the freed ID from its record,
+which dispatch writes at the ID take. Only a free in F1 makes a decrement, so
+an ack and a timeout that meet on one ID decrement the flow and the class
+once.
 
 Scanner
 -------

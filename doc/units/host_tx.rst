@@ -55,7 +55,8 @@ class heads        8 x 2 x 89   flops, the two oldest untaken descriptors of
 
 The descriptor holds header slot, flit count, response VC bit, ordered bit,
 order tag, flow, dst_nid, cookie, and the space the packet took from the
-response pool and from shared space.
+response pool and from shared space. The response VC bit is written at
+admission and replaced by dispatch when it selects the packet (see Class map).
 
 Front end
 ---------
@@ -141,9 +142,10 @@ which is exactly when the split above succeeds.
 
 ``o_inj_room[s][c]`` is high when the same sum reaches 65 plus the flits of the
 first beats accepted into the skid buffer but not yet admitted. It is computed
-from registers in the current cycle. The front end reads CLASS_VC and
-LOCAL_NID from copies registered in the unit, so a write to either takes
-effect one cycle later than in the register block. A first beat
+from registers in the current cycle. The front end reads the class map from
+a registered copy of the map that dispatch applies, and LOCAL_NID from a
+registered copy of the register, so a change of either reaches the admission
+one cycle later. A first beat
 offered while the bit is high is admitted as soon as it reaches the head of
 the skid buffer, because only the packets ahead of it can take space in the
 meantime and those are already counted. Tready then falls inside the packet
@@ -302,6 +304,76 @@ to its oldest killed or failed packet, the speculative tag of the class
 returns to the committed tag, and S0 does not select the class in that cycle.
 A failure therefore costs only the classes involved, and order within a class
 queue and within the ordered tags is kept.
+
+Class map
+---------
+
+Dispatch holds the class map that CLASS_VC shows and fixes the VC of every
+packet in S0, from the map as it stands in that cycle. The response VC bit of
+the selected descriptor is replaced there, so the port choice request of S1,
+the room check of S2, the egress allocation of S3 and the sideband the engine
+writes all use the VC of the select. The room flag of an unordered head is
+formed a cycle ahead for both data VCs, and S0 takes the one of the map. The
+front end uses its copy of the map only to split the space of an admitted
+packet (see Space).
+
+=====================  =========  ============================================
+Port                   Direction  Meaning
+=====================  =========  ============================================
+i_class_wr_valid       input      one-cycle pulse, a CLASS_VC write
+i_class_wr_map         input      the eight bits of that write, after its
+                                  byte strobes
+o_class_wr_done        output     one-cycle pulse, the write has been decided
+o_class_wr_refused     output     with ``o_class_wr_done``, the classes
+                                  refused
+o_class_map            output     the map, bit c set for the response VC
+o_ord_count            output     13-bit ordered count of each class
+i_flow_dec_cls         input      class of the ordered ID freed by
+                                  ``i_flow_dec_valid`` (from brg_e2e)
+=====================  =========  ============================================
+
+Each class has a count of its ordered packets outstanding. The count lives in
+dispatch, because the selects, drops and rewinds that move it are all made
+there and the decision needs it in the cycle of the select. brg_e2e returns
+the class of every ordered ID it frees with the flow decrement, from the class
+field of its record, which the ID take writes from S3. The count of a class
+changes as below, where t is the cycle of the event.
+
+==========================================  ========  =======================
+Event                                       Change    Seen by the decision
+==========================================  ========  =======================
+ordered packet selected in S0               +1        in t itself, then in
+                                                      the count from t + 1
+ordered packet dropped in S3                -1        from t + 1
+failure in S3, acted on in t + 1: the       -1 each   from t + 2
+failed ordered packet and every killed
+ordered choice of its class
+ordered ID freed in F1 of brg_e2e           -1        from t + 3
+==========================================  ========  =======================
+
+A packet that is killed or fails takes back its select, and is counted again
+when it is selected again, so it is counted once. A sent packet stays counted
+until the free pipeline frees its ID, which happens exactly once per ID under
+the live and generation check, so an ack and a timeout of one ID decrement once.
+The decrement of a free reaches the count two cycles after F1, one cycle for
+the registered decrement of brg_e2e and one for its copy in dispatch. Until
+then the count is higher than the live ordered IDs, which can refuse a write
+but never applies one too early. The decrements known from registers (rewinds
+and frees) are summed first, and the select and the drop of the cycle pick one
+of three sums formed beside each other.
+
+An ordered head is not selected while the count of its class is 4,096 (bit 12
+set). All packet IDs are then live or about to be freed, so the head would
+find no ID, and the count stays at or below 4,096.
+
+A write is registered from the input and decided in the next cycle, in S0.
+For each class whose bit changes, the class is busy when its count is not zero
+or an ordered packet of the class is selected in this cycle. A busy class is
+refused and keeps its VC, an idle class takes the new VC from the next cycle
+on. A packet selected in the cycle of the decision takes the old VC. The
+decision, with the refused classes, is registered into ``o_class_wr_done`` and
+``o_class_wr_refused`` in the same edge that updates ``o_class_map``. Nothing
+waits for a write, and a write waits for nothing.
 
 Engines
 -------
@@ -511,7 +583,8 @@ with no change of latency.
   Admission compares the packet's flits with the free space of its class, the
   sum behind the room bits. The split and the counter updates are formed beside
   it, and the admission only selects them.
-* The front end reads CLASS_VC and LOCAL_NID from copies in its own registers.
+* The front end reads the class map and LOCAL_NID from copies in its own
+  registers.
 
 In ``make synth UNIT=brg_host_tx`` the worst front end path after these
 changes, from the response pool counter through the split to the enqueue

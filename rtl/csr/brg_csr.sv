@@ -32,6 +32,13 @@ module brg_csr
     input  logic [            NUM_INIT-1:0] i_init_done,
     output logic                            o_run,
     output logic [           NUM_PORTS-1:0] o_port_live,
+    // class map writes and ordered counts (brg_host_tx)
+    output logic                            o_class_wr_valid,
+    output logic [         NUM_CLASSES-1:0] o_class_wr_map,
+    input  logic                            i_class_wr_done,
+    input  logic [         NUM_CLASSES-1:0] i_class_wr_refused,
+    input  logic [         NUM_CLASSES-1:0] i_class_map,
+    input  logic [         NUM_CLASSES-1:0][ORD_COUNT_W-1:0] i_ord_count,
     // events
     input  logic [         NUM_EVT_SRC-1:0] i_evt_valid,
     input  evt_t [         NUM_EVT_SRC-1:0] i_evt,
@@ -69,7 +76,9 @@ module brg_csr
   localparam logic [15:0] IRQ_MASK = EVT_MASK | (16'd1 << IRQ_EVT_LOST);
   localparam int CNT_IDX_W = $clog2(NUM_CTX_CNT);
   localparam int CTX_CLEAR_BIT = 31;
-  localparam int NUM_ARB = NUM_EVT_SRC + 1;
+  localparam int NUM_ARB = NUM_EVT_SRC + 2;
+  localparam int ARB_PORT = NUM_EVT_SRC;
+  localparam int ARB_CLASS = NUM_EVT_SRC + 1;
   localparam int ARB_W = (NUM_ARB > 1) ? $clog2(NUM_ARB) : 1;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
@@ -92,6 +101,8 @@ module brg_csr
   localparam logic [15:0] A_ID_STATUS = 16'h0038;
   localparam logic [15:0] A_STORE_STATUS = 16'h003C;
   localparam logic [15:0] A_STALE_ACK = 16'h0040;
+  localparam logic [15:0] A_CLASS_BUSY = 16'h0044;
+  localparam logic [15:0] A_ORD_COUNT = 16'h0080;
   localparam logic [15:0] A_PORT_BASE = 16'h0100;
   localparam logic [15:0] A_ERR_COUNT = 16'h0200;
   localparam logic [15:0] A_ERR_LAST = 16'h0210;
@@ -101,7 +112,6 @@ module brg_csr
   localparam logic [15:0] A_CTX_CNT = 16'h0320;
 
   // reset values
-  localparam logic [31:0] R_CLASS_VC = 32'h0000_00F0;
   localparam logic [31:0] R_ADAPT_WEIGHT = 32'h0000_0201;
   localparam logic [31:0] R_TIMEOUT = 32'h0000_0800;
   localparam logic [31:0] R_QUIET = 32'h0000_0800;
@@ -123,7 +133,6 @@ module brg_csr
   // register file
   logic                   enable_r;
   logic [NID_W-1:0]       local_nid_r;
-  logic [NUM_CLASSES-1:0] class_rsp_r;
   logic [11:0]            weight_r;
   logic [NUM_PORTS-1:0]   port_enable_r;
   logic [TIMER_W-1:0]     timeout_r;
@@ -146,7 +155,27 @@ module brg_csr
   logic        bvalid_r;
   logic [1:0]  bresp_r;
 
-  assign wr_fire = run_r && i_axil_awvalid && i_axil_wvalid && !bvalid_r;
+  // class map writes, decided in host injection
+  logic                                    class_wr;
+  logic                                    class_req_r;
+  logic [NUM_CLASSES-1:0]                  class_req_map_r;
+  logic                                    class_wait_r;
+  logic                                    class_done_r;
+  logic [NUM_CLASSES-1:0]                  class_refused_r;
+  logic [NUM_CLASSES-1:0]                  class_map_r;
+  logic [NUM_CLASSES-1:0][ORD_COUNT_W-1:0] ord_count_r;
+  logic [NUM_CLASSES-1:0]                  class_busy;
+  logic                                    class_evt_valid_r;
+  logic [NUM_CLASSES-1:0]                  class_evt_mask_r;
+  logic                                    class_evt_take;
+  evt_t                                    class_evt;
+  evt_error_t                              class_evt_body;
+
+  // Only one class map write is open at a time, and the next one waits until
+  // the refusal event of the last one has been taken, so that none is lost.
+  assign class_wr = (wr_addr == A_CLASS_VC);
+  assign wr_fire = run_r && i_axil_awvalid && i_axil_wvalid && !bvalid_r && !class_wait_r &&
+      !(class_wr && class_evt_valid_r);
   assign o_axil_awready = wr_fire;
   assign o_axil_wready = wr_fire;
   // byte offset bits ignored, accesses are word aligned
@@ -173,10 +202,12 @@ module brg_csr
     case (wr_addr)
       A_ID, A_VERSION, A_CONTROL, A_LOCAL_NID, A_CLASS_VC, A_ADAPT_WEIGHT, A_PORT_ENABLE,
       A_PORT_STATUS, A_TIMEOUT, A_QUIET, A_ACK_TIMER, A_EVENT_ENABLE, A_IRQ_CAUSE,
-      A_IRQ_ENABLE, A_ID_STATUS, A_STORE_STATUS, A_STALE_ACK, A_ERR_COUNT, A_CTX_SELECT,
-      A_CTX_STATE, A_CTX_NEXT_SEQ:
+      A_IRQ_ENABLE, A_ID_STATUS, A_STORE_STATUS, A_STALE_ACK, A_CLASS_BUSY, A_ERR_COUNT,
+      A_CTX_SELECT, A_CTX_STATE, A_CTX_NEXT_SEQ:
       wr_hit = 1'b1;
-      default: wr_hit = port_space(wr_addr) || err_last_space(wr_addr) || ctx_cnt_space(wr_addr);
+      default:
+      wr_hit = port_space(wr_addr) || err_last_space(wr_addr) || ctx_cnt_space(wr_addr) ||
+          ord_space(wr_addr);
     endcase
   end
 
@@ -189,6 +220,10 @@ module brg_csr
     err_last_space = (addr >= A_ERR_LAST) && (addr < A_ERR_LAST + 16'd16);
   endfunction
 
+  function automatic logic ord_space(input logic [15:0] addr);
+    ord_space = (addr >= A_ORD_COUNT) && (addr < A_ORD_COUNT + 16'(NUM_CLASSES * 4));
+  endfunction
+
   function automatic logic ctx_cnt_space(input logic [15:0] addr);
     ctx_cnt_space = (addr >= A_CTX_CNT) && (addr < A_CTX_CNT + 16'(NUM_CTX_CNT * 4));
   endfunction
@@ -197,7 +232,6 @@ module brg_csr
     if (!i_rst_n) begin
       enable_r      <= 1'b0;
       local_nid_r   <= '0;
-      class_rsp_r   <= R_CLASS_VC[NUM_CLASSES-1:0];
       weight_r      <= R_ADAPT_WEIGHT[11:0];
       port_enable_r <= '1;
       timeout_r     <= R_TIMEOUT[TIMER_W-1:0];
@@ -210,7 +244,6 @@ module brg_csr
       case (wr_addr)
         A_CONTROL: enable_r <= merge({31'b0, enable_r}, wr_mask, wr_data)[0];
         A_LOCAL_NID: local_nid_r <= merge(32'(local_nid_r), wr_mask, wr_data)[NID_W-1:0];
-        A_CLASS_VC: class_rsp_r <= merge(32'(class_rsp_r), wr_mask, wr_data)[NUM_CLASSES-1:0];
         A_ADAPT_WEIGHT: weight_r <= merge(32'(weight_r), wr_mask, wr_data)[11:0];
         A_PORT_ENABLE: port_enable_r <= merge(32'(port_enable_r), wr_mask, wr_data)[NUM_PORTS-1:0];
         A_TIMEOUT: timeout_r <= merge(32'(timeout_r), wr_mask, wr_data)[TIMER_W-1:0];
@@ -228,9 +261,12 @@ module brg_csr
     if (!i_rst_n) begin
       bvalid_r <= 1'b0;
       bresp_r  <= RESP_OKAY;
-    end else if (wr_fire) begin
+    end else if (wr_fire && !class_wr) begin
       bvalid_r <= 1'b1;
       bresp_r  <= wr_hit ? RESP_OKAY : RESP_SLVERR;
+    end else if (class_done_r) begin
+      bvalid_r <= 1'b1;
+      bresp_r  <= RESP_OKAY;
     end else if (i_axil_bready) begin
       bvalid_r <= 1'b0;
     end
@@ -238,10 +274,66 @@ module brg_csr
   assign o_axil_bvalid = bvalid_r;
   assign o_axil_bresp  = bresp_r;
 
+  // The answer is registered here together with the map and the counts that
+  // it follows, so a read after the response returns the state after the write.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      class_req_r       <= 1'b0;
+      class_wait_r      <= 1'b0;
+      class_done_r      <= 1'b0;
+      class_refused_r   <= '0;
+      class_map_r       <= CLASS_VC_RESET;
+      ord_count_r       <= '0;
+      class_evt_valid_r <= 1'b0;
+    end else begin
+      class_req_r     <= wr_fire && class_wr;
+      class_done_r    <= i_class_wr_done;
+      class_refused_r <= i_class_wr_refused;
+      class_map_r     <= i_class_map;
+      ord_count_r     <= i_ord_count;
+      if (wr_fire && class_wr) begin
+        class_wait_r <= 1'b1;
+      end else if (class_done_r) begin
+        class_wait_r <= 1'b0;
+      end
+      if (class_done_r && class_refused_r != '0) begin
+        class_evt_valid_r <= 1'b1;
+      end else if (class_evt_take) begin
+        class_evt_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (wr_fire && class_wr) begin
+      class_req_map_r <= merge(32'(class_map_r), wr_mask, wr_data)[NUM_CLASSES-1:0];
+    end
+    if (class_done_r) begin
+      class_evt_mask_r <= class_refused_r;
+    end
+  end
+
+  assign o_class_wr_valid = class_req_r;
+  assign o_class_wr_map   = class_req_map_r;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      class_busy[c] = ord_count_r[c] != '0;
+    end
+  end
+
+  always_comb begin
+    class_evt_body        = '0;
+    class_evt_body.detail = 32'(class_evt_mask_r);
+    class_evt_body.source = EVT_SOURCE_CSR;
+    class_evt_body.code   = ERR_CLASS_VC_BUSY;
+    class_evt.kind        = EVT_ERROR;
+    class_evt.body        = class_evt_body;
+  end
+
   assign o_cfg = '{
           enable: enable_r,
           local_nid: local_nid_r,
-          class_rsp: class_rsp_r,
           weight_queue: weight_r[3:0],
           weight_credit: weight_r[7:4],
           weight_hint: weight_r[11:8],
@@ -303,7 +395,7 @@ module brg_csr
   logic [$clog2(EVT_DEPTH+1)-1:0] fifo_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign arb_req = {port_evt_valid, i_evt_valid};
+  assign arb_req = {class_evt_valid_r, port_evt_valid, i_evt_valid};
   assign evt_take = arb_valid && fifo_ready;
 
   brg_rr_arb #(
@@ -325,11 +417,15 @@ module brg_csr
         arb_evt = i_evt[s];
       end
     end
+    if (arb_grant[ARB_CLASS]) begin
+      arb_evt = class_evt;
+    end
   end
 
   assign o_evt_ready = arb_grant[NUM_EVT_SRC-1:0] & {NUM_EVT_SRC{fifo_ready}};
-  assign port_take = (evt_take && arb_grant[NUM_EVT_SRC]) ?
+  assign port_take = (evt_take && arb_grant[ARB_PORT]) ?
       (NUM_PORTS'(1) << port_evt_idx) : '0;
+  assign class_evt_take = evt_take && arb_grant[ARB_CLASS];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -516,7 +612,7 @@ module brg_csr
       A_VERSION: rd_value = VERSION_VALUE;
       A_CONTROL: rd_value = 32'(enable_r);
       A_LOCAL_NID: rd_value = 32'(local_nid_r);
-      A_CLASS_VC: rd_value = 32'(class_rsp_r);
+      A_CLASS_VC: rd_value = 32'(class_map_r);
       A_ADAPT_WEIGHT: rd_value = 32'(weight_r);
       A_PORT_ENABLE: rd_value = 32'(port_enable_r);
       A_PORT_STATUS: rd_value = {24'b0, 4'(i_cr_ready), 4'(i_link_up)};
@@ -529,6 +625,7 @@ module brg_csr
       A_ID_STATUS: rd_value = 32'(i_ids_free);
       A_STORE_STATUS: rd_value = {2'b0, i_unexp_free, 2'b0, i_posted_free};
       A_STALE_ACK: rd_value = stale_ack_r;
+      A_CLASS_BUSY: rd_value = 32'(class_busy);
       A_ERR_COUNT: rd_value = err_count_r;
       A_CTX_SELECT: rd_value = 32'(ctx_sel_r);
       default: begin
@@ -536,6 +633,8 @@ module brg_csr
           rd_value = cnt_r[rd_port][rd_cnt];
         end else if (err_last_space(rd_addr_r)) begin
           rd_value = err_last_r[32*rd_addr_r[3:2]+:32];
+        end else if (ord_space(rd_addr_r)) begin
+          rd_value = 32'(ord_count_r[rd_addr_r[4:2]]);
         end else begin
           rd_hit = 1'b0;
         end
@@ -626,6 +725,21 @@ module brg_csr
   );
 
   // assertions
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_class_wr_done |-> class_wait_r)
+  else $error("brg_csr: class map answer without a write");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) class_wait_r |-> !bvalid_r)
+  else $error("brg_csr: class map write answered before its decision");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   class_done_r && class_refused_r != '0 |-> !class_evt_valid_r)
+  else $error("brg_csr: class map refusal over a pending one");
+
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_count_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(ord_count_r[c]) <= NUM_PKT_IDS)
+    else $error("brg_csr: ordered count of class %0d above %0d", c, NUM_PKT_IDS);
+  end
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_axil_bvalid && !i_axil_bready |=>
                    o_axil_bvalid && $stable(o_axil_bresp))
   else $error("brg_csr: write response dropped while stalled");

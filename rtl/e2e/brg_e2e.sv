@@ -37,6 +37,7 @@ module brg_e2e
     // flow table
     output logic                       o_flow_dec_valid,
     output logic     [     FLOW_W-1:0] o_flow_dec_flow,
+    output logic     [    CLASS_W-1:0] o_flow_dec_cls,
     output logic                       o_flow_dec_timeout,
     // events and status
     output logic                       o_evt_valid,
@@ -223,6 +224,7 @@ module brg_e2e
       .o_ack_ready       (pair_ready),
       .o_flow_dec_valid  (o_flow_dec_valid),
       .o_flow_dec_flow   (o_flow_dec_flow),
+      .o_flow_dec_cls    (o_flow_dec_cls),
       .o_flow_dec_timeout(o_flow_dec_timeout),
       .o_evt_valid       (o_evt_valid),
       .o_evt             (o_evt),

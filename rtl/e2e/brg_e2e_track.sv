@@ -27,6 +27,7 @@ module brg_e2e_track
     // flow table
     output logic                     o_flow_dec_valid,
     output logic      [  FLOW_W-1:0] o_flow_dec_flow,
+    output logic      [ CLASS_W-1:0] o_flow_dec_cls,
     output logic                     o_flow_dec_timeout,
     // events and status
     output logic                     o_evt_valid,
@@ -198,6 +199,7 @@ module brg_e2e_track
 
   logic                                                  dec_valid_r;
   logic         [              FLOW_W-1:0]               dec_flow_r;
+  logic         [             CLASS_W-1:0]               dec_cls_r;
   logic                                                  dec_timeout_r;
   logic                                                  stale_r;
 
@@ -554,11 +556,13 @@ module brg_e2e_track
 
   always_ff @(posedge i_clk) begin
     dec_flow_r    <= FLOW_W'(f1_entry.rec.flow);
+    dec_cls_r     <= f1_entry.rec.cls;
     dec_timeout_r <= f1_timeout_r;
   end
 
   assign o_flow_dec_valid = dec_valid_r;
   assign o_flow_dec_flow = dec_flow_r;
+  assign o_flow_dec_cls = dec_cls_r;
   assign o_flow_dec_timeout = dec_timeout_r;
   assign o_stale_ack = stale_r;
 

@@ -10,10 +10,17 @@ module brg_host_tx
     input  logic                                              i_clk,
     input  logic                                              i_rst_n,
     input  logic                                              i_run,
-    // shared register block, only enable, local_nid and class_rsp are read here
+    // shared register block, only enable and local_nid are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input  cfg_t                                              i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
+    // class map writes and ordered counts (brg_csr)
+    input  logic                                              i_class_wr_valid,
+    input  logic     [NUM_CLASSES-1:0]                        i_class_wr_map,
+    output logic                                              o_class_wr_done,
+    output logic     [NUM_CLASSES-1:0]                        o_class_wr_refused,
+    output logic     [NUM_CLASSES-1:0]                        o_class_map,
+    output logic     [NUM_CLASSES-1:0][ ORD_COUNT_W-1:0]      o_ord_count,
     // host injection
     input  logic     [NUM_STREAMS-1:0]                        i_inj_tvalid,
     output logic     [NUM_STREAMS-1:0]                        o_inj_tready,
@@ -41,6 +48,7 @@ module brg_host_tx
     // acks and timeouts as brg_e2e presents them to brg_ord_tbl
     input  logic                                              i_flow_dec_valid,
     input  logic     [     FLOW_W-1:0]                        i_flow_dec_flow,
+    input  logic     [    CLASS_W-1:0]                        i_flow_dec_cls,
     output logic                                              o_flow_upd_valid,
     output logic     [     FLOW_W-1:0]                        o_flow_upd_flow,
     output logic     [     PORT_W-1:0]                        o_flow_upd_port,
@@ -101,6 +109,7 @@ module brg_host_tx
   logic [STREAM_W-1:0] disp_evt_stream;
   evt_t disp_evt;
   logic disp_evt_ready;
+  logic [NUM_CLASSES-1:0] class_map;
 
   assign accept = i_run && i_cfg.enable;
 
@@ -140,7 +149,7 @@ module brg_host_tx
         .i_rst_n     (i_rst_n),
         .i_accept    (accept),
         .i_local_nid (i_cfg.local_nid),
-        .i_class_rsp (i_cfg.class_rsp),
+        .i_class_rsp (class_map),
         .i_tvalid    (i_inj_tvalid[s]),
         .o_tready    (o_inj_tready[s]),
         .i_tdata     (i_inj_tdata[s]),
@@ -259,7 +268,13 @@ module brg_host_tx
   ) u_dispatch (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_run            (i_run),
+      .i_run             (i_run),
+      .i_class_wr_valid  (i_class_wr_valid),
+      .i_class_wr_map    (i_class_wr_map),
+      .o_class_wr_done   (o_class_wr_done),
+      .o_class_wr_refused(o_class_wr_refused),
+      .o_class_map       (class_map),
+      .o_ord_count       (o_ord_count),
       .i_ord_valid      (ord_valid),
       .i_ord_cls        (ord_cls),
       .o_ord_seq        (ord_seq),
@@ -292,6 +307,7 @@ module brg_host_tx
       .i_flow_lk_frozen (i_flow_lk_frozen),
       .i_flow_dec_valid (i_flow_dec_valid),
       .i_flow_dec_flow  (i_flow_dec_flow),
+      .i_flow_dec_cls   (i_flow_dec_cls),
       .o_flow_upd_valid (o_flow_upd_valid),
       .o_flow_upd_flow  (o_flow_upd_flow),
       .o_flow_upd_port  (o_flow_upd_port),
@@ -327,6 +343,8 @@ module brg_host_tx
       .o_evt        (o_evt),
       .i_evt_ready  (i_evt_ready)
   );
+
+  assign o_class_map = class_map;
 
   // engine outputs to the egress ports
   always_comb begin

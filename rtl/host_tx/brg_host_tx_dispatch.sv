@@ -8,6 +8,13 @@ module brg_host_tx_dispatch
     input  logic                                              i_clk,
     input  logic                                              i_rst_n,
     input  logic                                              i_run,
+    // class map writes and ordered counts
+    input  logic                                              i_class_wr_valid,
+    input  logic     [NUM_CLASSES-1:0]                        i_class_wr_map,
+    output logic                                              o_class_wr_done,
+    output logic     [NUM_CLASSES-1:0]                        o_class_wr_refused,
+    output logic     [NUM_CLASSES-1:0]                        o_class_map,
+    output logic     [NUM_CLASSES-1:0][ ORD_COUNT_W-1:0]      o_ord_count,
     // order tags of ordered first beats
     input  logic     [NUM_STREAMS-1:0]                        i_ord_valid,
     input  logic     [NUM_STREAMS-1:0][     CLASS_W-1:0]      i_ord_cls,
@@ -45,6 +52,7 @@ module brg_host_tx_dispatch
     input  logic                                              i_flow_lk_frozen,
     input  logic                                              i_flow_dec_valid,
     input  logic     [     FLOW_W-1:0]                        i_flow_dec_flow,
+    input  logic     [    CLASS_W-1:0]                        i_flow_dec_cls,
     output logic                                              o_flow_upd_valid,
     output logic     [     FLOW_W-1:0]                        o_flow_upd_flow,
     output logic     [     PORT_W-1:0]                        o_flow_upd_port,
@@ -89,13 +97,13 @@ module brg_host_tx_dispatch
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] tag_same_r;
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] tag_next_r;
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] tag_commit_r;
-  logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] room_ok_r;
+  logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0][NUM_DATA_VCS-1:0] room_ok_r;
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0][NUM_CLASSES-1:0] pair_flow_r;
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] head_ord_nxt;
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] tag_same_nxt;
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] tag_next_nxt;
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] tag_commit_nxt;
-  logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] room_ok_nxt;
+  logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0][NUM_DATA_VCS-1:0] room_ok_nxt;
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0][NUM_CLASSES-1:0] pair_flow_nxt;
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] pin_valid_r;
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0][PORT_W-1:0] pin_port_r;
@@ -151,6 +159,7 @@ module brg_host_tx_dispatch
   logic [$clog2(NUM_RECENT)-1:0] recent_victim_nxt;
   logic dec_valid_r;
   logic [FLOW_W-1:0] dec_flow_r;
+  logic [CLASS_W-1:0] dec_cls_r;
   logic hint_valid;
   logic [PORT_W-1:0] hint_port;
   logic [NUM_PORTS-1:0] usable_pref;
@@ -200,6 +209,7 @@ module brg_host_tx_dispatch
   logic [CLASS_W-1:0] fail_cls_r;
   logic [STREAM_W-1:0] fail_stream_r;
   logic [SLOT_W-1:0] fail_hdr_r;
+  logic fail_ord_r;
   logic kill_s1;
   logic kill_s2;
   logic kill_s3;
@@ -217,6 +227,23 @@ module brg_host_tx_dispatch
   logic [STREAM_W-1:0] evt_stream_r;
   evt_t evt_r;
   evt_error_t evt_body;
+
+  // class map and ordered counts
+  logic class_wr_valid_r;
+  logic [NUM_CLASSES-1:0] class_wr_map_r;
+  logic [NUM_CLASSES-1:0] class_map_r;
+  logic [NUM_CLASSES-1:0] class_map_nxt;
+  logic [NUM_CLASSES-1:0] class_change;
+  logic [NUM_CLASSES-1:0] class_busy;
+  logic [NUM_CLASSES-1:0] class_refuse;
+  logic class_wr_done_r;
+  logic [NUM_CLASSES-1:0] class_refused_r;
+  logic [NUM_CLASSES-1:0][ORD_COUNT_W-1:0] ord_count_r;
+  logic [NUM_CLASSES-1:0][ORD_COUNT_W-1:0] ord_count_nxt;
+  logic [NUM_CLASSES-1:0] ord_full;
+  logic [NUM_CLASSES-1:0] ord_select;
+  logic [NUM_CLASSES-1:0] ord_drop;
+  logic [NUM_CLASSES-1:0][2:0] ord_early;
 
   // order tag assignment, stream 0 first in a tie
   always_comb begin
@@ -255,11 +282,12 @@ module brg_host_tx_dispatch
         tag_same_nxt[s][c]   = i_next_desc[s][c].seq == seq_spec_r[c];
         tag_next_nxt[s][c]   = i_next_desc[s][c].seq == seq_spec_inc[c];
         tag_commit_nxt[s][c] = i_next_desc[s][c].seq == seq_commit_r[c];
-        room_ok_nxt[s][c]    = 1'b0;
-        for (int p = 0; p < NUM_PORTS; p++) begin
-          if (!i_port_down[p] &&
-              i_egr_room[p][i_next_desc[s][c].rsp] >= 8'(i_next_desc[s][c].flits)) begin
-            room_ok_nxt[s][c] = 1'b1;
+        room_ok_nxt[s][c]    = '0;
+        for (int v = 0; v < NUM_DATA_VCS; v++) begin
+          for (int p = 0; p < NUM_PORTS; p++) begin
+            if (!i_port_down[p] && i_egr_room[p][v] >= 8'(i_next_desc[s][c].flits)) begin
+              room_ok_nxt[s][c][v] = 1'b1;
+            end
           end
         end
         for (int k = 0; k < NUM_CLASSES; k++) begin
@@ -333,7 +361,8 @@ module brg_host_tx_dispatch
     for (int s = 0; s < NUM_STREAMS; s++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
         logic path_ok;
-        path_ok = head_ord_r[s][c] ? tag_ok[s][c] : (id_hint_r && room_ok_r[s][c]);
+        path_ok = head_ord_r[s][c] ? (tag_ok[s][c] && !ord_full[c]) :
+            (id_hint_r && room_ok_r[s][c][class_map_r[c]]);
         head_wait[s][c] = i_head_valid[s][c] && head_ord_r[s][c] && !tag_ok[s][c];
         head_behind[s][c] = head_ord_r[s][c] && s1_long && (pair_flow_r[s][c][s1_r.cls] ||
             (pin_valid_r[s][c] && s1_pin_valid_r && pin_port_r[s][c] == s1_pin_port_r));
@@ -399,6 +428,7 @@ module brg_host_tx_dispatch
     s0.stream = sel_stream;
     s0.cls    = sel_cls[sel_stream];
     s0.desc   = i_head_desc[s0.stream][s0.cls];
+    s0.desc.rsp = class_map_r[s0.cls];
   end
 
   always_comb begin
@@ -584,6 +614,7 @@ module brg_host_tx_dispatch
     fail_cls_r    <= y.cls;
     fail_stream_r <= y.stream;
     fail_hdr_r    <= y.desc.hdr;
+    fail_ord_r    <= y.desc.ordered;
   end
 
   // a failed choice returns every younger choice of its class to the queues
@@ -632,6 +663,7 @@ module brg_host_tx_dispatch
   always_comb begin
     o_id_rec         = '0;
     o_id_rec.flow    = brg_pkg::FLOW_W'(y.desc.flow[FLOW_W-1:0]);
+    o_id_rec.cls     = y.cls;
     o_id_rec.ordered = y.desc.ordered;
     o_id_rec.cookie  = y.desc.cookie;
     o_id_rec.dst_nid = y.desc.dst_nid;
@@ -712,6 +744,7 @@ module brg_host_tx_dispatch
 
   always_ff @(posedge i_clk) begin
     dec_flow_r <= i_flow_dec_flow;
+    dec_cls_r  <= i_flow_dec_cls;
   end
 
   always_comb begin
@@ -818,6 +851,79 @@ module brg_host_tx_dispatch
   assign o_evt_stream = evt_stream_r;
   assign o_evt        = evt_r;
 
+  // Ordered packets per class, counted from their select until the tracker
+  // frees their ID. A drop or a rewind takes back its select. The decrements
+  // known from registers are summed first, and the select and the drop of
+  // this cycle only pick one of three sums formed beside each other.
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      logic [2:0] rewound;
+      ord_select[c] = s0.valid && s0.desc.ordered && s0.cls == CLASS_W'(c);
+      ord_drop[c] = drop && y.cls == CLASS_W'(c);
+      rewound = '0;
+      if (fail_r && fail_cls_r == CLASS_W'(c)) begin
+        rewound = 3'(fail_ord_r) + 3'(kill_s1 && s1_r.desc.ordered) +
+            3'(kill_s2 && s2_r.desc.ordered) + 3'(kill_s3 && s3_r.desc.ordered);
+      end
+      ord_early[c] = rewound + 3'(dec_valid_r && dec_cls_r == CLASS_W'(c));
+      ord_full[c] = ord_count_r[c][ORD_COUNT_W-1];
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      logic [ORD_COUNT_W-1:0] count_down;
+      logic [ORD_COUNT_W-1:0] count_same;
+      logic [ORD_COUNT_W-1:0] count_up;
+      count_down = ord_count_r[c] - ORD_COUNT_W'(ord_early[c]) - 1'b1;
+      count_same = ord_count_r[c] - ORD_COUNT_W'(ord_early[c]);
+      count_up   = ord_count_r[c] + (ORD_COUNT_W'(1) - ORD_COUNT_W'(ord_early[c]));
+      if (ord_select[c] && !ord_drop[c]) begin
+        ord_count_nxt[c] = count_up;
+      end else if (ord_drop[c] && !ord_select[c]) begin
+        ord_count_nxt[c] = count_down;
+      end else begin
+        ord_count_nxt[c] = count_same;
+      end
+    end
+  end
+
+  // A map write is decided per class against the counts of this cycle and the
+  // ordered select of this cycle. A packet selected now takes the old map.
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      class_busy[c] = (ord_count_r[c] != '0) || ord_select[c];
+    end
+    class_change  = class_wr_valid_r ? (class_wr_map_r ^ class_map_r) : '0;
+    class_refuse  = class_change & class_busy;
+    class_map_nxt = class_map_r ^ (class_change & ~class_busy);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      class_wr_valid_r <= 1'b0;
+      class_wr_done_r  <= 1'b0;
+      class_refused_r  <= '0;
+      class_map_r      <= CLASS_VC_RESET;
+      ord_count_r      <= '0;
+    end else begin
+      class_wr_valid_r <= i_class_wr_valid;
+      class_wr_done_r  <= class_wr_valid_r;
+      class_refused_r  <= class_refuse;
+      class_map_r      <= class_map_nxt;
+      ord_count_r      <= ord_count_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    class_wr_map_r <= i_class_wr_map;
+  end
+
+  assign o_class_wr_done    = class_wr_done_r;
+  assign o_class_wr_refused = class_refused_r;
+  assign o_class_map        = class_map_r;
+  assign o_ord_count        = ord_count_r;
+
   // assertions
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s3_r.valid && s3_r.desc.ordered |-> i_flow_lk_valid)
@@ -868,6 +974,35 @@ module brg_host_tx_dispatch
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) drop |-> !evt_valid_r)
   else $error("brg_host_tx_dispatch: drop event over a pending one");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !class_wr_valid_r |=> $stable(class_map_r))
+  else $error("brg_host_tx_dispatch: class map changed without a write");
+
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_count_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        32'(ord_early[c]) + 32'(ord_drop[c]) <= 32'(ord_count_r[c]) + 32'(ord_select[c]))
+    else $error("brg_host_tx_dispatch: ordered count of class %0d below zero", c);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(ord_count_r[c]) <= NUM_PKT_IDS)
+    else $error("brg_host_tx_dispatch: ordered count of class %0d above %0d", c, NUM_PKT_IDS);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        class_refuse[c] |=> class_map_r[c] == $past(class_map_r[c]) && class_refused_r[c])
+    else $error("brg_host_tx_dispatch: refused class %0d changed its VC", c);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        class_wr_valid_r && !class_refuse[c] |=> class_map_r[c] == $past(class_wr_map_r[c]))
+    else $error("brg_host_tx_dispatch: class %0d not set as written", c);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        class_wr_valid_r && class_refuse[c] |-> ord_count_r[c] != '0 || ord_select[c])
+    else $error("brg_host_tx_dispatch: class %0d refused while idle", c);
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s0.valid && s0.desc.ordered |-> !ord_full[s0.cls])
+  else $error("brg_host_tx_dispatch: ordered select past the packet IDs");
 
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_flag_check
     for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class

@@ -170,8 +170,8 @@ module brg_host_tx_front
   logic [OPCODE_W-1:0] evt_opcode;
   evt_error_t evt_body;
 
-  // Copy the class mapping and node ID every cycle, in reset as well, so that the
-  // fanout of the register block stays off the admission. The copies need no reset.
+  // Copy the class map of dispatch and the node ID every cycle, in reset as well,
+  // so that neither source reaches the admission. The copies need no reset.
   always_ff @(posedge i_clk) begin
     local_nid_r <= i_local_nid;
     class_rsp_r <= i_class_rsp;

@@ -61,6 +61,13 @@ package brg_pkg;
   localparam int CMD_W = 128;
   localparam int RCMD_W = 256;
   localparam int TIMER_W = 16;
+  localparam int ORD_COUNT_W = PKT_ID_W + 1;
+
+  // class map after reset, bit c set: class c on the response VC
+  localparam logic [NUM_CLASSES-1:0] CLASS_VC_RESET = 8'hF0;
+
+  // event source of the register block
+  localparam logic [3:0] EVT_SOURCE_CSR = 4'd14;
 
   // virtual channels
   localparam logic [VC_W-1:0] VC_REQ = 2'd0;
@@ -212,7 +219,8 @@ package brg_pkg;
     ERR_BAD_OPCODE    = 8'd8,
     ERR_BAD_COMMAND   = 8'd9,
     ERR_CTX_STATE     = 8'd10,
-    ERR_BAD_LENGTH    = 8'd11
+    ERR_BAD_LENGTH    = 8'd11,
+    ERR_CLASS_VC_BUSY = 8'd12
   } err_code_e;
 
   typedef enum logic [3:0] {
@@ -292,6 +300,7 @@ package brg_pkg;
   // end-to-end records
   typedef struct packed {
     logic [FLOW_W-1:0]   flow;
+    logic [CLASS_W-1:0]  cls;
     logic                ordered;
     logic [COOKIE_W-1:0] cookie;
     logic [NID_W-1:0]    dst_nid;
@@ -313,7 +322,6 @@ package brg_pkg;
   typedef struct packed {
     logic                         enable;
     logic [NID_W-1:0]             local_nid;
-    logic [NUM_CLASSES-1:0]       class_rsp;
     logic [3:0]                   weight_queue;
     logic [3:0]                   weight_credit;
     logic [3:0]                   weight_hint;

@@ -84,6 +84,14 @@ module brg_top
   logic [PKT_ID_W:0]    ids_free;
   logic                 stale_ack;
 
+  // class map
+  logic                                    class_wr_valid;
+  logic [NUM_CLASSES-1:0]                  class_wr_map;
+  logic                                    class_wr_done;
+  logic [NUM_CLASSES-1:0]                  class_wr_refused;
+  logic [NUM_CLASSES-1:0]                  class_map;
+  logic [NUM_CLASSES-1:0][ORD_COUNT_W-1:0] ord_count;
+
   // flow table
   logic                 flow_lk_valid;
   logic [FLOW_W-1:0]    flow_lk_flow;
@@ -99,6 +107,7 @@ module brg_top
   logic                 flow_dec_valid;
   logic [FLOW_W-1:0]    flow_dec_flow;
   logic                 flow_dec_timeout;
+  logic [CLASS_W-1:0]   flow_dec_cls;
   logic                 flow_resume_valid;
   logic [FLOW_W-1:0]    flow_resume_flow;
   logic                 flow_resume_repin;
@@ -186,7 +195,13 @@ module brg_top
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_run            (run),
-      .i_cfg            (cfg),
+      .i_cfg             (cfg),
+      .i_class_wr_valid  (class_wr_valid),
+      .i_class_wr_map    (class_wr_map),
+      .o_class_wr_done   (class_wr_done),
+      .o_class_wr_refused(class_wr_refused),
+      .o_class_map       (class_map),
+      .o_ord_count       (ord_count),
       .i_inj_tvalid     (i_inj_tvalid),
       .o_inj_tready     (o_inj_tready),
       .i_inj_tdata      (i_inj_tdata),
@@ -207,6 +222,7 @@ module brg_top
       .i_flow_lk_frozen (flow_res_frozen),
       .i_flow_dec_valid (flow_dec_valid),
       .i_flow_dec_flow  (flow_dec_flow),
+      .i_flow_dec_cls   (flow_dec_cls),
       .o_flow_upd_valid (flow_upd_valid),
       .o_flow_upd_flow  (flow_upd_flow),
       .o_flow_upd_port  (flow_upd_port),
@@ -301,6 +317,7 @@ module brg_top
       .i_ackrec_ready    (ackrec_ready),
       .o_flow_dec_valid  (flow_dec_valid),
       .o_flow_dec_flow   (flow_dec_flow),
+      .o_flow_dec_cls    (flow_dec_cls),
       .o_flow_dec_timeout(flow_dec_timeout),
       .o_evt_valid       (evt_valid[EVT_SRC_E2E]),
       .o_evt             (evt[EVT_SRC_E2E]),
@@ -484,6 +501,12 @@ module brg_top
       .i_init_done     (init_done),
       .o_run           (run),
       .o_port_live     (port_live),
+      .o_class_wr_valid  (class_wr_valid),
+      .o_class_wr_map    (class_wr_map),
+      .i_class_wr_done   (class_wr_done),
+      .i_class_wr_refused(class_wr_refused),
+      .i_class_map       (class_map),
+      .i_ord_count       (ord_count),
       .i_evt_valid     (evt_valid),
       .i_evt           (evt),
       .o_evt_ready     (evt_ready),
