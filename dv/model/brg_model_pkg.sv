@@ -47,6 +47,8 @@ package brg_model_pkg;
   localparam bit [7:0] ERR_BAD_COMMAND = 8'd9;
   localparam bit [7:0] ERR_CTX_STATE = 8'd10;
   localparam bit [7:0] ERR_BAD_LENGTH = 8'd11;
+  localparam bit [7:0] ERR_CLASS_VC_BUSY = 8'd12;
+  localparam bit [3:0] SRC_REG_BLOCK = 4'd14;
 
   // receive command ops
   localparam bit [2:0] RC_POST = 3'd0;
@@ -79,6 +81,8 @@ package brg_model_pkg;
   localparam bit [15:0] R_ID_STATUS = 16'h0038;
   localparam bit [15:0] R_STORE_STATUS = 16'h003C;
   localparam bit [15:0] R_STALE_ACK = 16'h0040;
+  localparam bit [15:0] R_CLASS_BUSY = 16'h0044;
+  localparam bit [15:0] R_ORD_COUNT = 16'h0080;
   localparam bit [15:0] R_PORT_BASE = 16'h0100;
   localparam bit [15:0] R_PORT_STRIDE = 16'h0040;
   localparam bit [15:0] R_ERR_COUNT = 16'h0200;
@@ -411,12 +415,14 @@ package brg_model_pkg;
     longint t_tx;
     bit [11:0] pkt_id;
     bit [3:0] gen;
+    longint t_ack_in;
 
     // receiver side
     bit delivered;
     bit framing;
     int deliver_count;
     int rx_port;
+    int rx_vc;
     longint t_rx_head;
     longint t_eject;
     bit ack_flit_seen;
@@ -448,6 +454,7 @@ package brg_model_pkg;
       cmd = command;
       outcome = OUT_NONE;
       rx_port = -1;
+      rx_vc = -1;
       tx_port = -1;
     endfunction
 
@@ -721,5 +728,7 @@ package brg_model_pkg;
       return 0;
     endfunction
   endclass
+
+  `include "brg_class_model.svh"
 
 endpackage

@@ -750,10 +750,13 @@ class brg_fab_link;
           sb.expect_rx_error(side, ERR_FRAMING, port, VC_ACK);
           sent_framing++;
         end
-        default: sent_acks++;
+        default: begin
+          sent_acks++;
+          sb.on_rx_ack(side, flit, cycle + 1);
+        end
       endcase
     end
-    if (sd.head && !q[pick][0].is_ack) sb.on_rx_header(side, port, flit, cycle + 1);
+    if (sd.head && !q[pick][0].is_ack) sb.on_rx_header(side, port, flit, cycle + 1, pick);
     side_bits = side_pack(sd);
     flits_to_dut++;
     idx[pick]++;

@@ -360,6 +360,7 @@ class brg_axil_host;
         rd.done   = 1;
         rd.t_done = cycle;
         r_ready   = 0;
+        sb.on_read(inst, rd.addr, rd.data, rd.resp, rd.t_addr, cycle);
       end
     end
 

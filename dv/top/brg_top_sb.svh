@@ -4,11 +4,15 @@ class brg_top_sb;
   int epoch[2];
   bit [7:0] class_vc[2];
 
-  // CLASS_VC after each write since the last reset, with the cycle in which the write was
-  // first presented and the cycle of its response
-  bit [7:0] vc_map[2][$];
-  longint vc_from[2][$];
-  longint vc_done[2][$];
+  // the class map of each instance, and packets whose VC was checked only against a class
+  // whose last write is not yet decided
+  brg_class_map cmap[2];
+  brg_pkt vc_recheck[2][$];
+  int ord_count_reads;
+  int count_lo_read;
+  int count_hi_read;
+  int class_busy_reads;
+  int class_vc_reads;
   brg_match_adapter matcher[2];
 
   brg_pkt all[$];
@@ -113,6 +117,7 @@ class brg_top_sb;
   function new();
     for (int i = 0; i < 2; i++) begin
       matcher[i] = new();
+      cmap[i] = new();
       class_vc[i] = 8'hF0;
       event_enable[i] = 16'h1FFF;
     end
@@ -183,6 +188,7 @@ class brg_top_sb;
       flow_next[k]++;
     end
     if (!p.bad()) unsent[inst].push_back(p);
+    cmap[inst].track(p);
   endfunction
 
   function void on_complete(brg_pkt p, longint cycle);
@@ -236,8 +242,14 @@ class brg_top_sb;
            "inst %0d port %0d: header src_nid %h, LOCAL_NID is %h", inst, port, h.src_nid, nid[inst]
            ));
     p = find_unsent(inst, h);
-    if (p != null && !vc_allowed(inst, int'(h.cls), p.t_accept, cycle, vc))
-      fail($sformatf("inst %0d port %0d: class %0d sent on VC %0d", inst, port, h.cls, vc));
+    if (p != null) begin
+      case (cmap[inst].vc_check(int'(h.cls), p.t_accept, cycle, vc))
+        0: fail($sformatf("inst %0d port %0d: %s sent on VC %0d, %s", inst, port, p.describe(), vc,
+                          map_text(inst, p.t_accept, cycle)));
+        2: vc_recheck[inst].push_back(p);
+        default: ;
+      endcase
+    end
     if (p == null) begin
       fail($sformatf(
            "inst %0d port %0d: sent a packet no host offered (dst %h cls %0d tag %h len %0d)",
@@ -287,23 +299,44 @@ class brg_top_sb;
     end
   endfunction
 
-  // a class may take any CLASS_VC value that was in effect between the acceptance of the
-  // first beat and the header; a write counts from two cycles after its response
-  function bit [7:0] vc_map_at(int inst, int k);
-    return (k < 0) ? 8'hF0 : vc_map[inst][k];
-  endfunction
-
-  function bit vc_allowed(int inst, int cls, longint t_accept, longint t_tx, int vc);
+  // the maps that may have been in effect at a select between first beat and header
+  function string map_text(int inst, longint t1, longint t2);
     int lo;
     int hi;
-    lo = -1;
-    hi = -1;
-    foreach (vc_map[inst][k]) begin
-      if (vc_done[inst][k] + 2 <= t_accept) lo = k;
-      if (vc_from[inst][k] <= t_tx) hi = k;
+    string t;
+    cmap[inst].span(t1, t2, lo, hi);
+    t = $sformatf("CLASS_VC from cycle %0d to %0d:", t1, t2);
+    for (int k = lo; k <= hi; k++)
+    t = {t, $sformatf(" %h (undecided %h)", cmap[inst].map[k], cmap[inst].unsure[k])};
+    return t;
+  endfunction
+
+  // packets whose VC check waited for a write to be decided
+  function void recheck_vc(int inst);
+    for (int i = 0; i < vc_recheck[inst].size(); i++) begin
+      brg_pkt p;
+      int r;
+      p = vc_recheck[inst][i];
+      r = cmap[inst].vc_check(int'(p.cmd.cls), p.t_accept, p.t_tx, p.tx_vc);
+      if (r == 2) continue;
+      if (r == 0)
+        fail($sformatf("inst %0d: %s sent on VC %0d, %s", inst, p.describe(), p.tx_vc, map_text(
+                       inst, p.t_accept, p.t_tx)));
+      checks++;
+      vc_recheck[inst].delete(i);
+      i--;
     end
-    for (int k = lo; k <= hi; k++) if (int'(vc_map_at(inst, k)[cls]) == vc) return 1;
-    return 0;
+  endfunction
+
+  // an ack flit on its way into the sender: the packets it names may be freed from now on
+  function void on_rx_ack(int inst, bit [511:0] flit, longint cycle);
+    ack_t a;
+    a = ack_unpack(flit[255:0]);
+    for (int i = 0; i < a.count && i < 8; i++) begin
+      longint k;
+      k = id_key(inst, a.pkt_id[i], a.gen[i]);
+      if (sent_by_id.exists(k) && sent_by_id[k].t_ack_in == 0) sent_by_id[k].t_ack_in = cycle;
+    end
   endfunction
 
   function void settle_pin(brg_pkt p);
@@ -313,7 +346,7 @@ class brg_top_sb;
     if (pin_out.exists(e) && pin_out[e] > 0) pin_out[e]--;
   endfunction
 
-  function void on_rx_header(int inst, int port, bit [511:0] flit, longint cycle);
+  function void on_rx_header(int inst, int port, bit [511:0] flit, longint cycle, int vc = -1);
     hdr_t h;
     brg_pkt p;
     int src;
@@ -324,6 +357,7 @@ class brg_top_sb;
     if (p != null && p.t_rx_head == 0) begin
       p.t_rx_head = cycle;
       p.rx_port   = port;
+      p.rx_vc     = vc;
     end
   endfunction
 
@@ -620,7 +654,9 @@ class brg_top_sb;
         fail($sformatf("%s: payload beat %0d differs", who, i));
     end
 
-    // match result
+    // match result, from the VC the packet arrived on
+    if (p.rx_vc >= 0 && p.rx_vc != p.tx_vc)
+      fail($sformatf("%s: sent on VC %0d, arrived on VC %0d", who, p.tx_vc, p.rx_vc));
     if (h.opcode == OPC_MSG && p.tx_vc == VC_REQ && matcher[inst].race_after > 0) begin
       matcher[inst].message_race(h, p.serial, p.t_rx_head != 0 ? p.t_rx_head : cycle, status,
                                  handle, want_status, want_handle, handle_known);
@@ -900,6 +936,11 @@ class brg_top_sb;
   // arrived since race_before cycles after it is still to be delivered.
   function void tick();
     for (int i = 0; i < 2; i++) begin
+      cmap[i].on_tick(now, event_enable[i][EV_ERROR]);
+      if (now % 1024 == 0) cmap[i].prune(now);
+      class_map_errors(i);
+    end
+    for (int i = 0; i < 2; i++) begin
       longint oldest[int];
       int lead;
       int lag;
@@ -961,16 +1002,75 @@ class brg_top_sb;
                          longint t_first = 0);
     if (addr == R_CONTROL && strb[0]) control_enable[inst] = data[0];
     if (addr == R_CLASS_VC && strb[0]) begin
-      class_vc[inst] = data[7:0];
-      vc_map[inst].push_back(data[7:0]);
-      vc_from[inst].push_back(t_first);
-      vc_done[inst].push_back(now);
+      cmap[inst].write(data[7:0], t_first, now);
+      class_vc[inst] = cmap[inst].current();
+    end
+    if (addr == R_TIMEOUT && strb[1:0] != 0) begin
+      bit [15:0] ticks;
+      ticks = 16'(cmap[inst].timeout_ticks);
+      if (strb[0]) ticks[7:0] = data[7:0];
+      if (strb[1]) ticks[15:8] = data[15:8];
+      cmap[inst].timeout_ticks = int'(ticks);
     end
     if (addr == R_EVENT_ENABLE) begin
       if (strb[0]) event_enable[inst][7:0] = data[7:0];
       if (strb[1]) event_enable[inst][12:8] = data[12:8];
       event_masked[inst] |= ~event_enable[inst] & 16'h1FFF;
     end
+  endfunction
+
+  // reads of the class map and the ordered counts, from the address handshake at t_addr to
+  // the data at cycle
+  function void on_read(int inst, bit [15:0] addr, bit [31:0] data, bit [1:0] resp,
+                        longint t_addr, longint cycle);
+    string why;
+    if (resp != 2'b00) return;
+    if (addr == R_CLASS_VC) begin
+      class_vc_reads++;
+      checks++;
+      if (data[31:8] != 0) fail($sformatf("inst %0d: CLASS_VC reads %h", inst, data));
+      if (!cmap[inst].read_map(data[7:0], t_addr, cycle, why)) fail($sformatf("inst %0d: %s", inst, why));
+      class_vc[inst] = cmap[inst].current();
+      recheck_vc(inst);
+    end
+    if (addr == R_CLASS_BUSY) begin
+      class_busy_reads++;
+      checks++;
+      if (data[31:8] != 0) fail($sformatf("inst %0d: CLASS_BUSY reads %h", inst, data));
+      for (int c = 0; c < M_CLASSES; c++) begin
+        int lo;
+        int hi;
+        lo = cmap[inst].count_lo(c, t_addr, cycle);
+        hi = cmap[inst].count_hi(c, t_addr, cycle);
+        if ((lo > 0 && !data[c]) || (hi == 0 && data[c]))
+          fail($sformatf(
+               "inst %0d: CLASS_BUSY bit %0d reads %0d with %0d to %0d ordered packets outstanding",
+               inst, c, data[c], lo, hi));
+      end
+    end
+    if (addr >= R_ORD_COUNT && addr < R_ORD_COUNT + 16'(4 * M_CLASSES) && addr[1:0] == 0) begin
+      int c;
+      int lo;
+      int hi;
+      c = int'(addr[4:2]);
+      lo = cmap[inst].count_lo(c, t_addr, cycle);
+      hi = cmap[inst].count_hi(c, t_addr, cycle);
+      ord_count_reads++;
+      count_lo_read = lo;
+      count_hi_read = hi;
+      checks++;
+      if (data[31:13] != 0 || int'(data) < lo || int'(data) > hi)
+        fail($sformatf(
+             "inst %0d: ORD_COUNT%0d reads %0d, the model gives %0d to %0d ordered packets",
+             inst, c, data, lo, hi));
+    end
+  endfunction
+
+  function void class_map_errors(int inst);
+    while (cmap[inst].errors.size() > 0) fail($sformatf("inst %0d: %s", inst,
+                                                       cmap[inst].errors.pop_front()));
+    if (vc_recheck[inst].size() > 0 && now % 64 == 0) recheck_vc(inst);
+    class_vc[inst] = cmap[inst].current();
   endfunction
 
   // pair raised POST_REJECTED and HANDOFF events with those the matcher expects
@@ -1119,6 +1219,15 @@ class brg_top_sb;
         early_events[inst].push_back(rec);
         match_early(inst);
       end
+      ERR_CLASS_VC_BUSY: begin
+        checks++;
+        if (source != SRC_REG_BLOCK || cookie != 0 || rec[59:36] != 0)
+          fail($sformatf("%s: source should be %0d, cookie and detail bits 31:8 zero (%h)", who,
+                         SRC_REG_BLOCK, rec));
+        cmap[inst].on_busy_event(rec[35:28], cycle);
+        class_vc[inst] = cmap[inst].current();
+        recheck_vc(inst);
+      end
       default: if (!allow_rx_err[code]) fail($sformatf("%s: not expected", who));
     endcase
   endfunction
@@ -1131,9 +1240,8 @@ class brg_top_sb;
     matcher[inst].reset();
     control_enable[inst] = 0;
     class_vc[inst] = 8'hF0;
-    vc_map[inst].delete();
-    vc_from[inst].delete();
-    vc_done[inst].delete();
+    cmap[inst].reset(now);
+    vc_recheck[inst].delete();
     event_enable[inst] = 16'h1FFF;
     event_masked[inst] = '0;
     port_err_events[inst] = 0;
@@ -1194,6 +1302,16 @@ class brg_top_sb;
   endfunction
 
   function void final_check();
+    for (int i = 0; i < 2; i++) begin
+      recheck_vc(i);
+      foreach (vc_recheck[i][k])
+      fail($sformatf("inst %0d: %s sent on VC %0d, never checked: %s", i, vc_recheck[i][k].describe(),
+                     vc_recheck[i][k].tx_vc, map_text(i, vc_recheck[i][k].t_accept,
+                                                      vc_recheck[i][k].t_tx)));
+      if (cmap[i].wait_entry.size() > 0 && cmap[i].wait_must[0] != 0)
+        fail($sformatf("inst %0d: no CLASS_VC_BUSY event for a write that had to refuse %h", i,
+                       cmap[i].wait_must[0]));
+    end
     foreach (all[i]) begin
       brg_pkt p;
       p = all[i];

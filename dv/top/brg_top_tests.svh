@@ -4,7 +4,9 @@ class brg_top_tests;
   string name;
   int required;
   int satisfied;
-  bit [15:0] unlisted[6] = '{16'h0044, 16'h00FC, 16'h012C, 16'h0204, 16'h0220, 16'hFFFC};
+  bit [15:0] unlisted[8] = '{
+      16'h0048, 16'h007C, 16'h00A0, 16'h00FC, 16'h012C, 16'h0204, 16'h0220, 16'hFFFC
+  };
   bit [15:0] port_err_counters[4] = '{PC_CRC_ERR, PC_NID_ERR, PC_OVERRUN, PC_FRAMING};
 
   function new(brg_top_env top_env);
@@ -237,6 +239,11 @@ class brg_top_tests;
       "egress_down_queued": egress_down_queued();
       "ack_room": ack_room();
       "eject_tready": eject_tready();
+      "classvc_apply": classvc_apply();
+      "classvc_refuse": classvc_refuse();
+      "classvc_v1": classvc_v1();
+      "classvc_sequence": classvc_sequence();
+      "classvc_ord_count": classvc_ord_count();
       default: begin
         $display("FAIL unknown test %s", test);
         $fatal(1, "unknown test");
@@ -368,6 +375,8 @@ class brg_top_tests;
     regs.push_back('{R_ID_STATUS, 32'h1000, 32'h0, 0});
     regs.push_back('{R_STORE_STATUS, 32'h2000_2000, 32'h0, 0});
     regs.push_back('{R_STALE_ACK, 32'h0, 32'h0, 0});
+    regs.push_back('{R_CLASS_BUSY, 32'h0, 32'h0, 0});
+    for (int c = 0; c < M_CLASSES; c++) regs.push_back('{R_ORD_COUNT + 16'(4 * c), 32'h0, 32'h0, 0});
     for (int p = 0; p < M_PORTS; p++)
       for (int c = 0; c < 11; c++) regs.push_back('{port_reg(p, 4 * c), 32'h0, 32'h0, 0});
     regs.push_back('{R_ERR_COUNT, 32'h0, 32'h0, 0});
@@ -1148,4 +1157,5 @@ class brg_top_tests;
 `include "brg_top_tests_host.svh"
 `include "brg_top_tests_race.svh"
 `include "brg_top_tests_eject.svh"
+`include "brg_top_tests_classvc.svh"
 endclass

@@ -532,7 +532,6 @@
     // with CLASS_VC inverted, class 1 is a response class and class 6 a request class
     for (int i = 0; i < 2; i++) begin
       env.write_ok(i, R_CLASS_VC, 32'h0F);
-      sb.class_vc[i] = 8'h0F;
     end
     m.push_back(fb_msg(0, 1, 1, 7, 24'h2, 32'h60, 128));
     env.drain(20000);
@@ -540,7 +539,6 @@
     env.drain(20000);
     for (int i = 0; i < 2; i++) begin
       env.write_ok(i, R_CLASS_VC, 32'hF0);
-      sb.class_vc[i] = 8'hF0;
     end
     fb_expect(m[5], ST_NONE, 0, "MSG of class 1 with CLASS_VC 0x0F");
     fb_expect(m[6], ST_MATCHED, 32'hE300_0107, "MSG of class 6 with CLASS_VC 0x0F");

@@ -15,3 +15,7 @@ lint_off -rule UNUSEDPARAM -file "*dv/model/brg_model_pkg.sv"
 
 // the matching reference is included inside the model package and repeats its status and event names
 lint_off -rule VARHIDDEN -file "*dv/model/match_model.sv"
+
+// the class map model is included inside the model package
+lint_off -rule UNUSEDSIGNAL -file "*dv/model/brg_class_model.svh"
+lint_off -rule UNDRIVEN -file "*dv/model/brg_class_model.svh"
