@@ -795,6 +795,71 @@ on EVENT_ENABLE. A write of one clears a bit, but a setting condition in the
 same cycle leaves it set. ``o_irq`` is high while ``IRQ_CAUSE & IRQ_ENABLE`` is
 not zero.
 
+Writes under traffic
+~~~~~~~~~~~~~~~~~~~~
+
+Every register write takes effect without waiting for traffic. CLASS_VC
+follows Class map changes. For the other registers that steer packets, the
+table gives what a write in mid-traffic does to packets accepted before it and
+to those accepted after it. Where the table says the order is free, a packet
+accepted a few cycles before or after the write may see either value.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 48 36
+
+   * - Register
+     - Packets accepted before the write
+     - Packets accepted after the write
+   * - LOCAL_NID
+     - A packet keeps the src_nid written into its header at admission. Its
+       acks come back addressed to that NID, so after a change they are dropped
+       as DST_NID errors and the packet times out, which freezes its flow if it
+       is ordered. No packet is misdelivered.
+     - Headers carry the new value. Ack flits sent from the write on carry the
+       new value, and arriving packets and acks are checked against it. The
+       order is free around the write.
+   * - PORT_ENABLE
+     - A packet already in the egress buffer of a port that is disabled is
+       still sent on it. A packet not yet dispatched avoids the port. An
+       ordered packet whose flow is pinned to it is dropped with PIN_DOWN_DROP
+       and its flow frozen, as for a link down.
+     - The same. A disabled port is masked for port choice and for ack records.
+   * - ADAPT_WEIGHT
+     - A packet already dispatched keeps its port, and an ordered flow keeps
+       its pin.
+     - Port choice uses the new weights. The order is free around the write.
+   * - TIMEOUT
+     - The new value applies to every live packet ID from the scanner's next
+       visit, within 4,096 cycles. A lower value can time out packets still in
+       the fabric. An ID found timed out before the write is freed even if the
+       new value is higher.
+     - The same.
+   * - QUIET
+     - Read only until the quiet time after reset ends, so a write during it
+       moves its end and a later write has no effect.
+     - No effect until the next reset.
+   * - ACK_TIMER
+     - Applies to the coalescing slots already open: a slot whose first ID is
+       older than the new value is flushed as if its timer had expired.
+     - The same. The order is free around the write.
+   * - EVENT_ENABLE
+     - Applies to events as they are merged into the event queue, and events
+       already in the queue are sent. A freed ID joins an ACK event only while
+       bit 0 is set at its free, and an ACK event still open when the bit is
+       cleared is discarded at the merge.
+     - The same. The order is free around the write.
+   * - CONTROL.ENABLE
+     - Clearing it stops both injection streams from the next cycle, inside a
+       packet too, and holds every port down. Packets in the egress buffers and
+       queued ack records are discarded and their packet IDs time out. An
+       ordered packet pinned to a port is dropped with PIN_DOWN_DROP and its
+       flow frozen. Other accepted packets wait in the injection buffers, and a
+       packet being received is closed as a framing error.
+     - Nothing is accepted while it is 0. Setting it lets the streams go on,
+       also inside a packet, and brings the ports up through the INIT handshake
+       before dispatch uses them.
+
 Context counters
 ~~~~~~~~~~~~~~~~
 

@@ -20,6 +20,8 @@
 #define BRG_ID_STATUS         0x0038u
 #define BRG_STORE_STATUS      0x003Cu
 #define BRG_STALE_ACK         0x0040u
+#define BRG_CLASS_BUSY        0x0044u
+#define BRG_ORD_COUNT(c)      (0x0080u + 4u * (c))
 #define BRG_PORT_CNT(p, c)    (0x0100u + 0x40u * (p) + 4u * (c))
 #define BRG_ERR_COUNT         0x0200u
 #define BRG_ERR_LAST(w)       (0x0210u + 4u * (w))
@@ -33,6 +35,12 @@
 
 /* CONTROL */
 #define BRG_CONTROL_ENABLE    (1u << 0)
+
+/* CLASS_VC: bit c set puts class c on the response VC; CLASS_BUSY: bit c set
+   while class c has ordered packets outstanding; ORD_COUNT: count in 12:0 */
+#define BRG_CLASS_VC_RESET    0xF0u
+#define BRG_CLASS_RSP(c)      (1u << (c))
+#define BRG_ORD_COUNT_MASK    0x1FFFu
 
 /* ADAPT_WEIGHT */
 #define BRG_WEIGHT_QUEUE(w)   ((w) & 0xFu)
@@ -103,6 +111,11 @@
 #define BRG_ERR_BAD_COMMAND   9u
 #define BRG_ERR_CTX_STATE     10u
 #define BRG_ERR_BAD_LENGTH    11u
+#define BRG_ERR_CLASS_VC_BUSY 12u
+
+/* ERROR event source, bits 11:8: a stream or port number, or one of these */
+#define BRG_ERR_SRC_CSR       14u
+#define BRG_ERR_SRC_RCMD      15u
 
 /* receive command opcodes, bits 2:0 of a receive command */
 #define BRG_RCMD_POST         0u

@@ -348,19 +348,24 @@ ordered packet dropped in S3                -1        from t + 1
 failure in S3, acted on in t + 1: the       -1 each   from t + 2
 failed ordered packet and every killed
 ordered choice of its class
-ordered ID freed in F1 of brg_e2e           -1        from t + 3
+ordered ID freed in F1 of brg_e2e           -1        from t + 2
 ==========================================  ========  =======================
 
 A packet that is killed or fails takes back its select, and is counted again
 when it is selected again, so it is counted once. A sent packet stays counted
 until the free pipeline frees its ID, which happens exactly once per ID under
 the live and generation check, so an ack and a timeout of one ID decrement once.
-The decrement of a free reaches the count two cycles after F1, one cycle for
-the registered decrement of brg_e2e and one for its copy in dispatch. Until
-then the count is higher than the live ordered IDs, which can refuse a write
-but never applies one too early. The decrements known from registers (rewinds
+The decrement of a free comes from the register of brg_e2e that also gives
+the flow decrement, in the cycle after F1, and the count takes it at the end
+of that cycle. Until then the count still holds the freed ID, which can refuse
+a write but never applies one too early. The decrements known from registers (rewinds
 and frees) are summed first, and the select and the drop of the cycle pick one
 of three sums formed beside each other.
+
+In every cycle the count of class c equals the ordered IDs of class c taken in
+S3 in earlier cycles less those freed in F1 two or more cycles before, plus the
+valid ordered choices of class c in S1, S2 and S3, plus one when the failure
+acted on in this cycle is that of an ordered packet of class c.
 
 An ordered head is not selected while the count of its class is 4,096 (bit 12
 set). All packet IDs are then live or about to be freed, so the head would

@@ -159,7 +159,6 @@ module brg_host_tx_dispatch
   logic [$clog2(NUM_RECENT)-1:0] recent_victim_nxt;
   logic dec_valid_r;
   logic [FLOW_W-1:0] dec_flow_r;
-  logic [CLASS_W-1:0] dec_cls_r;
   logic hint_valid;
   logic [PORT_W-1:0] hint_port;
   logic [NUM_PORTS-1:0] usable_pref;
@@ -744,7 +743,6 @@ module brg_host_tx_dispatch
 
   always_ff @(posedge i_clk) begin
     dec_flow_r <= i_flow_dec_flow;
-    dec_cls_r  <= i_flow_dec_cls;
   end
 
   always_comb begin
@@ -865,7 +863,7 @@ module brg_host_tx_dispatch
         rewound = 3'(fail_ord_r) + 3'(kill_s1 && s1_r.desc.ordered) +
             3'(kill_s2 && s2_r.desc.ordered) + 3'(kill_s3 && s3_r.desc.ordered);
       end
-      ord_early[c] = rewound + 3'(dec_valid_r && dec_cls_r == CLASS_W'(c));
+      ord_early[c] = rewound + 3'(i_flow_dec_valid && i_flow_dec_cls == CLASS_W'(c));
       ord_full[c] = ord_count_r[c][ORD_COUNT_W-1];
     end
   end
