@@ -434,21 +434,54 @@
   endtask
 
   // ORD_COUNT after every ack, timeout and drop of the class equals the model's count
-  task classvc_ord_count();
-    brg_pkt batch[$];
-    brg_pkt drop;
-    int events;
-    int exact;
+  int cv_events;
+  int cv_exact;
+  bit cv_reading;
+
+  task cv_count_monitor();
     longint seen_acked;
     longint seen_timeouts;
     longint seen_drops;
     bit [31:0] data;
+    seen_acked = 0;
+    seen_timeouts = 0;
+    seen_drops = 0;
+    while (cv_run[1]) begin
+      if (sb.acked == seen_acked && sb.timeouts == seen_timeouts && sb.drops == seen_drops) begin
+        env.wait_cycles(1);
+        continue;
+      end
+      cv_reading = 1;
+      seen_acked = sb.acked;
+      seen_timeouts = sb.timeouts;
+      seen_drops = sb.drops;
+      cv_events++;
+      env.read_ok(0, R_ORD_COUNT + 16'(4 * 5), data);
+      if (sb.count_lo_read == sb.count_hi_read && int'(data) == sb.count_lo_read) cv_exact++;
+      $display("classvc_ord_count: cycle %0d, %0d acked, %0d timed out, %0d dropped: ORD_COUNT5 %0d, model %0d to %0d",
+               env.cycle, seen_acked, seen_timeouts, seen_drops, data, sb.count_lo_read,
+               sb.count_hi_read);
+      cv_reading = 0;
+    end
+  endtask
+
+  task classvc_ord_count();
+    brg_pkt batch[$];
+    brg_pkt drop;
+    bit [31:0] data;
+    int waited;
     env.timeout_ticks = 16;
     env.bringup();
     sb.allow_timeout = 1;
     sb.allow_drop = 1;
     env.fab.node_ack_delay = 2000;
     env.fab.node[0].ack_timer = 1;
+    cv_events = 0;
+    cv_exact = 0;
+    cv_run[1] = 1;
+    fork
+      cv_count_monitor();
+    join_none
 
     // batch 1 to C, batch 2 to B; one ack flit of each batch is lost, so that packet times out
     env.fab.ack_faults[0] = '{FAULT_NONE, FAULT_NONE, FAULT_CRC};
@@ -464,39 +497,32 @@
       env.wait_cycles(300);
     end
 
-    events = 0;
-    exact = 0;
-    seen_acked = 0;
-    seen_timeouts = 0;
-    seen_drops = 0;
-    drop = null;
-    for (int n = 0; n < 5000; n++) begin
-      int lo;
-      int hi;
-      if (sb.acked == seen_acked && sb.timeouts == seen_timeouts && sb.drops == seen_drops) begin
-        env.wait_cycles(10);
-        // a packet of the frozen flow to C is dropped at dispatch
-        if (drop == null && sb.timeouts > 0) drop = env.send(0, 0, 2, 5, 1, 64);
-        if (sb.acked + sb.timeouts + sb.drops == longint'(sb.all.size()) && drop != null) break;
-        continue;
-      end
-      seen_acked = sb.acked;
-      seen_timeouts = sb.timeouts;
-      seen_drops = sb.drops;
-      events++;
-      env.read_ok(0, R_ORD_COUNT + 16'(4 * 5), data);
-      lo = sb.count_lo_read;
-      hi = sb.count_hi_read;
-      if (lo == hi && int'(data) == lo) exact++;
-      $display("classvc_ord_count: cycle %0d, %0d acked, %0d timed out, %0d dropped: ORD_COUNT5 %0d, model %0d to %0d",
-               env.cycle, seen_acked, seen_timeouts, seen_drops, data, lo, hi);
+    // once the flow to C has frozen, a packet of it is dropped at dispatch
+    waited = 0;
+    while (sb.timeouts == 0 && waited < 40000) begin
+      env.wait_cycles(10);
+      waited += 10;
     end
+    env.wait_cycles(200);
+    need(!cv_reading, "ORD_COUNT5 read after the first timeout not completed");
+    drop = env.send(0, 0, 2, 5, 1, 64);
+    waited = 0;
+    while (waited < 40000 && (sb.acked + sb.timeouts + sb.drops < 13 || cv_reading)) begin
+      env.wait_cycles(10);
+      waited += 10;
+    end
+    env.wait_cycles(100);
+    cv_run[1] = 0;
+    env.wait_cycles(20);
+    foreach (batch[i])
+      $display("classvc_ord_count: %s sent at %0d, outcome %0d at %0d", batch[i].describe(),
+               batch[i].t_tx, batch[i].outcome, batch[i].t_outcome);
     need(sb.timeouts == 2, $sformatf("%0d timeouts, expected 2", sb.timeouts));
-    need(drop != null && drop.outcome == OUT_DROP && drop.drop_code == ERR_FROZEN_DROP,
+    need(drop.outcome == OUT_DROP && drop.drop_code == ERR_FROZEN_DROP,
          "the packet of the frozen flow was not dropped FROZEN_DROP");
-    need(events >= 8 && exact == events, $sformatf(
-         "ORD_COUNT5 matched the model exactly after %0d of %0d acks, timeouts and drops", exact,
-         events));
+    need(cv_events >= 8 && cv_exact == cv_events, $sformatf(
+         "ORD_COUNT5 matched the model exactly after %0d of %0d acks, timeouts and drops",
+         cv_exact, cv_events));
     env.read_ok(0, R_ORD_COUNT + 16'(4 * 5), data);
     need(data == 0, $sformatf("ORD_COUNT5 reads %0d with every packet acked or timed out", data));
     env.read_ok(0, R_CLASS_BUSY, data);
