@@ -32,6 +32,10 @@ module tb_host_tx;
     bit                  abandoned;  // in flight when the block was reset
     longint              decide_cycle = -1;
     int                  drop_code;
+    int                  sel_vc = -1;  // class map bit at its last select
+    int                  out_vc = -1;
+    longint              sel_cycle = -1;
+    int                  n_sel;
   endclass
 
   packet pkts[$];
@@ -68,6 +72,13 @@ module tb_host_tx;
   logic flow_upd_freeze;
   logic flow_dec_valid;
   logic [FLOW_W-1:0] flow_dec_flow;
+  logic [CLASS_W-1:0] flow_dec_cls;
+  logic class_wr_valid;
+  logic [NUM_CLASSES-1:0] class_wr_map;
+  logic class_wr_done;
+  logic [NUM_CLASSES-1:0] class_wr_refused;
+  logic [NUM_CLASSES-1:0] class_map;
+  logic [NUM_CLASSES-1:0][ORD_COUNT_W-1:0] ord_count;
   logic adapt_req_valid;
   logic [VC_W-1:0] adapt_req_vc;
   logic [6:0] adapt_req_flits;
@@ -90,6 +101,12 @@ module tb_host_tx;
       .i_rst_n          (rst_n),
       .i_run            (run),
       .i_cfg            (cfg),
+      .i_class_wr_valid  (class_wr_valid),
+      .i_class_wr_map    (class_wr_map),
+      .o_class_wr_done   (class_wr_done),
+      .o_class_wr_refused(class_wr_refused),
+      .o_class_map       (class_map),
+      .o_ord_count       (ord_count),
       .i_inj_tvalid     (inj_tvalid),
       .o_inj_tready     (inj_tready),
       .i_inj_tdata      (inj_tdata),
@@ -110,6 +127,7 @@ module tb_host_tx;
       .i_flow_lk_frozen (flow_lk_frozen),
       .i_flow_dec_valid (flow_dec_valid),
       .i_flow_dec_flow  (flow_dec_flow),
+      .i_flow_dec_cls   (flow_dec_cls),
       .o_flow_upd_valid (flow_upd_valid),
       .o_flow_upd_flow  (flow_upd_flow),
       .o_flow_upd_port  (flow_upd_port),
@@ -414,6 +432,7 @@ module tb_host_tx;
     // acks, timeouts and resumes
     flow_dec_valid = 1'b0;
     flow_dec_flow = '0;
+    flow_dec_cls = '0;
     n_ripe = 0;
     foreach (take_cycle[i]) begin
       if (cyc > take_cycle[i] + longint'(ack_delay)) n_ripe++;
@@ -428,6 +447,8 @@ module tb_host_tx;
       flow_count[int'(flow_hash(p.cmd.dst_nid, p.cmd.cls))]--;
       flow_dec_valid = 1'b1;
       flow_dec_flow = FLOW_W'(flow_hash(p.cmd.dst_nid, p.cmd.cls));
+      flow_dec_cls = p.cmd.cls;
+      class_dec(int'(p.cmd.cls));
       if (rnd(1000) < p_timeout) begin
         flow_frozen[int'(flow_hash(p.cmd.dst_nid, p.cmd.cls))] = 1;
         flow_kept[int'(flow_hash(p.cmd.dst_nid, p.cmd.cls))] = 1;
@@ -451,6 +472,8 @@ module tb_host_tx;
         flow_count[f]--;
         flow_dec_valid = 1'b1;
         flow_dec_flow  = FLOW_W'(f);
+        flow_dec_cls   = p.cmd.cls;
+        class_dec(int'(p.cmd.cls));
         if (timeout_now.exists(p.num)) begin
           flow_frozen[f]  = 1;
           flow_kept[f]    = 1;
@@ -608,6 +631,7 @@ module tb_host_tx;
           pk.seen_egress++;
           pk.sent_header = 1;
           pk.hdr_cycle   = cyc;
+          pk.out_vc      = int'(sd.vc);
           if (pk.seen_egress > 1) fail($sformatf("packet %0d sent twice", pk.num));
           if (!pk.good) fail($sformatf("bad packet %0d sent", pk.num));
           if (pk.seen_take != 1 || pk.port != p) begin
@@ -628,8 +652,9 @@ module tb_host_tx;
                  pk.gen
                  ));
           end
-          if (sd.vc != (cfg.class_rsp[pk.cmd.cls] ? VC_RSP : VC_REQ)) begin
-            fail($sformatf("packet %0d on vc %0d", pk.num, sd.vc));
+          if (sd.vc != expected_vc(pk)) begin
+            fail($sformatf("packet %0d on vc %0d, selected with class map bit %0d", pk.num, sd.vc,
+                           pk.sel_vc));
           end
           if (pending_alloc[p].size() == 0) begin
             fail($sformatf("port %0d packet without allocation", p));
@@ -664,7 +689,7 @@ module tb_host_tx;
           if (egr_wr_data[p] != expected_flit(pk, egr_flit[p] - 1)) begin
             fail($sformatf("packet %0d payload flit %0d wrong", pk.num, egr_flit[p] - 1));
           end
-          if (sd.vc != (cfg.class_rsp[pk.cmd.cls] ? VC_RSP : VC_REQ)) begin
+          if (sd.vc != expected_vc(pk)) begin
             fail($sformatf("packet %0d body on vc %0d", pk.num, sd.vc));
           end
         end
@@ -706,7 +731,7 @@ module tb_host_tx;
       if (!pk.good) fail($sformatf("bad packet %0d taken", pk.num));
       f = int'(flow_hash(pk.cmd.dst_nid, pk.cmd.cls));
       if (id_rec.flow != FLOW_W'(f) || id_rec.ordered != pk.cmd.ordered ||
-          id_rec.dst_nid != pk.cmd.dst_nid) begin
+          id_rec.dst_nid != pk.cmd.dst_nid || id_rec.cls != pk.cmd.cls) begin
         fail($sformatf("packet %0d id record wrong", pk.num));
       end
       pk.id  = int'(id);
@@ -815,6 +840,7 @@ module tb_host_tx;
   end
 
   task automatic drive_all();
+    drive_class_write();
     drive_flow_table();
     drive_adapt();
     drive_ids();
@@ -828,6 +854,7 @@ module tb_host_tx;
     sample_takes();
     sample_egress();
     sample_events();
+    sample_class();
     adapt_due = adapt_req_valid;
     if (flow_lk_valid) begin
       int f;
@@ -1023,7 +1050,7 @@ module tb_host_tx;
     p_mismatch = 0;
     p_bad = 0;
     p_ack = 100;
-    cfg.class_rsp = 8'b1111_0000;
+    set_class_map(8'b1111_0000);
     room_cap = 127;
     for (int p = 0; p < NP; p++) begin
       for (int v = 0; v < NUM_DATA_VCS; v++) room[p][v] = room_cap;
@@ -1074,7 +1101,7 @@ module tb_host_tx;
     p_bad = 0;
     p_evt_ready = 100;
     check_stall = 1;
-    cfg.class_rsp = 8'b1111_0000;
+    set_class_map(8'b1111_0000);
     req_blocked = 1;
     hold_host[1] = 1;
     for (int i = 0; i < 12; i++) void'(make_packet(0, 0, 0, MAX_PAYLOAD_BYTES, 'h500));
@@ -1180,6 +1207,7 @@ module tb_host_tx;
     take_cycle.delete();
     last_order_taken.delete();
     adapt_due = 0;
+    class_clear();
     for (int p = 0; p < NP; p++) begin
       pending_alloc[p].delete();
       alloc_vc_q[p].delete();
@@ -1209,6 +1237,7 @@ module tb_host_tx;
     end
   endtask
 
+  `include "tests_class.svh"
   `include "tests_cov.svh"
   `include "tests_mutants.svh"
   `include "tests_resume.svh"
@@ -1222,8 +1251,9 @@ module tb_host_tx;
     cfg = '0;
     cfg.enable = 1'b1;
     cfg.local_nid = 20'h0abcd;
-    cfg.class_rsp = 8'b1100_0100;
     inj_tvalid = '0;
+    class_wr_valid = 1'b0;
+    class_wr_map = '0;
     inj_tdata = '0;
     inj_tkeep = '0;
     inj_tlast = '0;
@@ -1234,6 +1264,7 @@ module tb_host_tx;
       for (int v = 0; v < NUM_DATA_VCS; v++) room[p][v] = room_cap;
     end
     reset_dut();
+    set_class_map(8'b1100_0100);
     case (test_name)
       "random": test_random();
       "random_noncompliant": begin
@@ -1284,9 +1315,12 @@ module tb_host_tx;
       "pin_table": test_pin_table();
       "resume_race": test_resume_race();
       "resume_random": test_resume_random();
+      "class_vc_select": test_class_vc_select();
+      "class_vc_random": test_class_vc_random();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     final_checks();
+    class_final();
     if (race_check) race_final();
     begin
       int n_ord, n_drop, n_mis, n_bad;
