@@ -10,3 +10,4 @@ dv/unit/e2e/tb_ord_tbl_check.sv
 dv/unit/e2e/tb_e2e_check.sv
 dv/unit/e2e/tb_e2e.sv
 formal/sva/brg_ord_tbl_sva.sv
+formal/sva/brg_e2e_class_sva.sv

@@ -30,6 +30,7 @@ module tb_e2e_check;
   logic     [      PORTS-1:0] ackrec_ready;
   logic                       dec_valid;
   logic     [     FLOW_W-1:0] dec_flow;
+  logic     [    CLASS_W-1:0] dec_cls;
   logic                       dec_timeout;
   logic                       evt_valid;
   evt_t                       evt;
@@ -61,6 +62,7 @@ module tb_e2e_check;
       .i_ackrec_ready    (ackrec_ready),
       .o_flow_dec_valid  (dec_valid),
       .o_flow_dec_flow   (dec_flow),
+      .o_flow_dec_cls    (dec_cls),
       .o_flow_dec_timeout(dec_timeout),
       .o_evt_valid       (evt_valid),
       .o_evt             (evt),
@@ -75,6 +77,7 @@ module tb_e2e_check;
     int cookie;
     bit ordered;
     int flow;
+    int cls;
     int dst;
     longint alloc_cycle;
   } live_t;
@@ -129,6 +132,8 @@ module tb_e2e_check;
   int evt_ready_pct;
   int rec_ready_pct;
   int pairs_per_flit;
+  int ord_pct;
+  int ack_pct;
   longint quiet_start;
   longint first_valid;
   longint rec_seen_cycle[$];
@@ -202,7 +207,9 @@ module tb_e2e_check;
   function automatic trk_rec_t make_rec();
     trk_rec_t r;
     r.flow = FLOW_W'($urandom_range(3) * 1000);
-    r.ordered = $urandom_range(99) < 60;
+    r.ordered = $urandom_range(99) < ord_pct;
+    // the class follows the allocation count, so the random sequence of every test is kept
+    r.cls = CLASS_W'((allocs * 3) ^ (allocs >> 3));
     r.cookie = COOKIE_W'(allocs);
     r.dst_nid = NID_W'($urandom);
     return r;
@@ -212,6 +219,7 @@ module tb_e2e_check;
   task automatic resolve(int cookie, bit by_timeout);
     live_t l;
     l = inst[cookie];
+    if (l.ordered) cls_resolved[l.cls]++;
     if (l.ordered) begin
       if (by_timeout) exp_dec_to[l.flow] = (exp_dec_to.exists(l.flow) ? exp_dec_to[l.flow] : 0) + 1;
       else exp_dec[l.flow] = (exp_dec.exists(l.flow) ? exp_dec[l.flow] : 0) + 1;
@@ -310,6 +318,7 @@ module tb_e2e_check;
             cookie: int'(id_rec.cookie),
             ordered: id_rec.ordered,
             flow : int'(id_rec.flow),
+            cls: int'(id_rec.cls),
             dst: int'(id_rec.dst_nid),
             alloc_cycle: cycle
         };
@@ -317,10 +326,11 @@ module tb_e2e_check;
           fail($sformatf("test reused cookie %0d", id_rec.cookie));
         inst[int'(id_rec.cookie)] = live[int'(id)];
         last_gen[int'(id)] = int'(id_gen);
+        if (id_rec.ordered) cls_alloc[int'(id_rec.cls)]++;
         if (log_ids) alloc_log.push_back(int'(id));
         allocs++;
         if (inst.size() > max_live) max_live = inst.size();
-        if (ack_delay_max > 0) begin
+        if (ack_delay_max > 0 && (ack_pct == 100 || $urandom_range(99) < ack_pct)) begin
           if ($urandom_range(99) < ack_wrong_gen_pct) begin
             schedule_ack(int'(id), (int'(id_gen) + 7) % 16, cycle + longint'(ack_delay_min));
             exp_stales++;
@@ -347,6 +357,9 @@ module tb_e2e_check;
       if (evt_valid && evt_ready) on_event(evt);
       if (stale_ack) stales++;
       if (dec_valid) begin
+        cls_dec[int'(dec_cls)]++;
+        if (cls_dec[int'(dec_cls)] > cls_alloc[int'(dec_cls)])
+          fail($sformatf("class %0d decremented past its ordered allocations", dec_cls));
         if (dec_timeout)
           got_dec_to[int'(dec_flow)] = (got_dec_to.exists(
             int'(dec_flow)
@@ -372,6 +385,7 @@ module tb_e2e_check;
         end
       end
     end
+    if (rst_n) class_sample();
     port_prev = int'(ack_port);
   end
 
@@ -390,6 +404,8 @@ module tb_e2e_check;
     evt_ready_pct = 100;
     rec_ready_pct = 100;
     pairs_per_flit = ACK_PAIRS;
+    ord_pct = 60;
+    ack_pct = 100;
     ack_port_valid = 1'b1;
     ack_port = '0;
     quiet_start = -1;
@@ -413,6 +429,7 @@ module tb_e2e_check;
     exp_dec_to.delete();
     got_dec.delete();
     got_dec_to.delete();
+    class_clear();
     rec_seen_cycle.delete();
     log_ids = 1'b0;
     alloc_log.delete();
@@ -478,6 +495,7 @@ module tb_e2e_check;
   endtask
 
   task automatic check_decrements();
+    check_classes();
     foreach (exp_dec[f]) begin
       if (!got_dec.exists(f) || got_dec[f] != exp_dec[f])
         fail($sformatf(
@@ -1022,6 +1040,7 @@ module tb_e2e_check;
     take_enable = 1'b0;
   end
 
+  `include "tests_class.svh"
   `include "tests_cov.svh"
   `include "tests_coal_dual.svh"
 
@@ -1046,6 +1065,7 @@ module tb_e2e_check;
       "e2e_ack_events_off": ack_events_off();
       "e2e_id_exhaust": id_exhaust();
       "e2e_coal_dual": coal_dual();
+      "e2e_class_race": class_race();
       default: fail($sformatf("unknown test %s", test));
     endcase
   endtask
