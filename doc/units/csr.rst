@@ -76,8 +76,9 @@ decision. The request is registered at the handshake, dispatch registers it
 again and decides in the next cycle, and the answer comes back registered
 with the map and counts of the same edge, so the write response is valid five
 cycles after the handshake and a read taken after the response returns the
-state after the write. No other write is taken while a CLASS_VC write is
-open, and reads go on meanwhile.
+state after the write. No other access is taken while a CLASS_VC write is
+open, so a read presented with the write or after it is performed after it, as
+for any other register.
 
 A write with refused classes raises ERROR CLASS_VC_BUSY from an event
 register of the register block (source 14, refused classes in detail bits 7:0,
@@ -252,6 +253,11 @@ because the select over the whole map followed the input address before.
      - 522, at the RAM write data
      - 601, at the sum register
      - 901, at the sum register
+
+With the class map answer and the event register of CLASS_VC_BUSY, which adds
+a source to the event arbiter, ``make synth UNIT=brg_csr NUM_CORES=2`` gives
+39,108 cells, 11,765 um2 and 455.14 ps of worst slack after fanout repair,
+from ``i_evt_valid`` through the event arbiter to the error log.
 
 The first column was measured with the stock flop mapping and the other two
 with the flop map of the synthesis document, which adds a gate in front of

@@ -637,6 +637,16 @@ request register of the dispatch to the view register of a class queue of
 stream 0 (Synthesis and layout, Full design with the registered macro
 ports).
 
+The class map and the ordered counts add to dispatch the map, the counts and
+the room flags of both data VCs. In ``make synth UNIT=brg_host_tx NUM_CORES=2``
+the unit then has 142,046 cells and 30,500 um2, and its worst slack, 219.98 ps
+both raw and after fanout repair, is on the path from a front end pool counter
+to ``o_inj_room``. The worst dispatch path, register to register, from the S1
+register into the next-head register of a class queue, has 325 ps, and the
+path from an engine's remaining count through the drop decision into the
+ordered count 368 ps. The select and the drop of the cycle pass only the last
+select of the count.
+
 Registered macro ports
 ~~~~~~~~~~~~~~~~~~~~~~
 

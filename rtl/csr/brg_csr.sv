@@ -587,7 +587,8 @@ module brg_csr
   logic                 ctx_rd_done;
   logic [31:0]          ctx_rd_data;
 
-  assign rd_fire = run_r && i_axil_arvalid && !rd_busy_r && !wr_fire;
+  // a read waits for an open class map write, so that it is performed after it
+  assign rd_fire = run_r && i_axil_arvalid && !rd_busy_r && !wr_fire && !class_wait_r;
   assign o_axil_arready = rd_fire;
   assign rd_addr = {i_axil_araddr[15:2], 2'b00};
 
