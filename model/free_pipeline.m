@@ -26,13 +26,36 @@
 -- recycled queue a cycle after F1, from registers.
 --
 -- Checked in both parts together the state space takes hours, so model.mk
--- runs the file three times. With TABLE defined the flow table and the
+-- runs the file in parts. With TABLE defined the flow table and the
 -- dispatch run against decrements chosen freely while packets are
 -- outstanding; otherwise the tracker runs against takes chosen freely, and
 -- the flow table only counts. The tracker part checks that decrements never
 -- exceed the packets outstanding, which is what the table part assumes. The
 -- table part is run without timeouts, and with TIMEOUT also defined with
 -- timeouts but without dispatch freezes and choices of another entry.
+--
+-- With CLASS defined the tracker part runs with the ordered count of one
+-- traffic class and the CLASS_VC rule of the dispatch. A choice is selected
+-- ordered or unordered and decided one cycle later: sent with the offered ID,
+-- or not sent (dropped or put back, which act alike on the count). The count
+-- rises at an ordered select and falls when an ordered choice is not sent. For
+-- a sent one it falls only at the decrement that the free pipeline registers
+-- when it frees the ID, with the ordered bit that the free reads from the
+-- record. An ordered choice is selected only while the count is below the
+-- number of IDs. A CLASS_VC write that moves the class is applied only while
+-- the count of the cycle, with an ordered select of the same cycle, is zero,
+-- and otherwise refused. The model keeps the class map at VC 0: an applied
+-- write complements the VC of every packet already selected instead, so a
+-- packet selected in the cycle of the write keeps the old VC.
+--
+-- Left out of the class part: the other classes (each class has a count of
+-- its own and is decided on its own), the stages S1 and S2 between select and
+-- decision (one stage stands for the three), the kill of younger choices by a
+-- failure and the cycle by which the RTL takes back a failed choice later
+-- than a drop, the ERROR event of a refusal and the write response, and
+-- unordered packets beyond their ordered bit in the record. It has two IDs:
+-- the offer queue full while a freed ID waits behind it is a case of the
+-- tracker run and does not touch the count.
 
 -- each part holds the inputs of the other at one value
 #ifdef TABLE
@@ -47,10 +70,23 @@ const
   expired : false;
   evrdy : false;
   tk : false;
+  MODE_CLASS : false;
+  pick : 0;
+  wr : false;
+  fate : 0;
 #else
 const
   MODE_TABLE : false;
   TABLE_TIMEOUT : false;
+#ifdef CLASS
+  MODE_CLASS : true;
+  tk : false;
+#else
+  MODE_CLASS : false;
+  pick : 0;
+  wr : false;
+  fate : 0;
+#endif
   lk : 0;
   choice : 0;
   pindown : false;
@@ -61,7 +97,7 @@ const
 -- packet IDs (4,096 in the RTL); the tracker part needs three for the offer
 -- queue to be full while a freed ID waits behind it
 const
-#ifdef TABLE
+#if defined(TABLE) || defined(CLASS)
   IDS : 2;
 #else
   IDS : 3;
@@ -84,6 +120,7 @@ type
   cnt_t : 0..CNT-1;
   port_t : 0..PORTS-1;
   kind_t : enum { K_ACK, K_TMO };
+  vc_t : 0..1;
   wr_t : 0..2;
   rd_t : 0..3;
   flags_t : record f : boolean; k : boolean; end;
@@ -173,9 +210,11 @@ var
   fcnt : 0..IDS;
   -- allocations of the last two cycles; the record and scan tables are
   -- written from the first, a cycle after the allocation
-  aprev : record v : boolean; id : id_t; gen : gen_t; fresh : boolean; end;
-  aprev2 : record v : boolean; id : id_t; gen : gen_t; end;
+  aprev : record v : boolean; id : id_t; gen : gen_t; fresh : boolean; ord : boolean; end;
+  aprev2 : record v : boolean; id : id_t; gen : gen_t; ord : boolean; end;
   rd_gen : gen_t;                        -- record table read data
+  rord : array [id_t] of boolean;        -- ordered bit of the record
+  rd_ord : boolean;
   f1 : op_t;
   rd_fg : fgword_t;                      -- freed-generation read data (free pipeline copy)
   f1_hold_fg : fgword_t;                 -- freed-generation word latched during a stall
@@ -184,6 +223,7 @@ var
   rpush : record v : boolean; id : id_t; gen : gen_t; end;  -- recycled push of the next edge
   f1_hold : boolean;                     -- f1 data latched during a stall
   f1_gen : gen_t;
+  f1_ord : boolean;
   sp : id_t;
   s1 : record v : boolean; id : id_t; end;
   sd_fg : fgword_t;                      -- freed-generation read data (scanner copy)
@@ -193,7 +233,12 @@ var
   ackin : op_t;
   ackbuf : 0..ACKB;
   evt_full : boolean;                    -- one-entry event queue
-  dec : record v : boolean; timeout : boolean; end;
+  dec : record v : boolean; timeout : boolean; ord : boolean; end;
+
+  -- dispatch of the class part: the choice selected in the cycle before and
+  -- the ordered count of the class
+  pend : record v : boolean; ord : boolean; vc : vc_t; end;
+  ccnt : 0..IDS+1;
 
   -- ghost state: the events applied atomically at the flow table ports
   g_live : array [id_t] of boolean;
@@ -206,6 +251,8 @@ var
   g_frz_own : boolean;                   -- frozen by a dispatch drop, not resumed since
   gs1 : snap_t;                          -- lookup in stage 1
   gs2 : snap_t;                          -- lookup result
+  g_ord : array [id_t] of boolean;       -- a live ID carries an ordered packet
+  g_vc : array [id_t] of vc_t;           -- VC of a live ordered packet
 
 function cnt_add(a : cnt_t; b : 0..CNT) : cnt_t;
 begin
@@ -353,6 +400,9 @@ begin
     g_live[i] := false;
     g_gen[i] := 0;
     g_handed[i] := false;
+    undefine rord[i];
+    undefine g_ord[i];
+    undefine g_vc[i];
   end;
   fresh := 0;
   handed := 0;
@@ -360,16 +410,17 @@ begin
   ocnt := 0;
   undefine fifo;
   fcnt := 0;
-  aprev.v := false; undefine aprev.id; undefine aprev.gen; undefine aprev.fresh;
-  aprev2.v := false; undefine aprev2.id; undefine aprev2.gen;
+  aprev.v := false; undefine aprev.id; undefine aprev.gen; undefine aprev.fresh; undefine aprev.ord;
+  aprev2.v := false; undefine aprev2.id; undefine aprev2.gen; undefine aprev2.ord;
   undefine rd_gen;
+  undefine rd_ord;
   f1.v := false; undefine f1.kind; undefine f1.id; undefine f1.gen;
   undefine rd_fg;
   undefine f1_hold_fg;
   fw.v := false; undefine fw.word;
   fpw.v := false; undefine fpw.word;
   rpush.v := false; undefine rpush.id; undefine rpush.gen;
-  f1_hold := false; undefine f1_gen;
+  f1_hold := false; undefine f1_gen; undefine f1_ord;
   sp := 0;
   s1.v := false; undefine s1.id;
   undefine sd_fg;
@@ -379,7 +430,9 @@ begin
   ackin.v := false; undefine ackin.kind; undefine ackin.id; undefine ackin.gen;
   ackbuf := 0;
   evt_full := false;
-  dec.v := false; undefine dec.timeout;
+  dec.v := false; undefine dec.timeout; undefine dec.ord;
+  pend.v := false; undefine pend.ord; undefine pend.vc;
+  ccnt := 0;
   g_out := 0; g_frozen := false; g_kept := false; undefine g_pin;
   g_frz_own := false;
   undefine gs1; undefine gs2;
@@ -395,9 +448,17 @@ end;
 --   expired: the ID scanned this cycle is older than the timeout
 --   evrdy: the event output takes its queued event
 --   tk: (tracker part) dispatch takes the offered ID
+--   pick: (class part) dispatch selects a packet of the class: 0 none,
+--     1 unordered, 2 ordered
+--   fate: (class part) the choice selected in the cycle before is 0 sent,
+--     1 dropped or put back
+--   wr: (class part) a CLASS_VC write moves the class to the other VC
 --   dsel: (table part) 0 none, 1 ack decrement, 2 timeout decrement
 #ifdef TABLE
 ruleset lk : flow_t; choice : port_t; pindown : boolean; res : 0..2; dsel : 0..2 do
+#elif defined(CLASS)
+ruleset ackin_sel : 0..IDS*GENS; expired : boolean; evrdy : boolean; pick : 0..2; fate : 0..1;
+        wr : boolean do
 #else
 ruleset ackin_sel : 0..IDS*GENS; expired : boolean; evrdy : boolean; tk : boolean do
 #endif
@@ -412,6 +473,10 @@ rule "cycle"
   & (TABLE_TIMEOUT ? (lk != 2 & !pindown) : dsel != 2)
   & (!evrdy | evt_full)
   & (!expired | s1_live()) & (ackin_sel = 0 | !ackin.v)
+  -- a choice is decided in the cycle after its select, and sent only with
+  -- an ID offered
+  & (fate = 0 ? (!pend.v | ocnt > 0) : pend.v)
+  & (pick != 2 | ccnt < IDS)
   -- decrements only while packets are outstanding
   & (dsel = 0 | g_out + (hupd.v & hupd.a & hupd.send ? 1 : 0) > 0)
   -- a resume of an entry that is neither frozen nor kept, with no freeze in
@@ -446,6 +511,9 @@ var
   rgen_before : array [id_t] of gen_t;
   sgen_before : array [id_t] of gen_t;
   eff_gen : gen_t; match : boolean; can_push : boolean;
+  eff_ord : boolean;
+  rord_before : array [id_t] of boolean;
+  take_req : boolean; cnt_busy : boolean; wr_applied : boolean; pdec_ord : boolean;
   complete : boolean; f1_free : boolean; f1_accept : boolean; sel : op_t;
   push_evt : boolean; flush_ack : boolean; free_now : boolean;
   scan_gen : gen_t; cand : boolean;
@@ -458,6 +526,7 @@ begin
   cqn_before := cqn;
   fg_before := fg;
   rgen_before := rgen;
+  rord_before := rord;
   sgen_before := sgen;
   ack := ackin_sel > 0;
   if ack then
@@ -474,6 +543,8 @@ begin
     pdec_v := dec.v;
     pdec_to := dec.v & dec.timeout;
   endif;
+  pdec_ord := false;
+  if MODE_CLASS & dec.v then pdec_ord := dec.ord; endif;
 
   ---------------- ghost: events presented at the flow table ports this cycle,
   -- in the order update, decrement, resume
@@ -604,7 +675,8 @@ begin
     endif;
   endif;
 
-  if !MODE_TABLE & tk & id_ok then
+  if MODE_CLASS then take_req := pend.v & fate = 0; else take_req := tk; endif;
+  if !MODE_TABLE & take_req & id_ok then
     send_now := true;
     take := true;
     send_port := 0;
@@ -642,12 +714,19 @@ begin
     if match then
       if f1_hold then
         eff_gen := f1_gen;
+        if MODE_CLASS then eff_ord := f1_ord; endif;
       elsif aprev.v & aprev.id = f1.id then
         eff_gen := aprev.gen;
+        if MODE_CLASS then eff_ord := aprev.ord; endif;
       elsif aprev2.v & aprev2.id = f1.id then
         eff_gen := aprev2.gen;
+        if MODE_CLASS then eff_ord := aprev2.ord; endif;
       else
         eff_gen := rd_gen;
+        -- the ordered bit of a record that is not live is dropped as unused
+        if MODE_CLASS then
+          if isundefined(rd_ord) then undefine eff_ord; else eff_ord := rd_ord; endif;
+        endif;
       endif;
       match := eff_gen = fg_word[f1.id] & eff_gen = f1.gen;
     endif;
@@ -880,10 +959,14 @@ begin
   if aprev.v then
     rgen[aprev.id] := aprev.gen;
     sgen[aprev.id] := aprev.gen;
+    if MODE_CLASS then rord[aprev.id] := aprev.ord; endif;
     if aprev.fresh then handed := handed + 1; endif;
   endif;
   aprev2.v := aprev.v;
-  if aprev.v then aprev2.id := aprev.id; aprev2.gen := aprev.gen;
+  undefine aprev2.ord;
+  if aprev.v then
+    aprev2.id := aprev.id; aprev2.gen := aprev.gen;
+    if MODE_CLASS then aprev2.ord := aprev.ord; endif;
   else undefine aprev2.id; undefine aprev2.gen; endif;
   if take & !MODE_TABLE then
     assert !g_live[id_next] "ID handed out while live";
@@ -891,8 +974,14 @@ begin
     g_live[id_next] := true;
     g_handed[id_next] := true;
     aprev.v := true; aprev.id := id_next; aprev.gen := gen_next; aprev.fresh := fresh_next;
+    undefine aprev.ord;
+    if MODE_CLASS then
+      aprev.ord := pend.ord;
+      g_ord[id_next] := pend.ord;
+      if pend.ord then g_vc[id_next] := pend.vc; endif;
+    endif;
   else
-    aprev.v := false; undefine aprev.id; undefine aprev.gen; undefine aprev.fresh;
+    aprev.v := false; undefine aprev.id; undefine aprev.gen; undefine aprev.fresh; undefine aprev.ord;
   endif;
 
   -- offer queue: refilled whenever it has a free place, and shifted by a
@@ -957,11 +1046,18 @@ begin
   rpush.v := false; undefine rpush.id; undefine rpush.gen;
 
   -- free: the ID goes back to the recycled queue with its generation advanced
-  dec.v := false; undefine dec.timeout;
+  dec.v := false; undefine dec.timeout; undefine dec.ord;
   if f1.v & complete then
     if free_now then
       fg_new := fg_word;
       fg_new[f1.id] := (f1.gen + 1) % GENS;
+      if MODE_CLASS then
+        assert eff_ord = g_ord[f1.id] "freed record carries another ordered bit";
+        dec.ord := eff_ord;
+        undefine rord[f1.id];
+        undefine g_ord[f1.id];
+        undefine g_vc[f1.id];
+      endif;
       g_live[f1.id] := false;
       g_gen[f1.id] := (f1.gen + 1) % GENS;
       rpush.v := true; rpush.id := f1.id; rpush.gen := (f1.gen + 1) % GENS;
@@ -976,21 +1072,24 @@ begin
     -- only a matching op stalls
     f1_hold := true;
     f1_gen := eff_gen;
+    if MODE_CLASS then f1_ord := eff_ord; endif;
     f1_hold_fg := fg_word;
   else
     f1_hold := false;
     undefine f1_gen;
+    undefine f1_ord;
     undefine f1_hold_fg;
     if sel.v then
       f1 := sel;
       rd_fg := fg_before;
       if isundefined(rgen_before[sel.id]) then undefine rd_gen; else rd_gen := rgen_before[sel.id]; endif;
+      if isundefined(rord_before[sel.id]) then undefine rd_ord; else rd_ord := rord_before[sel.id]; endif;
     else
       f1.v := false;
       undefine f1.kind; undefine f1.id; undefine f1.gen;
     endif;
   endif;
-  if !f1.v then undefine rd_gen; undefine rd_fg; endif;
+  if !f1.v then undefine rd_gen; undefine rd_ord; undefine rd_fg; endif;
   fpw := fw;
   if free_now then
     fw.v := true; fw.word := fg_new;
@@ -1044,7 +1143,10 @@ begin
   if f1.v then
     if f1_hold | !handed_out(f1.id) | (aprev.v & aprev.id = f1.id) | (aprev2.v & aprev2.id = f1.id) then
       undefine rd_gen;
+      undefine rd_ord;
     endif;
+    -- the record of an ID that is not live is never used
+    if !g_live[f1.id] then undefine rd_ord; endif;
   endif;
   if s1.v then
     if s1.id >= handed | (aprev.v & aprev.id = s1.id) | (aprev2.v & aprev2.id = s1.id) then
@@ -1082,6 +1184,40 @@ begin
     endif;
     if d2.v | (!l1 & !d1) then
       dw.v := false; undefine dw.val; undefine dw.port;
+    endif;
+  endif;
+  -- class part: the write against the count as it stands in this cycle with
+  -- the select of this cycle, the decrement of the free of the cycle before,
+  -- the decision on the choice of the cycle before, then the select
+  if MODE_CLASS then
+    cnt_busy := ccnt != 0 | pick = 2;
+    wr_applied := wr & !cnt_busy;
+    if pdec_ord then
+      assert ccnt > 0 "class count decremented below zero";
+      ccnt := ccnt - 1;
+    endif;
+    if pend.v & pend.ord & !(take_req & id_ok) then
+      assert ccnt > 0 "class count decremented below zero";
+      ccnt := ccnt - 1;
+    endif;
+    if pick > 0 then
+      pend.v := true; pend.ord := pick = 2;
+      if pick = 2 then
+        pend.vc := 0;
+        ccnt := ccnt + 1;
+      else
+        undefine pend.vc;
+      endif;
+    else
+      pend.v := false; undefine pend.ord; undefine pend.vc;
+    endif;
+    -- an applied write moves the class: the map stays at VC 0 and every
+    -- packet selected so far is complemented
+    if wr_applied then
+      if pend.v & pend.ord then pend.vc := 1 - pend.vc; endif;
+      for i : id_t do
+        if !isundefined(g_vc[i]) then g_vc[i] := 1 - g_vc[i]; endif;
+      end;
     endif;
   endif;
   normalize_banks();
@@ -1149,3 +1285,36 @@ invariant "delayed count of fresh IDs taken"
   & forall i : id_t do
       g_handed[i] = (i < handed | (aprev.v & aprev.fresh & i = handed))
     end;
+
+-- class part
+function live_ordered() : 0..IDS;
+var c : 0..IDS;
+begin
+  c := 0;
+  for i : id_t do
+    if g_live[i] then
+      if g_ord[i] then c := c + 1; endif;
+    endif;
+  end;
+  return c;
+end;
+
+-- an ordered packet is counted from its select until its decrement reaches
+-- the count, or until its drop or put-back
+invariant "class count equals the live ordered IDs and the ordered choice"
+  MODE_CLASS -> ccnt = live_ordered() + (pend.v & pend.ord ? 1 : 0)
+                       + (dec.v & dec.ord ? 1 : 0);
+
+invariant "class count never passes the number of IDs"
+  MODE_CLASS -> ccnt <= IDS;
+
+invariant "live and selected ordered packets of the class on one VC"
+  MODE_CLASS ->
+    (forall i : id_t do
+       forall j : id_t do
+         (g_live[i] & g_live[j] & g_ord[i] & g_ord[j]) -> g_vc[i] = g_vc[j]
+       end
+     end
+     & forall i : id_t do
+         (g_live[i] & g_ord[i] & pend.v & pend.ord) -> g_vc[i] = pend.vc
+       end);

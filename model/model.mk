@@ -2,7 +2,7 @@
 # parts that are checked separately, selected with the C preprocessor.
 BUILD_DIR ?= build
 MODEL_DIR := $(BUILD_DIR)/model
-MODEL_RUNS := link order table timeout tracker
+MODEL_RUNS := link order table timeout tracker class
 RUMUR ?= rumur
 MODEL_CC ?= gcc
 MODEL_CFLAGS := -O2 -mcx16 -std=gnu11
@@ -16,6 +16,7 @@ RUMUR_FLAGS_order := --threads 2 --deadlock-detection off
 RUMUR_FLAGS_table := --threads 2 --pack-state off
 RUMUR_FLAGS_timeout := --threads 2 --pack-state off
 RUMUR_FLAGS_tracker := --threads 2 --pack-state off
+RUMUR_FLAGS_class := --threads 2 --pack-state off
 
 .PHONY: model
 
@@ -38,6 +39,10 @@ $(MODEL_DIR)/timeout.m: model/free_pipeline.m
 $(MODEL_DIR)/tracker.m: model/free_pipeline.m
 	@mkdir -p $(MODEL_DIR)
 	$(MODEL_CPP) -DTRACKER $< > $@
+
+$(MODEL_DIR)/class.m: model/free_pipeline.m
+	@mkdir -p $(MODEL_DIR)
+	$(MODEL_CPP) -DCLASS $< > $@
 
 $(MODEL_DIR)/%.c: $(MODEL_DIR)/%.m
 	$(RUMUR) $(RUMUR_FLAGS_$*) --output $@ $<
