@@ -221,11 +221,9 @@ Check                    Rule
 =======================  ======================================================
 dispatch                 Every header sent by an instance matches a packet its
                          host offered, with its LOCAL_NID as src_nid and a VC
-                         that CLASS_VC gave its class at some time between the
-                         acceptance of the first beat and the header. A write
-                         of CLASS_VC counts from the cycle in which it was
-                         presented, and surely from two cycles after its
-                         response.
+                         that the class map model gives its class in a map
+                         that may have been in effect when dispatch selected
+                         it (Class map model below).
 ordered delivery         Per sender, flow (dst_nid, class) and reset epoch, the
                          sequence numbers taken at first-beat acceptance
                          (stream 0 first in a cycle) increase at delivery.
@@ -242,8 +240,9 @@ ejection format          Header beat reserved bits zero, tkeep all ones except
                          the source hash. A framing error shows fewer payload
                          beats than len declares.
 match result             Status and handle from the matcher. DATA packets and
-                         packets sent on the response VC have status NONE and
-                         handle zero.
+                         packets that arrived on the response VC have status
+                         NONE and handle zero. A packet must arrive on the VC
+                         it was sent on.
                          A MATCH event carries the post cookie and the stamp
                          that was delivered with the stored header.
 acks                     Every ack pair names a packet the acking instance has
@@ -291,6 +290,14 @@ port errors              At the end of a test the port ERROR events (HDR_CRC,
                          NID_ERR, OVERRUN and FRAMING counters. The packets
                          it delivered with a framing error must not exceed
                          its FRAMING events plus the EVT_LOST counts.
+class map                A read of CLASS_VC must fit a map that may be in
+                         effect at the read, CLASS_BUSY and ORD_COUNT0..7 must
+                         lie within the model's bounds for the cycles of the
+                         read, and a CLASS_VC_BUSY event must have source 14,
+                         cookie zero, zero detail bits above 7, and the
+                         refused classes of the oldest write that can have
+                         raised it. A write that had to refuse a class fails
+                         when no event follows within 5,000 cycles.
 event records            In the events of the matching engine every body bit
                          that the Events table does not name is zero, and a
                          record of an unlisted type fails.
@@ -302,6 +309,41 @@ reset                    While ``i_rst_n`` is low, every tready, AXI4-Lite
                          ready, event and ejection valid and ``o_tx_valid``
                          stays low.
 =======================  ======================================================
+
+Class map model
+~~~~~~~~~~~~~~~
+
+The class map model (``brg_class_map``) keeps, for each instance, the ordered
+packets that dispatch may still count and the map after every CLASS_VC write
+since the last reset. The cycle in which dispatch selects a packet and the
+cycle in which an ack frees its ID do not show at the ports, so the model
+bounds the count of a class over a window of cycles. A packet is counted in
+every cycle of the window when its header left before the window began, no
+ack flit naming it has reached the instance and no ACK, TIMEOUT or drop of it
+was reported by the end of the window, and it is younger than TIMEOUT - 1
+ticks. It may be counted in some cycle of the window when its first beat was
+accepted by the end of the window and no outcome of it was reported before
+the window began.
+
+A write is decided in some cycle from its first handshake to its response.
+Each bit that changes the VC of a class is applied when no ordered packet of
+the class may be counted in that window, refused when one is counted in all
+of it, and otherwise left undecided. A refused bit keeps the value from before
+the write, and the other bits of the write are applied. An undecided bit may
+hold either value until it is settled by a read of CLASS_VC that fits only
+one map, by a CLASS_VC_BUSY event, or by the lack of one. A write with
+undecided bits that raised no event within 5,000 cycles is taken as applied.
+That time is a choice of the testbench, because the specification bounds no
+event latency.
+
+A packet is checked against every map that may have been in effect at its
+select, from the last write answered before its first beat was accepted to
+the last write whose first handshake came before its header left. When its
+class was undecided in one of those maps, it is checked again once the write
+is settled, and one never settled fails at the end of the test. The
+scoreboard's copy of CLASS_VC of each instance is the latest map of the
+model, and it follows every write, including those the tests make under
+traffic and those that give the two instances different maps.
 
 The MATCH, link and port error checks of a type are left out for an instance
 whose EVENT_ENABLE bit of that type has been clear since its last reset. With
@@ -1156,6 +1198,119 @@ streams were released as the commands were presented, since every done event
 was then taken within the 40,000 cycles (RESUME_DONE within 9,107 cycles of the
 first command). It failed for all 16 again when each done event was required
 1,000 cycles after the last result it waits for.
+
+Class map changes
+-----------------
+
+The tests below cover the Class map changes section of the specification:
+CLASS_VC writes that apply and writes that are refused, CLASS_BUSY,
+ORD_COUNT0..7 and ERROR CLASS_VC_BUSY. Beyond the checks the tests state, the
+scoreboard follows each write through the class map model (Reference model and
+scoreboard), checks every packet against the maps that may have been in
+effect at its select and every read of the three registers, and checks the
+order of every ordered flow across the change.
+
+==================  ===========================================================
+Test                Stimulus and checks
+==================  ===========================================================
+classvc_apply       20 ordered packets of class 2 from A to B are drained, and
+                    CLASS_BUSY and ORD_COUNT2 of A must read zero. CLASS_VC of
+                    A is written 0xD4 (class 2 to the response VC, class 5 to
+                    the request VC) while B keeps 0xF0, and it must read 0xD4
+                    with no event. Class 2 packets of A, ordered and unordered
+                    DATA and eight MSGs whose keys match eight posts of B,
+                    must leave on the response VC, and the MSGs must be
+                    delivered with status NONE. Class 5 packets of A must
+                    leave on the request VC and their MSGs must match, and
+                    class 2 packets of B must stay on the request VC. Eight
+                    class 0 MSGs with the keys of the class 2 ones must then
+                    take the eight posts.
+classvc_refuse      Twelve ordered class 1 packets of A reach C, whose acks
+                    take 12,000 cycles. ORD_COUNT1 must read 12 and CLASS_BUSY
+                    0x02. A write of 0xB2 (class 1 to the response VC, class 6
+                    to the request VC) must raise one CLASS_VC_BUSY with mask
+                    0x02, source 14 and cookie zero, CLASS_VC must read 0xB0,
+                    and ORD_COUNT1 and CLASS_BUSY bit 1 must still read
+                    non-zero. 24 more class 1 packets to C and B must stay on
+                    the request VC, 16 class 6 packets must take the request
+                    VC, and every packet must be delivered in order and acked.
+classvc_v1          Row V1 of the design review. B holds low the tready of the
+                    stream that class 3 of A lands on, and one ordered class 3
+                    packet P1 of A (1,024 bytes) reaches B and waits there.
+                    ORD_COUNT3 must read 1. A write of 0xF8 must be refused
+                    with mask 0x08, and CLASS_VC must read 0xF0 and CLASS_BUSY
+                    0x08. While P1 waits, responses and requests of A for the
+                    other stream of B, packets of B to A, and class 3 and 7
+                    packets of A to C (ordered and unordered) must be acked
+                    within 8,000 cycles, with class 3 on the request VC, and
+                    P1 must not be delivered. Once the stream is released, P1
+                    must be delivered and acked, ORD_COUNT3 must read zero,
+                    the write repeated must apply (0xF8), and twelve ordered
+                    class 3 packets to B and C must then leave on the response
+                    VC.
+classvc_sequence    Random traffic of every class from A to B and C and from B
+                    to A, half of it ordered. In eight rounds class 2 or class
+                    4 of A is moved to the other VC as software would do it.
+                    Ordered injection of the class stops while its unordered
+                    packets go on. In the first four rounds CLASS_VC is
+                    written at once, and when the write is refused (CLASS_VC
+                    unchanged), the test waits until the host holds no ordered
+                    packet of the class, then polls CLASS_BUSY until the class
+                    is idle (rounds 0, 1, 4 and 5) or waits for the ACK events
+                    of every ordered packet of the class (the other rounds),
+                    writes again and must read the write applied. Ordered
+                    injection of the class then resumes. Every packet of the
+                    class accepted after an applied write and before the next
+                    round of the class must leave on the new VC, at least one
+                    write must be refused, each refused write must raise one
+                    CLASS_VC_BUSY, and every packet must be delivered in order
+                    and acked.
+classvc_ord_count   TIMEOUT 16 ticks. Six ordered class 5 packets of A to C,
+                    300 cycles apart, acked by C one pair per ack flit 2,000
+                    cycles after delivery, then six to B. The third ack flit
+                    of the first batch and the second of the second batch
+                    carry a header CRC fault, so those two packets time out,
+                    and a packet of the flow to C offered after the first
+                    timeout must drop FROZEN_DROP. After every ACK, TIMEOUT and
+                    drop event, ORD_COUNT5 is read and must equal the model's
+                    count, with the model's bounds equal for the cycles of the
+                    read. At the end ORD_COUNT5 and CLASS_BUSY must read zero.
+==================  ===========================================================
+
+The results below are from ``make build/sim/top/<test>.<seed>.result``. The
+log of each test gives the CLASS_VC written and read back with its cycle, the
+model's bounds at each ORD_COUNT read of ``classvc_ord_count``, and a line per
+instance with the CLASS_VC writes, the bits the model left undecided and the
+CLASS_VC_BUSY events.
+
+=================  ====  ======  ==============================================
+Test               Seed  Result  Log
+=================  ====  ======  ==============================================
+classvc_apply      1     pass    120 packets delivered and acked, 0xD4
+                                 read back with no event
+classvc_refuse     1     pass    52 packets, 0xB2 read back as 0xB0, one
+                                 event with mask 0x02
+classvc_v1         1     pass    53 packets, 0xF8 refused (0xF0) with P1 held,
+                                 applied once P1 was acked
+classvc_v1         2     pass    53 packets, as seed 1
+classvc_sequence   1     pass    2,216 packets, 2 of the 4 first writes
+                                 refused, 10 writes
+classvc_sequence   2     pass    2,467 packets, 4 of the 4 first writes
+                                 refused, 12 writes
+classvc_ord_count  1     pass    13 reads, each equal to the model with the
+                                 bounds equal (5 down to 0), 2 timeouts and one
+                                 FROZEN_DROP
+=================  ====  ======  ==============================================
+
+Each check of the class map was also seen to fail, in a copy of the testbench
+with one rule of the model changed, at seed 1. With every changing bit taken
+as applied, ``classvc_v1`` and ``classvc_refuse`` failed on the CLASS_VC read
+back, on the CLASS_VC_BUSY event and on the VC of the packets sent after the
+write. With the counted packets one higher, ``classvc_ord_count`` failed on
+every ORD_COUNT read and ``classvc_apply`` on the CLASS_BUSY reads. With MSGs
+on the response VC expected to match, ``classvc_apply`` failed on the status
+of the eight moved MSGs. With every changing bit left undecided, the five
+tests passed, each write then settled by its read back or its event.
 
 Egress and port choice
 ----------------------
@@ -2329,9 +2484,9 @@ The following are not checked by the top-level tests yet:
   INIT, which the fabric cannot tell from a repeat,
 * the number of cookies per ACK event at full dispatch rate (each cookie is
   checked, not how they are coalesced),
-* a CLASS_VC change of a class with ordered packets in flight, for which the
-  specification gives no rule (``cfg_traffic`` switches only classes that
-  carry no ordered packets),
+* the cycle in which dispatch decides a CLASS_VC write against an ordered
+  select of the same cycle, which the ports do not show (the model leaves such
+  a write undecided until a read or an event settles it),
 * the pair fields of an ack flit above its count, which the specification
   leaves open,
 * the cycle in which AXI4-Lite accepts a read presented with a write (only the

@@ -1414,5 +1414,13 @@ class brg_top_sb;
     $display(
         "scoreboard: bad ack pairs %0d duplicate, %0d before delivery, %0d after framing, %0d unknown",
         ack_dup, ack_early, ack_framed, ack_unknown);
+    for (int i = 0; i < 2; i++)
+    if (cmap[i].map.size() > 1 || ord_count_reads + class_busy_reads > 0)
+      $display(
+          "scoreboard: inst %0d class map: %0d CLASS_VC writes, %0d bits left undecided, %0d CLASS_VC_BUSY events",
+          i, cmap[i].map.size() - 1, cmap[i].undecided, cmap[i].refusals);
+    if (class_vc_reads + class_busy_reads + ord_count_reads > 0)
+      $display("scoreboard: %0d CLASS_VC, %0d CLASS_BUSY and %0d ORD_COUNT reads checked",
+               class_vc_reads, class_busy_reads, ord_count_reads);
   endfunction
 endclass
