@@ -1275,6 +1275,15 @@ classvc_ord_count   TIMEOUT 16 ticks. Six ordered class 5 packets of A to C,
                     drop event, ORD_COUNT5 is read and must equal the model's
                     count, with the model's bounds equal for the cycles of the
                     read. At the end ORD_COUNT5 and CLASS_BUSY must read zero.
+classvc_random      Traffic of every class on both streams of A and B, half
+                    of it ordered, from A to B and C and from B to A. 60
+                    CLASS_VC writes of random values at A or B, 20 to 1,200
+                    cycles apart, half of them read back at once. The
+                    scoreboard decides each bit from its counts, leaves the
+                    others undecided until a read back or an event settles
+                    them, and checks every packet and flow as above. At least
+                    one write must be refused, one applied at each instance,
+                    and every packet must be delivered in order and acked.
 ==================  ===========================================================
 
 The results below are from ``make build/sim/top/<test>.<seed>.result``. The
@@ -1300,6 +1309,12 @@ classvc_sequence   2     pass    2,467 packets, 4 of the 4 first writes
 classvc_ord_count  1     pass    13 reads, each equal to the model with the
                                  bounds equal (5 down to 0), 2 timeouts and one
                                  FROZEN_DROP
+classvc_random     1     pass    4,482 packets, 60 writes (31 read back), 60
+                                 CLASS_VC_BUSY, 14 bits undecided at the write
+classvc_random     2     pass    4,732 packets, 39 read back, 59 CLASS_VC_BUSY,
+                                 6 bits undecided
+classvc_random     3     pass    5,630 packets, 29 read back, 57 CLASS_VC_BUSY,
+                                 8 bits undecided
 =================  ====  ======  ==============================================
 
 Each check of the class map was also seen to fail, in a copy of the testbench

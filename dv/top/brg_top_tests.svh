@@ -244,6 +244,7 @@ class brg_top_tests;
       "classvc_v1": classvc_v1();
       "classvc_sequence": classvc_sequence();
       "classvc_ord_count": classvc_ord_count();
+      "classvc_random": classvc_random();
       default: begin
         $display("FAIL unknown test %s", test);
         $fatal(1, "unknown test");

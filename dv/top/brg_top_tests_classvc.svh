@@ -529,3 +529,66 @@
     need(data == 0, $sformatf("CLASS_BUSY reads %h with every packet acked or timed out", data));
     finish();
   endtask
+
+  // traffic of every class, half of it ordered, from one instance to the other and to C
+  task cv_gen_all(int src, int stream);
+    while (cv_run[2]) begin
+      int dst;
+      dst = (src == 1) ? 0 : ($urandom_range(3) == 0 ? 2 : 1);
+      void'(env.send(src, stream, dst, $urandom_range(7), $urandom_range(1) == 1, random_len()));
+      if (env.inj[src].pending(stream) > 3) env.wait_cycles($urandom_range(200, 50));
+      else env.wait_cycles($urandom_range(30));
+    end
+  endtask
+
+  // CLASS_VC of both instances written at random under ordered traffic of every class
+  task classvc_random();
+    bit [31:0] data;
+    int readbacks;
+    int undecided;
+    int refusals;
+    env.bringup();
+    for (int i = 0; i < 2; i++) begin
+      env.inj[i].gap_pct = 10;
+      env.ej[i].mode[0] = 0;
+      env.ej[i].mode[1] = 0;
+      env.ej[i].ready_pct = 80;
+    end
+    cv_run[2] = 1;
+    fork
+      cv_gen_all(0, 0);
+      cv_gen_all(0, 1);
+      cv_gen_all(1, 0);
+      cv_gen_all(1, 1);
+    join_none
+    env.wait_cycles(2000);
+
+    // half of the writes are read back at once, the others settle by their event or its lack
+    readbacks = 0;
+    for (int n = 0; n < 60; n++) begin
+      int i;
+      i = $urandom_range(1);
+      env.wait_cycles($urandom_range(1200, 20));
+      env.write_ok(i, R_CLASS_VC, $urandom);
+      if ($urandom_range(1) == 1) begin
+        env.read_ok(i, R_CLASS_VC, data);
+        readbacks++;
+      end
+    end
+    cv_run[2] = 0;
+    env.wait_cycles(6000);
+    env.drain(400000);
+    for (int i = 0; i < 2; i++) env.read_ok(i, R_CLASS_VC, data);
+
+    undecided = sb.cmap[0].undecided + sb.cmap[1].undecided;
+    refusals = sb.cmap[0].refusals + sb.cmap[1].refusals;
+    $display("classvc_random: %0d packets, 60 writes, %0d read back, %0d CLASS_VC_BUSY, %0d bits undecided at the write, classes applied %h %h and refused %h %h",
+             sb.all.size(), readbacks, refusals, undecided, sb.cmap[0].applied_seen,
+             sb.cmap[1].applied_seen, sb.cmap[0].refused_seen, sb.cmap[1].refused_seen);
+    need(refusals > 0, "no write was refused");
+    need(sb.cmap[0].applied_seen != 0 && sb.cmap[1].applied_seen != 0,
+         "no write applied at one of the instances");
+    need(sb.delivered == longint'(sb.all.size()) && sb.acked == longint'(sb.all.size()),
+         "not every packet delivered and acked");
+    finish();
+  endtask

@@ -94,7 +94,7 @@ class brg_rate_monitor;
       r.port = p;
       r.vc = v;
       r.flits = payload_flits(h.len) + 1;
-      r.message = (h.opcode == OPC_MSG) && !sb.class_vc[inst][h.cls];
+      r.message = (h.opcode == OPC_MSG) && v == VC_REQ;
       r.exempt = r.message && exempt_ctx.exists(int'(h.ctx));
       r.ahead = last[p][v][r.stream];
       last[p][v][r.stream] = r;
