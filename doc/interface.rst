@@ -851,11 +851,12 @@ accepted a few cycles before or after the write may see either value.
      - The same. The order is free around the write.
    * - CONTROL.ENABLE
      - Clearing it stops both injection streams from the next cycle, inside a
-       packet too, and holds every port down. Packets in the egress buffers and
-       queued ack records are discarded and their packet IDs time out. An
-       ordered packet pinned to a port is dropped with PIN_DOWN_DROP and its
-       flow frozen. Other accepted packets wait in the injection buffers, and a
-       packet being received is closed as a framing error.
+       packet too, and holds every port down. Packets in the egress buffers are
+       discarded and their packet IDs time out, and the ack records queued at
+       the ports are discarded. An ordered packet pinned to a port is dropped
+       with PIN_DOWN_DROP and its flow frozen. Other accepted packets wait in
+       the injection buffers, and a packet being received is closed as a
+       framing error.
      - Nothing is accepted while it is 0. Setting it lets the streams go on,
        also inside a packet, and brings the ports up through the INIT handshake
        before dispatch uses them.

@@ -561,6 +561,10 @@ e2e_coal_dual          both streams every cycle: one source (pairs on
                        deliveries, random traffic over 2 to 12 sources;
                        every pair acked once for its source, in order per
                        stream
+e2e_class_race         ordered IDs of every class with acks aimed at the
+                       timeout scan of their ID; every ordered free gives
+                       exactly one decrement of its class on
+                       ``o_flow_dec_cls``, no later than its event
 =====================  ===================================================
 
 In ``e2e_coal_race`` the cycle of each flush is taken from the push strobe of

@@ -356,9 +356,9 @@ when it is selected again, so it is counted once. A sent packet stays counted
 until the free pipeline frees its ID, which happens exactly once per ID under
 the live and generation check, so an ack and a timeout of one ID decrement once.
 The decrement of a free comes from the register of brg_e2e that also gives
-the flow decrement, in the cycle after F1, and the count takes it at the end
-of that cycle. Until then the count still holds the freed ID, which can refuse
-a write but never applies one too early. The decrements known from registers (rewinds
+the flow decrement, in the cycle after F1 in which F2 writes the freed
+generation, and the count takes it at the end of that cycle. An ordered packet
+is therefore counted up to the write that frees its ID. The decrements known from registers (rewinds
 and frees) are summed first, and the select and the drop of the cycle pick one
 of three sums formed beside each other.
 
@@ -761,6 +761,14 @@ resume_race               a resume 0 to 8 cycles after the first beats of one
                           left disabled
 resume_random             resumes, ports disabled and enabled, acks and
                           timeouts at random under traffic on six flows
+class_vc_select           a CLASS_VC write decided in each cycle from two
+                          before to three after the select of an ordered
+                          packet, with the next packet of its flow and an
+                          unordered packet of its class
+class_vc_random           random class map writes under ordered and
+                          unordered traffic with drops, timeouts and
+                          rewinds; every count, answer and VC checked
+                          against a model of the count events
 ========================  ====================================================
 
 The two resume tests and their checks are described in the Top-level
