@@ -1284,38 +1284,57 @@ classvc_random      Traffic of every class on both streams of A and B, half
                     them, and checks every packet and flow as above. At least
                     one write must be refused, one applied at each instance,
                     and every packet must be delivered in order and acked.
+                    Every third write is followed by a read of CLASS_BUSY and
+                    every third by a read of a random ORD_COUNT, checked
+                    against the model's bounds.
+classvc_full_count  4,100 one-flit ordered packets of class 6 from A to the
+                    fifteen uniform nodes, whose acks take 30,000 cycles. Once
+                    4,096 headers have left, ID_STATUS must read zero,
+                    ORD_COUNT6 4,096 and CLASS_BUSY 0x40, and a write of 0xB0
+                    must be refused with mask 0x40 (a 12-bit count would read
+                    zero and let it apply). Once every packet is acked,
+                    ORD_COUNT6 must read zero and the write repeated must
+                    apply.
 ==================  ===========================================================
 
-The results below are from ``make build/sim/top/<test>.<seed>.result``. The
-log of each test gives the CLASS_VC written and read back with its cycle, the
-model's bounds at each ORD_COUNT read of ``classvc_ord_count``, and a line per
-instance with the CLASS_VC writes, the bits the model left undecided and the
-CLASS_VC_BUSY events.
+The results below are from ``make build/sim/top/<test>.<seed>.result``, with
+the processor time of the run on the shared machine. The log of each test
+gives the CLASS_VC written and read back with its cycle, the model's bounds at
+each ORD_COUNT read of ``classvc_ord_count``, and a line per instance with the
+CLASS_VC writes, the bits the model left undecided and the CLASS_VC_BUSY
+events.
 
-=================  ====  ======  ==============================================
-Test               Seed  Result  Log
-=================  ====  ======  ==============================================
-classvc_apply      1     pass    120 packets delivered and acked, 0xD4
-                                 read back with no event
-classvc_refuse     1     pass    52 packets, 0xB2 read back as 0xB0, one
-                                 event with mask 0x02
-classvc_v1         1     pass    53 packets, 0xF8 refused (0xF0) with P1 held,
-                                 applied once P1 was acked
-classvc_v1         2     pass    53 packets, as seed 1
-classvc_sequence   1     pass    2,216 packets, 2 of the 4 first writes
-                                 refused, 10 writes
-classvc_sequence   2     pass    2,467 packets, 4 of the 4 first writes
-                                 refused, 12 writes
-classvc_ord_count  1     pass    13 reads, each equal to the model with the
-                                 bounds equal (5 down to 0), 2 timeouts and one
-                                 FROZEN_DROP
-classvc_random     1     pass    4,482 packets, 60 writes (31 read back), 60
-                                 CLASS_VC_BUSY, 14 bits undecided at the write
-classvc_random     2     pass    4,732 packets, 39 read back, 59 CLASS_VC_BUSY,
-                                 6 bits undecided
-classvc_random     3     pass    5,630 packets, 29 read back, 57 CLASS_VC_BUSY,
-                                 8 bits undecided
-=================  ====  ======  ==============================================
+==================  ====  ======  ====  =======================================
+Test                Seed  Result  Time  Log
+==================  ====  ======  ====  =======================================
+classvc_apply       1     pass    2 s   120 packets, 0xD4 read back, 0
+                                        CLASS_VC_BUSY
+classvc_refuse      1     pass    3 s   52 packets, 0xB2 read back as 0xB0, 1
+                                        CLASS_VC_BUSY (mask 0x02)
+classvc_v1          1     pass    3 s   53 packets, 0xF8 refused (0xF0) with P1
+                                        held, applied after its ack
+classvc_v1          2     pass    3 s   53 packets, 0xF8 refused (0xF0) with P1
+                                        held, applied after its ack
+classvc_sequence    1     pass    6 s   2,216 packets, 2 of the 4 first writes
+                                        refused, 10 writes
+classvc_sequence    2     pass    6 s   2,467 packets, 4 of the 4 first writes
+                                        refused, 12 writes
+classvc_ord_count   1     pass    7 s   13 reads, 13 equal to the model with
+                                        its bounds equal, 2 timeouts and one
+                                        FROZEN_DROP
+classvc_random      1     pass    10 s  5,208 packets, 60 writes (24 read
+                                        back), 56 CLASS_VC_BUSY, 10 bits
+                                        undecided at the write
+classvc_random      2     pass    9 s   4,890 packets, 60 writes (35 read
+                                        back), 59 CLASS_VC_BUSY, 13 bits
+                                        undecided at the write
+classvc_random      3     pass    12 s  5,630 packets, 60 writes (29 read
+                                        back), 57 CLASS_VC_BUSY, 8 bits
+                                        undecided at the write
+classvc_full_count  1     pass    14 s  ORD_COUNT6 4,096 with ID_STATUS zero,
+                                        write refused with mask 0x40, 4,100
+                                        packets acked
+==================  ====  ======  ====  =======================================
 
 Each check of the class map was also seen to fail, in a copy of the testbench
 with one rule of the model changed, at seed 1. With every changing bit taken
@@ -1324,8 +1343,9 @@ back, on the CLASS_VC_BUSY event and on the VC of the packets sent after the
 write. With the counted packets one higher, ``classvc_ord_count`` failed on
 every ORD_COUNT read and ``classvc_apply`` on the CLASS_BUSY reads. With MSGs
 on the response VC expected to match, ``classvc_apply`` failed on the status
-of the eight moved MSGs. With every changing bit left undecided, the five
-tests passed, each write then settled by its read back or its event.
+of the eight moved MSGs. With every changing bit left undecided, the first
+five tests of the table passed, each write then settled by its read back or
+its event.
 
 Egress and port choice
 ----------------------

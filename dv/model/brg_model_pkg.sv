@@ -10,6 +10,7 @@ package brg_model_pkg;
   localparam int M_MAX_LEN = 4096;
   localparam int M_MAX_PAYLOAD_FLITS = 64;
   localparam int M_TICK_CYCLES = 1024;
+  localparam int M_PKT_IDS = 4096;
 
   // header opcodes and ejection status
   localparam bit [2:0] OPC_DATA = 3'd0;

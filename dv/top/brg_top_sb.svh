@@ -1059,7 +1059,7 @@ class brg_top_sb;
       count_lo_read = lo;
       count_hi_read = hi;
       checks++;
-      if (data[31:13] != 0 || int'(data) < lo || int'(data) > hi)
+      if (data[31:13] != 0 || int'(data) < lo || int'(data) > hi || int'(data) > M_PKT_IDS)
         fail($sformatf(
              "inst %0d: ORD_COUNT%0d reads %0d, the model gives %0d to %0d ordered packets",
              inst, c, data, lo, hi));

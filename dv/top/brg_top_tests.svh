@@ -245,6 +245,7 @@ class brg_top_tests;
       "classvc_sequence": classvc_sequence();
       "classvc_ord_count": classvc_ord_count();
       "classvc_random": classvc_random();
+      "classvc_full_count": classvc_full_count();
       default: begin
         $display("FAIL unknown test %s", test);
         $fatal(1, "unknown test");

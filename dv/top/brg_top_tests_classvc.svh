@@ -574,6 +574,8 @@
         env.read_ok(i, R_CLASS_VC, data);
         readbacks++;
       end
+      if (n % 3 == 0) env.read_ok(i, R_CLASS_BUSY, data);
+      if (n % 3 == 1) env.read_ok(i, R_ORD_COUNT + 16'(4 * $urandom_range(7)), data);
     end
     cv_run[2] = 0;
     env.wait_cycles(6000);
@@ -588,6 +590,58 @@
     need(refusals > 0, "no write was refused");
     need(sb.cmap[0].applied_seen != 0 && sb.cmap[1].applied_seen != 0,
          "no write applied at one of the instances");
+    need(sb.delivered == longint'(sb.all.size()) && sb.acked == longint'(sb.all.size()),
+         "not every packet delivered and acked");
+    finish();
+  endtask
+
+  // every packet ID held by an ordered packet of one class: ORD_COUNT6 reads 4,096
+  task classvc_full_count();
+    brg_pkt all_ids[$];
+    bit [31:0] data;
+    bit [7:0] seen;
+    bit [7:0] mask;
+    int waited;
+    env.bringup();
+    env.fab.node_ack_delay = 30000;
+    for (int k = 1; k < FAB_NODES; k++) env.fab.node[k].ack_timer = 64;
+
+    // one-flit ordered packets of class 6 to the fifteen uniform nodes, four more than the IDs
+    for (int n = 0; n < 4100; n++) begin
+      send_t c;
+      c = env.cmd_of(2, 6, 1, 0);
+      c.dst_nid = env.fab.node[1+n%(FAB_NODES-1)].nid;
+      c.tag = 32'(n);
+      all_ids.push_back(env.send_cmd(0, n % 2, c));
+    end
+    waited = 0;
+    while (waited < 20000) begin
+      int sent;
+      sent = 0;
+      foreach (all_ids[i]) if (all_ids[i].sent) sent++;
+      if (sent >= 4096) break;
+      env.wait_cycles(100);
+      waited += 100;
+    end
+    env.wait_cycles(500);
+    env.read_ok(0, R_ID_STATUS, data);
+    need(data == 0, $sformatf("ID_STATUS reads %0d with 4,096 packets outstanding", data));
+    env.read_ok(0, R_ORD_COUNT + 16'(4 * 6), data);
+    need(data == 4096, $sformatf("ORD_COUNT6 reads %0d with every packet ID outstanding", data));
+    env.read_ok(0, R_CLASS_BUSY, data);
+    need(data == 32'h40, $sformatf("CLASS_BUSY reads %h with class 6 outstanding", data));
+
+    // the count of 4,096 refuses a write of class 6
+    cv_write(0, 8'hB0, seen);
+    need(seen == 8'hF0, $sformatf("CLASS_VC reads %h after a write of class 6 at 4,096", seen));
+    cv_wait_refusal(0, 0, 5000, mask);
+    need(mask == 8'h40, $sformatf("CLASS_VC_BUSY mask %h, expected 40", mask));
+
+    env.drain(200000);
+    env.read_ok(0, R_ORD_COUNT + 16'(4 * 6), data);
+    need(data == 0, $sformatf("ORD_COUNT6 reads %0d once every packet is acked", data));
+    cv_write(0, 8'hB0, seen);
+    need(seen == 8'hB0, $sformatf("CLASS_VC reads %h after the write repeated", seen));
     need(sb.delivered == longint'(sb.all.size()) && sb.acked == longint'(sb.all.size()),
          "not every packet delivered and acked");
     finish();
