@@ -246,6 +246,7 @@ class brg_top_tests;
       "classvc_ord_count": classvc_ord_count();
       "classvc_random": classvc_random();
       "classvc_full_count": classvc_full_count();
+      "classvc_reset": classvc_reset();
       default: begin
         $display("FAIL unknown test %s", test);
         $fatal(1, "unknown test");

@@ -646,3 +646,50 @@
          "not every packet delivered and acked");
     finish();
   endtask
+
+  // a reset with ordered packets outstanding returns the map and the counts to their reset values
+  task classvc_reset();
+    brg_pkt early[$];
+    brg_pkt later[$];
+    bit [31:0] data;
+    bit [7:0] seen;
+    bit ok;
+    env.bringup();
+    sb.allow_loss = 1;
+    env.fab.node_ack_delay = 20000;
+    cv_write(0, 8'hF4, seen);
+    need(seen == 8'hF4, $sformatf("CLASS_VC of A reads %h later a write of f4 at rest", seen));
+    for (int n = 0; n < 10; n++) early.push_back(env.send(0, n % 2, 2, 2, 1, random_len()));
+    cv_wait(early[9], 20000, ok, 1);
+    need(ok, "the ordered class 2 packets did not reach C");
+    env.read_ok(0, R_ORD_COUNT + 16'(4 * 2), data);
+    need(data == 10, $sformatf("ORD_COUNT2 of A reads %0d with 10 packets unacked", data));
+    foreach (early[i])
+      need(early[i].tx_vc == VC_RSP, $sformatf("%s left on VC %0d", early[i].describe(),
+                                               early[i].tx_vc));
+
+    // A resets; the acks of C arrive within its quiet time and are dropped
+    env.quiet_ticks = 40;
+    env.reset_inst(0, 20);
+    env.configure(0);
+    env.wait_ports(0, 4'hF);
+    env.read_ok(0, R_CLASS_VC, data);
+    need(data == 32'hF0, $sformatf("CLASS_VC of A reads %h after reset", data));
+    env.read_ok(0, R_CLASS_BUSY, data);
+    need(data == 0, $sformatf("CLASS_BUSY of A reads %h after reset", data));
+    env.read_ok(0, R_ORD_COUNT + 16'(4 * 2), data);
+    need(data == 0, $sformatf("ORD_COUNT2 of A reads %0d after reset", data));
+
+    // after the quiet time the class is back on the request VC
+    env.wait_cycles(env.quiet_ticks * M_TICK_CYCLES + 200);
+    for (int n = 0; n < 10; n++) later.push_back(env.send(0, n % 2, 2, 2, 1, random_len()));
+    for (int n = 0; n < 10; n++) later.push_back(env.send(0, n % 2, 1, 2, n % 2 == 1, random_len()));
+    env.drain(200000);
+    foreach (later[i])
+      need(later[i].tx_vc == VC_REQ && later[i].outcome == OUT_ACK, $sformatf(
+           "%s after reset: VC %0d outcome %0d", later[i].describe(), later[i].tx_vc,
+           later[i].outcome));
+    env.read_ok(0, R_CLASS_BUSY, data);
+    need(data == 0, $sformatf("CLASS_BUSY of A reads %h at rest", data));
+    finish();
+  endtask
