@@ -180,8 +180,10 @@ module tb_csr;
     read(16'h0020, data, resp);
     check(data == 32'h0000_AB34, $sformatf("TIMEOUT after byte write %h", data));
     // unlisted addresses
-    read(16'h0044, data, resp);
+    read(16'h0048, data, resp);
     check(resp == 2'b10 && data == 0, $sformatf("unlisted read gave %h/%0d", data, resp));
+    read(16'h00A0, data, resp);
+    check(resp == 2'b10, "past the last ordered count is unlisted");
     write(16'h4000, 32'hFFFF_FFFF, 4'hF, resp);
     check(resp == 2'b10, "unlisted write response");
     read(16'h0124, data, resp);
@@ -358,6 +360,15 @@ module tb_csr;
         '{16'h0038, 32'h1000, 32'h0, "ID_STATUS"},
         '{16'h003C, 32'h2000_2000, 32'h0, "STORE_STATUS"},
         '{16'h0040, 32'h0, 32'h0, "STALE_ACK"},
+        '{16'h0044, 32'h0, 32'h0, "CLASS_BUSY"},
+        '{16'h0080, 32'h0, 32'h0, "ORD_COUNT0"},
+        '{16'h0084, 32'h0, 32'h0, "ORD_COUNT1"},
+        '{16'h0088, 32'h0, 32'h0, "ORD_COUNT2"},
+        '{16'h008C, 32'h0, 32'h0, "ORD_COUNT3"},
+        '{16'h0090, 32'h0, 32'h0, "ORD_COUNT4"},
+        '{16'h0094, 32'h0, 32'h0, "ORD_COUNT5"},
+        '{16'h0098, 32'h0, 32'h0, "ORD_COUNT6"},
+        '{16'h009C, 32'h0, 32'h0, "ORD_COUNT7"},
         '{16'h0300, 32'h0, 32'hFF, "CTX_SELECT"}
     };
     link_up = '0;

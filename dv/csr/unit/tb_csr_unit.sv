@@ -44,6 +44,8 @@ module tb_csr_unit;
   logic      [    EVT_W-1:0] evt_tdata;
   logic                      irq;
   logic                      run;
+  // these tests write no CLASS_VC, so a write is answered at once
+  logic                      class_wr_valid;
 
   logic                      cnt_valid = 1'b0;
   ctx_cnt_t                  cnt = '0;
@@ -86,6 +88,12 @@ module tb_csr_unit;
       .o_axil_rdata    (rdata),
       .o_axil_rresp    (rresp),
       .o_cfg           (),
+      .o_class_wr_valid(class_wr_valid),
+      .o_class_wr_map  (),
+      .i_class_wr_done (class_wr_valid),
+      .i_class_wr_refused('0),
+      .i_class_map     (CLASS_VC_RESET),
+      .i_ord_count     ('0),
       .i_init_done     (1'b1),
       .o_run           (run),
       .o_port_live     (),
