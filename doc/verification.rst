@@ -1295,6 +1295,14 @@ classvc_full_count  4,100 one-flit ordered packets of class 6 from A to the
                     zero and let it apply). Once every packet is acked,
                     ORD_COUNT6 must read zero and the write repeated must
                     apply.
+classvc_reset       CLASS_VC of A is written 0xF4 at rest, and ten ordered
+                    class 2 packets of A reach C on the response VC, whose
+                    acks take 20,000 cycles (ORD_COUNT2 must read 10). A is
+                    reset and configured with a quiet time of 40 ticks, so the
+                    acks of C arrive within it. CLASS_VC must then read 0xF0,
+                    CLASS_BUSY and ORD_COUNT2 zero, and class 2 packets sent
+                    after the quiet time must leave on the request VC and be
+                    acked.
 ==================  ===========================================================
 
 The results below are from ``make build/sim/top/<test>.<seed>.result``, with
@@ -1315,32 +1323,39 @@ classvc_v1          1     pass    3 s   53 packets, 0xF8 refused (0xF0) with P1
                                         held, applied after its ack
 classvc_v1          2     pass    3 s   53 packets, 0xF8 refused (0xF0) with P1
                                         held, applied after its ack
-classvc_sequence    1     pass    6 s   2,216 packets, 2 of the 4 first writes
+classvc_sequence    1     pass    8 s   2,216 packets, 2 of the 4 first writes
                                         refused, 10 writes
-classvc_sequence    2     pass    6 s   2,467 packets, 4 of the 4 first writes
+classvc_sequence    2     pass    8 s   2,467 packets, 4 of the 4 first writes
                                         refused, 12 writes
-classvc_ord_count   1     pass    7 s   13 reads, 13 equal to the model with
+classvc_ord_count   1     pass    6 s   13 reads, 13 equal to the model with
                                         its bounds equal, 2 timeouts and one
                                         FROZEN_DROP
-classvc_random      1     pass    10 s  5,208 packets, 60 writes (24 read
+classvc_random      1     pass    11 s  5,208 packets, 60 writes (24 read
                                         back), 56 CLASS_VC_BUSY, 10 bits
                                         undecided at the write
-classvc_random      2     pass    9 s   4,890 packets, 60 writes (35 read
+classvc_random      2     pass    10 s  4,890 packets, 60 writes (35 read
                                         back), 59 CLASS_VC_BUSY, 13 bits
                                         undecided at the write
-classvc_random      3     pass    12 s  5,630 packets, 60 writes (29 read
-                                        back), 57 CLASS_VC_BUSY, 8 bits
+classvc_random      3     pass    11 s  4,552 packets, 60 writes (26 read
+                                        back), 56 CLASS_VC_BUSY, 4 bits
                                         undecided at the write
 classvc_full_count  1     pass    14 s  ORD_COUNT6 4,096 with ID_STATUS zero,
                                         write refused with mask 0x40, 4,100
                                         packets acked
+classvc_reset       1     pass    13 s  30 packets, map, CLASS_BUSY and
+                                        ORD_COUNT2 at reset values after the
+                                        reset, 20 packets sent after it acked
 ==================  ====  ======  ====  =======================================
 
+The other 115 top-level lines of the test list were run on the same design
+with the class map model in the scoreboard, and all passed but
+``mask_overflow``, which is listed as known failing for its match rate.
+
 Each check of the class map was also seen to fail, in a copy of the testbench
-with one rule of the model changed, at seed 1. With every changing bit taken
-as applied, ``classvc_v1`` and ``classvc_refuse`` failed on the CLASS_VC read
-back, on the CLASS_VC_BUSY event and on the VC of the packets sent after the
-write. With the counted packets one higher, ``classvc_ord_count`` failed on
+with one rule of the model changed, at seed 1 and on an earlier version of the
+class map design. With every changing bit taken as applied, ``classvc_v1`` and
+``classvc_refuse`` failed on the CLASS_VC read back, on the CLASS_VC_BUSY
+event and on the VC of the packets sent after the write. With the counted packets one higher, ``classvc_ord_count`` failed on
 every ORD_COUNT read and ``classvc_apply`` on the CLASS_BUSY reads. With MSGs
 on the response VC expected to match, ``classvc_apply`` failed on the status
 of the eight moved MSGs. With every changing bit left undecided, the first
