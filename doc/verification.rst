@@ -1355,12 +1355,12 @@ Each check of the class map was also seen to fail, in a copy of the testbench
 with one rule of the model changed, at seed 1 and on an earlier version of the
 class map design. With every changing bit taken as applied, ``classvc_v1`` and
 ``classvc_refuse`` failed on the CLASS_VC read back, on the CLASS_VC_BUSY
-event and on the VC of the packets sent after the write. With the counted packets one higher, ``classvc_ord_count`` failed on
-every ORD_COUNT read and ``classvc_apply`` on the CLASS_BUSY reads. With MSGs
-on the response VC expected to match, ``classvc_apply`` failed on the status
-of the eight moved MSGs. With every changing bit left undecided, the first
-five tests of the table passed, each write then settled by its read back or
-its event.
+event and on the VC of the packets sent after the write. With the counted
+packets one higher, ``classvc_ord_count`` failed on every ORD_COUNT read and
+``classvc_apply`` on the CLASS_BUSY reads. With MSGs on the response VC
+expected to match, ``classvc_apply`` failed on the status of the eight moved
+MSGs. With every changing bit left undecided, the first five tests of the
+table passed, each write then settled by its read back or its event.
 
 Egress and port choice
 ----------------------
