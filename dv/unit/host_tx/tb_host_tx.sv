@@ -1317,6 +1317,7 @@ module tb_host_tx;
       "resume_random": test_resume_random();
       "class_vc_select": test_class_vc_select();
       "class_vc_random": test_class_vc_random();
+      "class_vc_full": test_class_vc_full();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     final_checks();

@@ -27,6 +27,10 @@
   int n_refused = 0;
   int n_refused_select = 0;  // refused only by an ordered select of the decision cycle
   int n_rewinds = 0;
+  // inputs of the cycle before, for the selection rule of unordered heads
+  bit prev_id_valid = 0;
+  bit [NP-1:0] prev_port_down;
+  int prev_room[NP][NUM_DATA_VCS];
   int n_ord_drops = 0;
   int count_most = 0;
 
@@ -132,6 +136,27 @@
         foreach (inflight_pkt[i]) begin
           if (inflight_pkt[i] == pk.num) fail($sformatf("packet %0d selected twice", pk.num));
         end
+        // an ordered head waits while its class holds 4,096; an unordered
+        // head needs an ID offered and room on the VC of the map in some port
+        // that was up, both in the cycle before
+        if (pk.cmd.ordered && int'(ord_count[c]) >= NUM_PKT_IDS) begin
+          fail($sformatf("ordered packet %0d selected with %0d of its class outstanding", pk.num,
+                         ord_count[c]));
+        end
+        if (!pk.cmd.ordered) begin
+          bit room_seen;
+          room_seen = 0;
+          for (int p = 0; p < NP; p++) begin
+            if (!prev_port_down[p] &&
+                prev_room[p][model_map[c]] >= (int'(pk.cmd.len) + 63) / 64 + 1) begin
+              room_seen = 1;
+            end
+          end
+          if (!prev_id_valid || !room_seen) begin
+            fail($sformatf("unordered packet %0d selected without %s in the cycle before", pk.num,
+                           prev_id_valid ? "room on its VC" : "an ID offered"));
+          end
+        end
         pk.sel_vc = int'(model_map[c]);
         pk.sel_cycle = cyc;
         pk.n_sel++;
@@ -190,6 +215,12 @@
       end
     end
 
+    prev_id_valid = id_valid;
+    prev_port_down = port_down;
+    for (int p = 0; p < NP; p++) begin
+      for (int v = 0; v < NUM_DATA_VCS; v++) prev_room[p][v] = int'(egr_room[p][v]);
+    end
+
     // the write: a class that changes is refused while its count or an
     // ordered select of this cycle holds it
     if (wr_decide == cyc) begin
@@ -239,6 +270,7 @@
   task automatic class_drain(int limit);
     int n;
     run_until_done(limit);
+    ack_now.delete();
     foreach (outstanding[i]) ack_now.push_back(outstanding[i]);
     n = 0;
     while (n < limit && (outstanding.size() != 0 || ack_now.size() != 0 ||
@@ -358,4 +390,45 @@
       fail($sformatf("cases not reached: %0d applied, %0d refused, %0d by a select, %0d rewinds",
                      n_applied, n_refused, n_refused_select, n_rewinds));
     end
+  endtask
+
+  // Class 2 fills to 4,096 ordered packets outstanding with IDs offered in
+  // every cycle; its next ordered heads wait there, a write that moves it is
+  // refused, and every packet goes once the acks come back.
+  task automatic test_class_vc_full();
+    int cls;
+    int n_sent;
+    int n;
+    bit [NUM_CLASSES-1:0] m;
+    p_gap = 0;
+    p_id = 100;
+    p_evt_ready = 100;
+    p_drain = 100;
+    p_mismatch = 0;
+    p_bad = 0;
+    p_ack = 0;
+    cls = 2;
+    for (int i = 0; i < NUM_PKT_IDS + 6; i++) void'(make_packet(i % NS, cls, 1, 0, 'h140 + i % 4));
+    n = 0;
+    while (n < 40000 && !(int'(ord_count[cls]) == NUM_PKT_IDS && outstanding.size() == NUM_PKT_IDS))
+    begin
+      step();
+      n++;
+    end
+    repeat (200) step();
+    n_sent = 0;
+    foreach (pkts[i]) if (pkts[i].seen_take != 0) n_sent++;
+    $display("class_vc_full: %0d of %0d ordered packets sent, count %0d", n_sent, pkts.size(),
+             ord_count[cls]);
+    if (int'(ord_count[cls]) != NUM_PKT_IDS || n_sent != NUM_PKT_IDS) begin
+      fail($sformatf("class %0d holds %0d with %0d packets sent, not %0d", cls, ord_count[cls],
+                     n_sent, NUM_PKT_IDS));
+    end
+    m = model_map;
+    m[cls] = !m[cls];
+    class_write(m);
+    if (!last_refused[cls]) fail("write applied to a class with 4,096 ordered packets out");
+    ack_now.delete();
+    foreach (outstanding[i]) ack_now.push_back(outstanding[i]);
+    class_drain(40000);
   endtask
