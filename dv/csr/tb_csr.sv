@@ -209,6 +209,39 @@ module tb_csr;
   endtask
 
   // a read and a write arriving in one cycle: the write goes first
+  // a reset while a CLASS_VC write waits for its decision, then an access in
+  // the first cycle after the reset ends
+  task automatic test_reset_write();
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    reset_block();
+    awvalid <= 1'b1;
+    awaddr  <= 16'h0010;
+    wvalid  <= 1'b1;
+    wdata   <= 32'h0F;
+    wstrb   <= 4'hF;
+    do @(posedge clk); while (!(awready && wready));
+    awvalid <= 1'b0;
+    wvalid  <= 1'b0;
+    rst_n   <= 1'b0;
+    repeat (5) @(posedge clk);
+    check(!bvalid, "write response during reset");
+    rst_n <= 1'b1;
+    read(16'h0010, data, resp);
+    check(data == 32'hF0 && resp == 2'b00, $sformatf("CLASS_VC after a reset in a write read %h/%0d", data, resp));
+    read(16'h0044, data, resp);
+    check(data == 32'h0 && resp == 2'b00, $sformatf("CLASS_BUSY after the reset read %h/%0d", data, resp));
+    for (int c = 0; c < 8; c++) begin
+      read(16'h0080 + 16'(4 * c), data, resp);
+      check(data == 32'h0 && resp == 2'b00, $sformatf("ORD_COUNT%0d after the reset read %h/%0d", c, data, resp));
+    end
+    write(16'h0010, 32'h0F, 4'hF, resp);
+    check(resp == 2'b00, "CLASS_VC write response after the reset");
+    read(16'h0010, data, resp);
+    check(data == 32'h0F, $sformatf("CLASS_VC written with every class idle read %h", data));
+    write(16'h0010, 32'hF0, 4'hF, resp);
+  endtask
+
   task automatic test_same_cycle();
     logic [31:0] data;
     reset_block();
@@ -382,6 +415,7 @@ module tb_csr;
             test_regs();
             test_same_cycle();
           end
+          "csr_reset_write": test_reset_write();
           "csr_events": test_events();
           "csr_ctx_top": test_ctx();
           default: check(0, {"unknown test ", test});
