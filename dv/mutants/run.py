@@ -5,9 +5,12 @@ Each testbench is built once on a copy of the repository into which every row
 that maps to it is planted behind a run-time select (+mutant=<id>); select 0 is
 the unchanged design. A row whose line cannot be put behind a select is planted
 alone in a copy of its own and built separately. The product is never changed.
-A survivor listed in equivalent.tsv counts only when Yosys elaborates the module
-with the row to the same netlist as the module without it, or proves the two
-equal. A run stops at its first failing line, which decides its verdict, and
+A survivor listed in equivalent.tsv counts only when its proof passes. With the
+method netlist, Yosys elaborates the module with the row to the same netlist as
+the module without it, or proves the two equal with equiv_*. With the method
+miter, a sequential miter of the two versions is proved with SymbiYosys
+(miter.py). A proof that fails, is undecided or runs out of time leaves the row
+a survivor. A run stops at its first failing line, which decides its verdict, and
 the tests of a row run cheapest first, by their time at select 0. The wall and
 processor time of every build, test run and proof are written to
 mutants/times.tsv in the build folder (BUILD_DIR, build by default).
@@ -23,6 +26,9 @@ import tempfile
 import threading
 import time
 from concurrent.futures import ThreadPoolExecutor
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import miter  # noqa: E402
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 HERE = os.path.join(ROOT, "dv", "mutants")
@@ -46,7 +52,7 @@ STEPS = []
 STEPS_LOCK = threading.Lock()
 
 
-def execute(command, cwd, log, kind, name, watch=None):
+def execute(command, cwd, log, kind, name, watch=None, limit=None):
     """Run command with the time limit; its exit code, or None on a time-out.
 
     With watch, the log file is read as the command writes it, and the command is
@@ -73,7 +79,7 @@ def execute(command, cwd, log, kind, name, watch=None):
                     process.kill()
                     return
 
-    timer = threading.Timer(LIMIT, expire)
+    timer = threading.Timer(limit or LIMIT, expire)
     timer.start()
     watcher = threading.Thread(target=follow) if watch else None
     if watcher:
@@ -187,6 +193,38 @@ def prove_equivalent(row, top, work):
     if code == 0 and "Equivalence successfully proven" in open(log).read():
         return "proved"
     return None
+
+
+def prove_miter(row, note, work):
+    """The miter proof of one row; (verdict, text) with verdict proved, failed or undecided."""
+    def run(command, cwd, log, name):
+        with open(log, "w") as out:
+            return execute(command, cwd, out, "equivalence", name,
+                           limit=miter.PROOF_LIMIT + 60)
+
+    base = os.path.join(work, f"miter_{row['id']}")
+    try:
+        verdict, text = miter.prove(row, note["module"], note["method"], note["size"],
+                                    note["compare"], base, run)
+    except RuntimeError as error:
+        verdict, text = "undecided", str(error)
+    for name in ("sby.log", "miter.v"):
+        if os.path.exists(os.path.join(base, name)):
+            shutil.copy(os.path.join(base, name), os.path.join(OUT, f"miter_{row['id']}_{name}"))
+    trace = os.path.join(base, "miter", "engine_0", "trace.vcd")
+    if os.path.exists(trace):
+        shutil.copy(trace, os.path.join(OUT, f"miter_{row['id']}_trace.vcd"))
+    return verdict, text
+
+
+def read_equivalent():
+    """Rows of equivalent.tsv: module, method, size, compare and reason."""
+    notes = {}
+    for raw in open(os.path.join(HERE, "equivalent.tsv")):
+        cols = raw.rstrip("\n").split("\t")
+        if len(cols) == 6 and cols[0].isdigit():
+            notes[cols[0]] = dict(zip(("module", "method", "size", "compare", "reason"), cols[1:]))
+    return notes
 
 
 def read_notes(name):
@@ -451,19 +489,32 @@ def main():
         print("no rows selected")
         return 1
     waivers, known = read_notes("waivers.tsv"), read_notes("known_survivors.tsv")
-    equivalent = read_notes("equivalent.tsv")
+    equivalent = read_equivalent()
     os.makedirs(OUT, exist_ok=True)
     work = tempfile.mkdtemp(prefix="brg_mutants_")
     results = {}
 
     def record(row, verdict, detail, line=None):
         if verdict == "survived" and row["id"] in equivalent:
-            top, reason = equivalent[row["id"]].split("\t", 1)
-            how = prove_equivalent(row, top, work)
-            if how:
-                verdict, detail = "equivalent", f"{how} on {top}: {reason}"
+            note = equivalent[row["id"]]
+            top, reason = note["module"], note["reason"]
+            if note["method"] == "netlist":
+                how = prove_equivalent(row, top, work)
+                if how:
+                    verdict, detail = "equivalent", f"{how} on {top}: {reason}"
+                else:
+                    detail = f"equivalence on {top} not proved, see equiv_{row['id']}.log"
             else:
-                detail = f"equivalence on {top} not proved, see equiv_{row['id']}.log"
+                proof, text = prove_miter(row, note, work)
+                at = "" if note["size"] == "full" else f" at {note['size']}"
+                if proof == "proved":
+                    verdict = "equivalent"
+                    detail = f"{note['method']} on {top}{at} ({text}): {reason}"
+                else:
+                    detail = (f"{note['method']} on {top}{at} {proof} ({text}), "
+                              f"see miter_{row['id']}_sby.log")
+                    if row["id"] in known:
+                        verdict, detail = "known_survivor", f"{known[row['id']]}; {detail}"
         elif verdict == "survived" and row["id"] in waivers:
             verdict, detail = "waived", waivers[row["id"]]
         elif verdict == "survived" and row["id"] in known:
