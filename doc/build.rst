@@ -183,18 +183,53 @@ between the two statements. A row that cannot be planted either way, or whose
 statement overlaps a row already planted, is built in a copy of its own.
 
 A survivor counts as equivalent only when it is listed in
-``dv/mutants/equivalent.tsv`` and its module is shown to be the same with and
-without the row. Yosys first elaborates both versions of the module on their
-own, numbers the internal names and drops the source attributes. When the two
-netlists are written out the same, the versions are equal. Otherwise the Yosys
-equivalence proof must succeed within the time limit of 900 s
-(``MUTANT_TIMEOUT``). It first merges the cells that are alike and fed by
-equal inputs (``equiv_struct``), and every cell left is then proven with
-``equiv_simple`` and ``equiv_induct`` over 5 cycles. The target fails
-on a row that has no test, is gone from its file, was not built, timed out,
-failed at select 0 or survived, unless the survivor is equivalent, waived in
-``dv/mutants/waivers.tsv`` or listed in ``dv/mutants/known_survivors.tsv``. It
-also fails with more than two waived survivors.
+``dv/mutants/equivalent.tsv`` and its proof passes in the same run. The table
+gives the module, the proof method, the parameter sizes of the proof, the
+outputs compared only in part, and the reason. With the method ``netlist``,
+Yosys first elaborates both versions of the module on their own, numbers the
+internal names and drops the source attributes. When the two netlists are
+written out the same, the versions are equal. Otherwise the Yosys equivalence
+proof must succeed within the time limit of 900 s (``MUTANT_TIMEOUT``). It
+first merges the cells that are alike and fed by equal inputs
+(``equiv_struct``), and every cell left is then proven with ``equiv_simple``
+and ``equiv_induct`` over 5 cycles.
+
+With the method ``miter``, ``dv/mutants/miter.py`` elaborates both versions at
+the sizes of the table, and a pair that elaborates to the same netlist is
+equal at the full size. At a reduced size the same netlist proves nothing, so
+the row stays a survivor. Otherwise both versions are flattened, their
+memories mapped to flops and their undefined bits set to zero, and they are
+placed side by side in a miter with shared inputs. A row that changes the
+number of undefined bits is not proved this way, because the zero would then
+decide its behaviour. Every register of one
+version starts with the same arbitrary value as the register of the same name
+in the other. Both are in reset in the first cycle and share the reset input
+afterwards, and every output is compared in every cycle by an immediate
+assertion. An output named in the compare column as ``output@valid`` is
+compared only while the output valid of the unchanged version is high. The
+miter also asserts that every register pair is equal, apart
+from the registers the method names with ``free=`` (a pattern) or
+``when=register@condition``, which is asserted only while the condition, a
+sum of products of register bits of the unchanged version, holds. These
+assertions are proved together with the outputs, never assumed, and they make
+the proof inductive in a few cycles. SymbiYosys proves the miter by
+k-induction at the depth ``k=`` of the method, with Bitwuzla unless the method
+names another solver. A failed, undecided or timed-out proof leaves the row a
+survivor, and each proof is stopped after 120 s (``MUTANT_PROOF_TIMEOUT``).
+The miter, the SymbiYosys log and any counterexample trace are copied to
+``build/mutants`` as ``miter_<row>_*``.
+
+A module of the table may be a proof harness below ``dv/mutants/equiv``,
+which wires units together as ``brg_top`` does. ``brg_flow_pair`` holds the
+host injection dispatch unit and the flow table, connected by the flow lookup
+and update ports, which ``brg_top`` wires between these two units only. Its
+other inputs are free, which covers every behaviour of the rest of the design.
+
+The target fails on a row that has no test, is gone from its file, was not
+built, timed out, failed at select 0 or survived, unless the survivor is
+equivalent, waived in ``dv/mutants/waivers.tsv`` or listed in
+``dv/mutants/known_survivors.tsv``. It also fails with more than two waived
+survivors.
 
 The verdict of every row is written to ``build/mutants/results.tsv``, and the
 wall and processor time of every build, test run and proof to

@@ -2303,6 +2303,72 @@ a run with the row mapped to the top-level testbench instead, ``top
 resume_race`` killed it as well, and the unchanged design passed that test. The
 row keeps the unit tests, which need no top-level build.
 
+Equivalence proofs
+~~~~~~~~~~~~~~~~~~
+
+The survivors below are proved equivalent by the sequential miter of
+``dv/mutants/miter.py`` (Build and run, section Mutants), run by ``make
+mutants`` for each of them whenever its tests pass. Each miter starts both
+versions from the same power-up state, holds them in reset in the first cycle,
+and compares every output in every cycle, except where the row says
+otherwise. The proof is by k-induction with SymbiYosys and Bitwuzla at the
+depth given. The times are the wall and processor time of the elaboration and
+proof steps of each row in ``build/mutants/times.tsv``, from ``make mutants``
+with ``MUTANT_SELECT`` set to the fifteen rows of this section and
+``MUTANT_JOBS=2``, on the shared 8-core machine at a load average of 8 to 13.
+
+====  ==================  =========================  =====  =====  =========
+Row   Module              Size                       Depth  Wall   Processor
+====  ==================  =========================  =====  =====  =========
+69    brg_munexp          formal sizes               2      12 s   5 s
+71    brg_munexp          full, same netlist         none   3 s    1 s
+77    brg_flow_pair       64 flows                   2      41 s   33 s
+78    brg_flow_pair       64 flows                   2      21 s   24 s
+79    brg_flow_pair       64 flows                   2      20 s   23 s
+89    brg_ord_tbl_flags   64 flows                   2      23 s   9 s
+92    brg_e2e_track       32 packet IDs              3      15 s   9 s
+95    brg_ingress_ack     8 records                  2      8 s    4 s
+108   brg_eject_engine    full                       3      13 s   12 s
+119   brg_e2e_coal        full                       1      21 s   13 s
+147   brg_munexp          formal sizes               2      8 s    4 s
+====  ==================  =========================  =====  =====  =========
+
+The formal sizes of brg_munexp are 2 contexts, 4 unexpected entries, 4 bins,
+a chain limit of 4 and an age walk limit of 2. A proof at a reduced size holds
+at that size only. It is taken for the full size because the row's line and
+the logic that reads the changed value are the same text at both sizes, and
+the sizes change only the depth of the tables and the width of their indexes.
+What it leaves out is any effect that needs a table deeper than the reduced
+one, such as a wrap of an index that is wider at the full size. Row 95 runs at
+8 records, a power of two, because at 6 records the induction starts from a
+read pointer outside the ram, which no run from reset reaches. Rows 77 to 79
+change reset values of the flow update register of dispatch, which are seen
+at the dispatch ports while the register is not valid. They are proved on
+``brg_flow_pair``, which joins dispatch and the flow table as ``brg_top``
+does, so that the update ports are internal and only the outputs of the pair
+are compared.
+
+Row 108 compares ``o_tlast`` and ``o_tuser`` of the ejection engine only while
+``o_tvalid`` is high. Both reach ``o_ej_tlast`` and ``o_ej_tuser`` of
+``brg_top`` unchanged, and the interface specification (section Ports, Host
+ejection) defines them per beat, so a cycle without tvalid carries no value of
+them. Every other output of the engine is compared in every cycle.
+
+Four rows stay without a proof. Row 42 (waived) makes dispatch look up the
+flow table for every candidate. On ``brg_flow_pair`` the induction fails on
+``o_start``, whose port field takes the lookup result also in cycles where
+``o_start_valid`` is low, so the proof would need the host injection engines
+that read it. Row 86 sets the first decrement stage of the flow table valid in
+reset. In the miter of brg_ord_tbl, ``o_lk_busy`` differs two cycles after
+reset with no lookup made, in a cycle where ``o_lk_valid`` is low. Row 87
+reads two bits above the flow index, which the language leaves undefined. The
+elaboration rejects the slice, and in a run with that check downgraded and
+the undefined bits left free, the miter failed in its first cycles. Row 123
+fails the miter of brg_mctl_ctx at ``o_done_valid`` on stimulus that the
+assertions of the module forbid (an entry count raised and lowered in one
+cycle, and entry updates in the cycle of a registered result). The proof does
+not take those assertions as assumptions, so the row stays a known survivor.
+
 Not covered
 -----------
 
