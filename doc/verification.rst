@@ -2357,10 +2357,14 @@ them. Every other output of the engine is compared in every cycle.
 Four rows stay without a proof. Row 42 (waived) makes dispatch look up the
 flow table for every candidate. On ``brg_flow_pair`` the induction fails on
 ``o_start``, whose port field takes the lookup result also in cycles where
-``o_start_valid`` is low, so the proof would need the host injection engines
-that read it. Row 86 sets the first decrement stage of the flow table valid in
+``o_start_valid`` is low. Row 86 sets the first decrement stage of the flow table valid in
 reset. In the miter of brg_ord_tbl, ``o_lk_busy`` differs two cycles after
-reset with no lookup made, in a cycle where ``o_lk_valid`` is low. Row 87
+reset with no lookup made, in a cycle where ``o_lk_valid`` is low, and on
+``brg_flow_pair`` the same difference reaches the port field of ``o_start``
+four cycles after reset, with ``o_start_valid`` low and dispatch not running.
+Both rows would need a harness that holds the host injection engines, which
+read ``o_start`` only with its valid, and their flit buffers. No such harness
+was tried. Row 87
 reads two bits above the flow index, which the language leaves undefined. The
 elaboration rejects the slice, and in a run with that check downgraded and
 the undefined bits left free, the miter failed in its first cycles. Row 123
