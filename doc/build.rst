@@ -214,7 +214,7 @@ sum of products of register bits of the unchanged version, holds. These
 assertions are proved together with the outputs, never assumed, and they make
 the proof inductive in a few cycles. SymbiYosys proves the miter by
 k-induction at the depth ``k=`` of the method, with Bitwuzla unless the method
-names another solver. A failed, undecided or timed-out proof leaves the row a
+names another solver, or with ``abc pdr`` when the method says ``pdr``. A failed, undecided or timed-out proof leaves the row a
 survivor, and each proof is stopped after 120 s (``MUTANT_PROOF_TIMEOUT``).
 The miter, the SymbiYosys log and any counterexample trace are copied to
 ``build/mutants`` as ``miter_<row>_*``.

@@ -2333,6 +2333,12 @@ Row   Module              Size                       Depth  Wall   Processor
 147   brg_munexp          formal sizes               2      8 s    4 s
 ====  ==================  =========================  =====  =====  =========
 
+A full run of ``make mutants MUTANT_JOBS=2`` after these changes passed in
+910 s of wall time on the same machine, with 140 rows killed, 18 equivalent, 1
+waived and 3 known survivors, and 5 of the 162 rows built alone. Its 69
+equivalence steps used 296 s of processor time, of which the eleven miter
+proofs above used 120 s and the netlist proof of row 104 151 s.
+
 The formal sizes of brg_munexp are 2 contexts, 4 unexpected entries, 4 bins,
 a chain limit of 4 and an age walk limit of 2. A proof at a reduced size holds
 at that size only. It is taken for the full size because the row's line and
