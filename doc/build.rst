@@ -224,6 +224,8 @@ which wires units together as ``brg_top`` does. ``brg_flow_pair`` holds the
 host injection dispatch unit and the flow table, connected by the flow lookup
 and update ports, which ``brg_top`` wires between these two units only. Its
 other inputs are free, which covers every behaviour of the rest of the design.
+``brg_dispatch_path`` adds the two host injection engines, which take the
+packets of dispatch as in ``brg_host_tx``.
 
 The target fails on a row that has no test, is gone from its file, was not
 built, timed out, failed at select 0 or survived, unless the survivor is

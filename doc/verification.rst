@@ -2320,6 +2320,7 @@ with ``MUTANT_SELECT`` set to the fifteen rows of this section and
 ====  ==================  =========================  =====  =====  =========
 Row   Module              Size                       Depth  Wall   Processor
 ====  ==================  =========================  =====  =====  =========
+42    brg_dispatch_path   64 flows                   2      \-     \-
 69    brg_munexp          formal sizes               2      12 s   5 s
 71    brg_munexp          full, same netlist         none   3 s    1 s
 77    brg_flow_pair       64 flows                   2      41 s   33 s
@@ -2360,20 +2361,25 @@ Row 108 compares ``o_tlast`` and ``o_tuser`` of the ejection engine only while
 ejection) defines them per beat, so a cycle without tvalid carries no value of
 them. Every other output of the engine is compared in every cycle.
 
-Four rows stay without a proof. Row 42 (waived) makes dispatch look up the
-flow table for every candidate. On ``brg_flow_pair`` the induction fails on
-``o_start``, whose port field takes the lookup result also in cycles where
-``o_start_valid`` is low. Row 86 sets the first decrement stage of the flow table valid in
-reset. In the miter of brg_ord_tbl, ``o_lk_busy`` differs two cycles after
-reset with no lookup made, in a cycle where ``o_lk_valid`` is low, and on
-``brg_flow_pair`` the same difference reaches the port field of ``o_start``
-four cycles after reset, with ``o_start_valid`` low and dispatch not running.
-Both rows would need a harness that holds the host injection engines, which
-read ``o_start`` only with its valid, and their flit buffers. No such harness
-was tried. Row 87
-reads two bits above the flow index, which the language leaves undefined. The
-elaboration rejects the slice, and in a run with that check downgraded and
-the undefined bits left free, the miter failed in its first cycles. Row 123
+Row 42 makes dispatch look up the flow table for every valid candidate, and
+for an empty stage whose stale descriptor is ordered. On ``brg_flow_pair`` the
+induction fails on ``o_start``, whose port field takes the lookup result also
+in cycles where ``o_start_valid`` is low. It is proved on
+``brg_dispatch_path``, which adds both host injection engines, the only
+readers of ``o_start``, wired as in ``brg_host_tx``. It was proved after the
+timed run above, so its time is given with the full run below.
+
+Three rows stay without a proof. Row 86 sets the first decrement stage of
+the flow table valid in reset. In the miter of brg_ord_tbl, ``o_lk_busy``
+differs two cycles after reset with no lookup made, in a cycle where
+``o_lk_valid`` is low, and on ``brg_flow_pair`` the same difference reaches
+the port field of ``o_start`` four cycles after reset, with ``o_start_valid``
+low and dispatch not running. On ``brg_dispatch_path``, with the decrement
+stages asserted equal once the init sweep has ended, the induction fails on
+the returned-count rams. Row 87 reads two bits above the flow index, which the
+language leaves undefined. The elaboration rejects the slice, and in a run
+with that check downgraded and the undefined bits left free, the miter failed
+in its first cycles. Row 123
 fails the miter of brg_mctl_ctx at ``o_done_valid`` on stimulus that the
 assertions of the module forbid (an entry count raised and lowered in one
 cycle, and entry updates in the cycle of a registered result). The proof does

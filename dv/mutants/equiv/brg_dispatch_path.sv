@@ -1,0 +1,201 @@
+module brg_dispatch_path
+  import brg_pkg::*;
+  import brg_host_tx_pkg::*;
+#(
+    parameter int NUM_PORTS = brg_pkg::NUM_PORTS,
+    parameter int FLOW_W    = brg_pkg::FLOW_W,
+    parameter int NUM_FLOWS = 1 << FLOW_W
+) (
+    input  logic                                              i_clk,
+    input  logic                                              i_rst_n,
+    input  logic                                              i_run,
+    input  logic     [NUM_STREAMS-1:0]                        i_ord_valid,
+    input  logic     [NUM_STREAMS-1:0][     CLASS_W-1:0]      i_ord_cls,
+    output logic     [NUM_STREAMS-1:0][   ORD_SEQ_W-1:0]      o_ord_seq,
+    input  logic     [NUM_STREAMS-1:0][ NUM_CLASSES-1:0]      i_head_valid,
+    input  desc_t    [NUM_STREAMS-1:0][ NUM_CLASSES-1:0]      i_head_desc,
+    input  desc_t    [NUM_STREAMS-1:0][ NUM_CLASSES-1:0]      i_next_desc,
+    output logic     [NUM_STREAMS-1:0]                        o_pop_valid,
+    output logic     [    CLASS_W-1:0]                        o_pop_cls,
+    output logic     [NUM_STREAMS-1:0]                        o_commit_valid,
+    output logic     [    CLASS_W-1:0]                        o_commit_cls,
+    output logic     [NUM_STREAMS-1:0]                        o_rewind_valid,
+    output logic     [    CLASS_W-1:0]                        o_rewind_cls,
+    output logic     [NUM_STREAMS-1:0][      SLOT_W-1:0]      o_rewind_hdr,
+    input  logic                                              i_id_valid,
+    input  logic     [   PKT_ID_W-1:0]                        i_id,
+    input  logic     [      GEN_W-1:0]                        i_id_gen,
+    output logic                                              o_id_take,
+    output trk_rec_t                                          o_id_rec,
+    input  logic                                              i_flow_dec_valid,
+    input  logic     [     FLOW_W-1:0]                        i_flow_dec_flow,
+    output logic                                              o_adapt_req_valid,
+    output logic     [       VC_W-1:0]                        o_adapt_req_vc,
+    output logic     [            6:0]                        o_adapt_req_flits,
+    input  logic                                              i_adapt_valid,
+    input  logic     [     PORT_W-1:0]                        i_adapt_port,
+    input  logic     [  NUM_PORTS-1:0]                        i_port_down,
+    input  logic     [  NUM_PORTS-1:0][NUM_DATA_VCS-1:0][7:0] i_egr_room,
+    output logic     [  NUM_PORTS-1:0]                        o_egr_alloc_valid,
+    output logic     [  NUM_PORTS-1:0][        VC_W-1:0]      o_egr_alloc_vc,
+    output logic     [  NUM_PORTS-1:0][             6:0]      o_egr_alloc_flits,
+    output logic                                              o_evt_valid,
+    output logic     [   STREAM_W-1:0]                        o_evt_stream,
+    output evt_t                                              o_evt,
+    input  logic                                              i_evt_ready,
+    output logic                                              o_init_done,
+    input  logic                                              i_dec_timeout,
+    input  logic                                              i_resume_valid,
+    input  logic     [     FLOW_W-1:0]                        i_resume_flow,
+    input  logic                                              i_resume_repin,
+    input  logic     [NUM_STREAMS-1:0]                        i_eng_cur_busy,
+    input  logic     [NUM_STREAMS-1:0][      SLOT_W-1:0]      i_eng_cur_hdr,
+    input  logic     [NUM_STREAMS-1:0][     FLITS_W-1:0]      i_eng_cur_count,
+    input  logic     [NUM_STREAMS-1:0][      FLIT_W-1:0]      i_eng_rd_data,
+    input  logic     [NUM_STREAMS-1:0][      SLOT_W-1:0]      i_eng_rd_link,
+    output logic     [NUM_STREAMS-1:0]                        o_eng_rd_en,
+    output logic     [NUM_STREAMS-1:0][      SLOT_W-1:0]      o_eng_rd_slot,
+    output logic     [NUM_STREAMS-1:0]                        o_eng_free_valid,
+    output logic     [NUM_STREAMS-1:0][      SLOT_W-1:0]      o_eng_free_slot,
+    output logic     [NUM_STREAMS-1:0]                        o_eng_rel_valid,
+    output release_t [NUM_STREAMS-1:0]                        o_eng_rel,
+    output logic     [NUM_STREAMS-1:0]                        o_eng_out_valid,
+    output logic     [NUM_STREAMS-1:0][      FLIT_W-1:0]      o_eng_out_data,
+    output side_t    [NUM_STREAMS-1:0]                        o_eng_out_side,
+    output logic     [NUM_STREAMS-1:0][      PORT_W-1:0]      o_eng_out_port
+);
+
+  // flow lookup and update, and the packets handed to the engines, wired as in brg_host_tx and brg_top
+  logic lk_valid;
+  logic [FLOW_W-1:0] lk_flow;
+  logic res_valid;
+  logic [PORT_W-1:0] res_port;
+  logic res_busy;
+  logic res_frozen;
+  logic upd_valid;
+  logic [FLOW_W-1:0] upd_flow;
+  logic [PORT_W-1:0] upd_port;
+  logic upd_send;
+  logic upd_freeze;
+  logic [NUM_STREAMS-1:0][FLITS_W-1:0] eng_rem;
+  logic [NUM_STREAMS-1:0] eng_go;
+  logic [NUM_STREAMS-1:0] eng_drop;
+  logic [NUM_STREAMS-1:0][PORT_W-1:0] eng_port;
+  logic [NUM_STREAMS-1:0] start_valid;
+  start_t start;
+
+  brg_host_tx_dispatch #(
+      .NUM_PORTS(NUM_PORTS),
+      .FLOW_W   (FLOW_W)
+  ) u_dispatch (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_run(i_run),
+      .i_ord_valid(i_ord_valid),
+      .i_ord_cls(i_ord_cls),
+      .o_ord_seq(o_ord_seq),
+      .i_head_valid(i_head_valid),
+      .i_head_desc(i_head_desc),
+      .i_next_desc(i_next_desc),
+      .o_pop_valid(o_pop_valid),
+      .o_pop_cls(o_pop_cls),
+      .o_commit_valid(o_commit_valid),
+      .o_commit_cls(o_commit_cls),
+      .o_rewind_valid(o_rewind_valid),
+      .o_rewind_cls(o_rewind_cls),
+      .o_rewind_hdr(o_rewind_hdr),
+      .i_eng_rem(eng_rem),
+      .i_eng_go(eng_go),
+      .i_eng_drop(eng_drop),
+      .i_eng_port(eng_port),
+      .o_start_valid(start_valid),
+      .o_start(start),
+      .i_id_valid(i_id_valid),
+      .i_id(i_id),
+      .i_id_gen(i_id_gen),
+      .o_id_take(o_id_take),
+      .o_id_rec(o_id_rec),
+      .o_flow_lk_valid(lk_valid),
+      .o_flow_lk_flow(lk_flow),
+      .i_flow_lk_valid(res_valid),
+      .i_flow_lk_port(res_port),
+      .i_flow_lk_busy(res_busy),
+      .i_flow_lk_frozen(res_frozen),
+      .i_flow_dec_valid(i_flow_dec_valid),
+      .i_flow_dec_flow(i_flow_dec_flow),
+      .o_flow_upd_valid(upd_valid),
+      .o_flow_upd_flow(upd_flow),
+      .o_flow_upd_port(upd_port),
+      .o_flow_upd_send(upd_send),
+      .o_flow_upd_freeze(upd_freeze),
+      .o_adapt_req_valid(o_adapt_req_valid),
+      .o_adapt_req_vc(o_adapt_req_vc),
+      .o_adapt_req_flits(o_adapt_req_flits),
+      .i_adapt_valid(i_adapt_valid),
+      .i_adapt_port(i_adapt_port),
+      .i_port_down(i_port_down),
+      .i_egr_room(i_egr_room),
+      .o_egr_alloc_valid(o_egr_alloc_valid),
+      .o_egr_alloc_vc(o_egr_alloc_vc),
+      .o_egr_alloc_flits(o_egr_alloc_flits),
+      .o_evt_valid(o_evt_valid),
+      .o_evt_stream(o_evt_stream),
+      .o_evt(o_evt),
+      .i_evt_ready(i_evt_ready)
+  );
+
+  brg_ord_tbl #(
+      .NUM_FLOWS(NUM_FLOWS),
+      .FLOW_W   (FLOW_W)
+  ) u_ord_tbl (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .o_init_done(o_init_done),
+      .i_lk_valid(lk_valid),
+      .i_lk_flow(lk_flow),
+      .o_lk_valid(res_valid),
+      .o_lk_port(res_port),
+      .o_lk_busy(res_busy),
+      .o_lk_frozen(res_frozen),
+      .i_upd_valid(upd_valid),
+      .i_upd_flow(upd_flow),
+      .i_upd_port(upd_port),
+      .i_upd_send(upd_send),
+      .i_upd_freeze(upd_freeze),
+      .i_dec_valid(i_flow_dec_valid),
+      .i_dec_flow(i_flow_dec_flow),
+      .i_dec_timeout(i_dec_timeout),
+      .i_resume_valid(i_resume_valid),
+      .i_resume_flow(i_resume_flow),
+      .i_resume_repin(i_resume_repin)
+  );
+
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream
+    brg_host_tx_engine u_engine (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_start_valid(start_valid[s]),
+        .i_start(start),
+        .o_rem(eng_rem[s]),
+        .o_go(eng_go[s]),
+        .o_drop(eng_drop[s]),
+        .o_port(eng_port[s]),
+        .i_cur_busy(i_eng_cur_busy[s]),
+        .i_cur_hdr(i_eng_cur_hdr[s]),
+        .i_cur_count(i_eng_cur_count[s]),
+        .i_rd_data(i_eng_rd_data[s]),
+        .i_rd_link(i_eng_rd_link[s]),
+        .o_rd_en(o_eng_rd_en[s]),
+        .o_rd_slot(o_eng_rd_slot[s]),
+        .o_free_valid(o_eng_free_valid[s]),
+        .o_free_slot(o_eng_free_slot[s]),
+        .o_rel_valid(o_eng_rel_valid[s]),
+        .o_rel(o_eng_rel[s]),
+        .o_out_valid(o_eng_out_valid[s]),
+        .o_out_data(o_eng_out_data[s]),
+        .o_out_side(o_eng_out_side[s]),
+        .o_out_port(o_eng_out_port[s])
+    );
+  end
+
+endmodule
