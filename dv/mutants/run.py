@@ -84,14 +84,21 @@ def execute(command, cwd, log, kind, name, watch=None, limit=None):
     watcher = threading.Thread(target=follow) if watch else None
     if watcher:
         watcher.start()
-    _, status, usage = os.wait4(process.pid, 0)
+    try:
+        _, status, usage = os.wait4(process.pid, 0)
+        code, cpu = os.waitstatus_to_exitcode(status), usage.ru_utime + usage.ru_stime
+    except ChildProcessError:
+        # kill() polls the process before it signals, and that poll can reap a
+        # process that has just ended, so its code is taken from the poll and
+        # its processor time is lost
+        code, cpu = process.wait(), 0.0
     timer.cancel()
     done.set()
     if watcher:
         watcher.join()
-    process.returncode = os.waitstatus_to_exitcode(status)
+    process.returncode = code
     with STEPS_LOCK:
-        STEPS.append((kind, name, time.time() - start, usage.ru_utime + usage.ru_stime))
+        STEPS.append((kind, name, time.time() - start, cpu))
     return None if expired.is_set() else process.returncode
 
 
