@@ -2320,7 +2320,7 @@ with ``MUTANT_SELECT`` set to the fifteen rows of this section and
 ====  ==================  =========================  =====  =====  =========
 Row   Module              Size                       Depth  Wall   Processor
 ====  ==================  =========================  =====  =====  =========
-42    brg_dispatch_path   64 flows                   2      \-     \-
+42    brg_dispatch_path   64 flows                   2      68 s   27 s
 69    brg_munexp          formal sizes               2      12 s   5 s
 71    brg_munexp          full, same netlist         none   3 s    1 s
 77    brg_flow_pair       64 flows                   2      41 s   33 s
@@ -2334,11 +2334,12 @@ Row   Module              Size                       Depth  Wall   Processor
 147   brg_munexp          formal sizes               2      8 s    4 s
 ====  ==================  =========================  =====  =====  =========
 
-A full run of ``make mutants MUTANT_JOBS=2`` after these changes passed in
-910 s of wall time on the same machine, with 140 rows killed, 18 equivalent, 1
-waived and 3 known survivors, and 5 of the 162 rows built alone. Its 69
-equivalence steps used 296 s of processor time, of which the eleven miter
-proofs above used 120 s and the netlist proof of row 104 151 s.
+Row 42 was proved after that run, and its time is from the full run of ``make
+mutants MUTANT_JOBS=2`` that followed. That run passed in 763 s of wall time
+on the same machine, with 140 rows killed, 19 equivalent, 3 known survivors
+and none waived, and 5 of the 162 rows built alone. Its 74 equivalence steps
+used 363 s of processor time, of which the twelve miter proofs above used 161 s
+and the netlist proof of row 104 178 s.
 
 The formal sizes of brg_munexp are 2 contexts, 4 unexpected entries, 4 bins,
 a chain limit of 4 and an age walk limit of 2. A proof at a reduced size holds
@@ -2366,8 +2367,7 @@ for an empty stage whose stale descriptor is ordered. On ``brg_flow_pair`` the
 induction fails on ``o_start``, whose port field takes the lookup result also
 in cycles where ``o_start_valid`` is low. It is proved on
 ``brg_dispatch_path``, which adds both host injection engines, the only
-readers of ``o_start``, wired as in ``brg_host_tx``. It was proved after the
-timed run above, so its time is given with the full run below.
+readers of ``o_start``, wired as in ``brg_host_tx``.
 
 Three rows stay without a proof. Row 86 sets the first decrement stage of
 the flow table valid in reset. In the miter of brg_ord_tbl, ``o_lk_busy``
