@@ -8,7 +8,8 @@ plan, rows 22 to 25 from the Murphi models of the link and the flow
 table, row 26 from a top-level run, and row 27 from the progress rule of the
 matching engine's purge. Rows 28 to 31 come from the review of the tag ignore
 masks, made the same way on the plan of that feature and the matching
-specification. The last column names the tests by their folder below ``dv`` and their name
+specification, and rows 32 to 35 from the review of the rule for CLASS_VC
+writes while ordered packets are in flight. The last column names the tests by their folder below ``dv`` and their name
 (``top`` is the two-instance top-level testbench); ``make test`` runs them.
 
 .. list-table::
@@ -322,3 +323,59 @@ specification. The last column names the tests by their folder below ``dv`` and 
      - formal match_walk (make formal_long, bounded to 47 cycles, walk limit
        2); formal match (make formal, bounded to 40 cycles); unit/match
        age_limit; top mask_age_walk
+   * - 32
+     - Class 3 is on the request VC with one ordered packet P1 outstanding to
+       node B, whose host holds the stream P1 lands on, and class 3 is moved
+       to the response VC. In the first plan the next ordered class 3 packet,
+       a response to an idle node C, waited at dispatch for the ack of P1, so
+       a response waited behind a request stalled on host ejection, a host
+       waiting for the reply of C deadlocked until P1 timed out, and the
+       timeout reported a packet that B still delivered.
+     - critical
+     - Nothing waits in hardware. A CLASS_VC bit applies to a class only while
+       the class has no ordered packet outstanding (ORD_COUNT0..7,
+       CLASS_BUSY). Otherwise that bit is refused with ERROR CLASS_VC_BUSY
+       naming the class, the other bits of the write apply, and software
+       drains the class and writes again (specification, Class map changes).
+     - top classvc_v1, classvc_refuse, classvc_sequence, classvc_random
+   * - 33
+     - Class 3 has no ordered packet outstanding. Dispatch selects a long
+       ordered packet A on the request VC, and the count rises only when the
+       decision commits a few cycles later. A CLASS_VC write lands in between,
+       finds the count at zero and applies, so packet B of the same flow goes
+       on the response VC and overtakes A.
+     - major
+     - Dispatch fixes each packet's VC at select from its own class map and
+       carries it with the packet. The count rises at select, and the write
+       is decided in the select stage against counts that include an ordered
+       select of the same cycle.
+     - unit/host_tx class_vc_select (a write in each cycle from two before to
+       three after an ordered select), class_vc_random; make model (run
+       class, with the write as a free input)
+   * - 34
+     - An ordered ID whose ack arrives in its timeout scan window is
+       decremented by both paths when the count lives outside the free
+       pipeline, so the count goes below zero and the class never drains. The
+       tracker record has no class to decrement by, and a 12-bit count reads
+       zero at 4,096 outstanding.
+     - major
+     - Each packet ID records its class. The count falls only at the free
+       pipeline's write under its live and generation check, and it is 13 bits
+       wide. Assertions check that it never goes below zero or above
+       NUM_PKT_IDS and that it equals the live and selected ordered packets of
+       the class.
+     - unit/e2e e2e_class_race; unit/host_tx class_vc_random, class_vc_full;
+       top classvc_ord_count, classvc_full_count; assertions
+       brg_host_tx_class_sva and brg_e2e_class_sva (unit and top
+       testbenches); make model (run class)
+   * - 35
+     - Stream 0 holds unordered, ordered and unordered class 3 packets in that
+       order. With a wait in hardware the second unordered packet waited
+       behind the held ordered one, against the rule that unordered packets
+       take a write at once.
+     - minor
+     - No change beyond row 32. Nothing is held, so every packet takes the map
+       in effect when dispatch selects it.
+     - top classvc_v1 (ordered and unordered class 3 packets to another node
+       acked while P1 is held), classvc_sequence (unordered packets of the
+       class sent during the drain)

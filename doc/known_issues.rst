@@ -147,12 +147,6 @@ Weaknesses
   count was a flip-flop per context, every delivery was checked against it.
 - The specification gives no time bound for HANDOFF_DONE. The top-level
   testbench waits up to 10,000 cycles for an expected matching event.
-- The specification gives no rule for a CLASS_VC change of a class whose
-  ordered packets are in flight. Packets of one flow then travel on two VCs,
-  which the egress interleaves per flit and the ejection serves apart, so a
-  later short packet can reach the host ahead of an earlier long one. This
-  was found by reasoning and not run, because ``cfg_traffic`` switches only
-  classes that carry no ordered packets.
 - The ejection idle assertion exempts a last beat held for want of room in
   the delivery record queue, and a stall at link pace on the port at the
   head of the packet order. The second exemption is matched by port, so a
@@ -220,15 +214,20 @@ Weaknesses
 - A freed packet ID is offered again three cycles after its free at the
   earliest, because it is pushed into the recycled queue from a register and
   the offered IDs wait in a two-entry register queue.
-- A write to CLASS_VC or LOCAL_NID reaches host injection one cycle after
-  the register block, which keeps its own copies. No test changes CLASS_VC
-  while packets are in flight.
-- The top-level scoreboard decides whether a delivered MSG is matched from
-  its own copy of CLASS_VC of the receiving instance, which register writes
-  do not update, while the VC a packet arrives on is set by CLASS_VC of its
-  sender. match_ctx_range writes the same value at both instances and sets
-  the copies itself. A test that writes CLASS_VC under traffic, or gives the
-  two instances different values, would be checked against a wrong VC.
+- A write to LOCAL_NID reaches the admission of host injection one cycle
+  after the register block, which keeps its own copy. A CLASS_VC write takes
+  the register block's write channel for five cycles, and the next one is
+  not taken while the CLASS_VC_BUSY event of the one before still waits for
+  the event queue, so with the event stream stalled a second refused write
+  holds the write channel until the host takes events.
+- The top-level class map model does not see the cycle in which dispatch
+  decides a CLASS_VC write, selects an ordered packet or frees its ID. It
+  bounds each ordered count over the possible cycles, and a write bit that
+  the bounds leave undecided is settled by a read of CLASS_VC or a
+  CLASS_VC_BUSY event, or taken as applied when no event comes within 5,000
+  cycles, a time the specification does not give. No top-level test decides
+  a write in the cycle of an ordered select (``unit/host_tx
+  class_vc_select`` does).
 - The fabric tests send no flit on VC 3 and never take a link down. The ack
   records that an egress discards at a link down cannot be told from the
   ports, so a test with link events would have to allow losses (as
@@ -284,20 +283,27 @@ Weaknesses
   the last run of ``.ci/run``. The proof of row 43 ran out of its 900 s once
   on a loaded machine, because the wider operation record of the tag ignore
   masks lengthens the proof of brg_mctl, and that of row 102 did the same
-  once at a load average of about 25 and finished in the next run. Rows 42
-  and 95 are waived without a proof (``dv/mutants/waivers.tsv``).
-- Rows 69, 71, 77 to 79, 86, 87, 89, 92, 108, 119, 123 and 147 survive with
-  neither a killing test nor a finished proof, and are listed with their
-  reasons in ``dv/mutants/known_survivors.tsv``. Rows 77 to 79, 86, 92 and
-  147 set the reset value of a register whose valid bit is reset or whose
-  effect only the init sweep sees. Rows 69, 71, 87, 89, 119 and 123 change a
-  value in cycles or cases in which it cannot differ, but their Yosys proofs
-  did not finish or do not apply. Row 108 changes ``o_tlast`` and
-  ``o_tuser`` only while ``o_tvalid`` is low. None of them changes a port
-  value that the specification defines, so no test can kill them, and the
-  proof of ``run.py`` pairs registers by name, so it cannot close where a
-  register itself differs. Rows 80 and 84, listed with them before, are
-  killed by ``unit/host_tx stream_rate`` and ``unit/host_tx pin_table``.
+  once at a load average of about 25 and finished in the next run.
+- Rows 69, 71, 77 to 79, 89, 92, 95, 108, 119, 147 and 189 survive, and each
+  mutant run proves them equivalent with the sequential miter of
+  ``dv/mutants/miter.py`` (method, size and reason in
+  ``dv/mutants/equivalent.tsv``). Rows 69, 89, 92, 95 and 147 are proved at
+  reduced sizes, rows 77 to 79 and 189 on a harness of dispatch and the flow
+  table at 64 flows, and row 108 with ``o_tlast`` and ``o_tuser`` compared
+  only while ``o_tvalid`` is high. Row 42 is killed by ``unit/host_tx
+  lookup_ordered``. Rows 171 and 172 restore the faults of rows 5 and 9,
+  which left the table while their statements were still in the design, and
+  both are killed. The statement of row 58 is back in dispatch without a row.
+- Rows 86 and 123 are waived (``dv/mutants/waivers.tsv``). Each differs from
+  the design only on stimulus that the design's own rules forbid (an access
+  to the flow table during its init sweep, and updates that the assertions
+  of brg_mctl_ctx exclude), which the miter does not assume. Row 87 survives
+  with neither a test nor a proof (``dv/mutants/known_survivors.tsv``),
+  because it reads two bits that the language leaves undefined, which
+  Verilator reads as zero. A four-state simulation of the flow table could
+  show it and has not been run. Rows 80 and 84, listed as survivors before,
+  are killed by ``unit/host_tx stream_rate`` and ``unit/host_tx
+  pin_table``.
 - Of the rows added with the tag ignore masks and the rate work, rows 61 to
   72, 73 to 80, 86 to 94, 95 to 98, 99 to 110 and 117 to 119 were drawn by the
   script from whole changed files of the matching engine, dispatch, flow table
@@ -326,6 +332,11 @@ Weaknesses
   of brg_mctl, the read enables of brg_e2e_track and the pin-down drop of
   dispatch, so they also test what their writer chose to test. All nine are
   killed (Top-level verification, Mutants).
+- Rows 173 to 192 were drawn by the table's script from the new lines of the
+  class map in dispatch and the register block, ten in control logic and ten
+  in data. Rows 184 and 186 are proved equivalent by the same netlist, row
+  189 by the miter, and the others are killed by the class map tests of
+  unit/host_tx, csr and top.
 - Verilator 5.052 does not count the arm of an ``if`` whose body returns from
   a function, so such an arm reads zero however often it is taken. The three
   arms of this kind in the RTL (the round-robin pick of the ejection engine

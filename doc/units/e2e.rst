@@ -359,7 +359,7 @@ Murphi models
 
 Three protocols are model-checked with Rumur at the smallest sizes at which
 requests collide. ``make model`` runs them (``model/model.mk``). The link file
-holds two parts and the pipeline file three, each checked as a separate run.
+holds two parts and the pipeline file four, each checked as a separate run.
 
 =========  =====================================================  ===========
 Run        Content                                                States
@@ -395,6 +395,13 @@ tracker    brg_e2e free pipeline cycle by cycle: three IDs in     941,924
            freed-generation write and the recycled push a cycle
            after F1, ack intake, scanner with its candidate
            queue, event stall, flow count
+class      the tracker run with the ordered count of one class    361,536
+           and CLASS_VC writes as a free input: two IDs, a
+           select stage, sends, drops and put-backs, the
+           decrement from the record's ordered bit; the count
+           never below zero or above the IDs, equal to the live
+           and selected ordered packets, and every outstanding
+           ordered packet of the class on one VC
 =========  =====================================================  ===========
 
 Every run explores its whole state space without an error. In the last

@@ -765,6 +765,9 @@ class_vc_random           random class map writes under ordered and
                           unordered traffic with drops, timeouts and
                           rewinds; every count, answer and VC checked
                           against a model of the count events
+class_vc_full             one class held at 4,096 ordered packets
+                          outstanding: its ordered heads wait, a write is
+                          refused, and every packet drains after the acks
 ========================  ====================================================
 
 The two resume tests and their checks are described in the Top-level

@@ -11,3 +11,5 @@ dv/cover/brg_cover_egress.sv
 dv/cover/brg_cover_match.sv
 dv/cover/brg_cover_eject.sv
 dv/cover/brg_cover_ingress.sv
+formal/sva/brg_host_tx_class_sva.sv
+formal/sva/brg_e2e_class_sva.sv

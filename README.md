@@ -9,7 +9,8 @@ packets with coalesced acks and timeouts, and an MPI tag-matching engine with
 575 MHz clock.
 
 This is version 1.1 of the RTL, which adds tag ignore masks to the matching
-engine. Its VERSION register reads 0x00010001, given as `BRG_VERSION_VALUE`
+engine, with the class map rule that keeps ordered flows in order across a
+CLASS_VC write and its registers CLASS_BUSY and ORD_COUNT0..7. Its VERSION register reads 0x00010001, given as `BRG_VERSION_VALUE`
 in the register header. It is not a release: a release needs every unit to
 pass `make pnr`, and only brg_adapt and brg_csr do as a whole, with eight
 sub-modules of the larger units (Layout). Every unit is
@@ -61,6 +62,10 @@ they are messages, and ejected to the host stream of their source.
   for packets and for ack flits.
 - 4,096 ordered flows, each pinned to one port while packets are in flight,
   frozen on a drop or a timeout and resumed by software.
+- A class map that dispatch holds and applies per packet at select, with an
+  outstanding count of ordered packets per class. A CLASS_VC change of a
+  class with ordered packets in flight is refused with an error event and
+  never waits in hardware, so ordered flows keep their order across it.
 - End-to-end tracking of 4,096 packet IDs with generations, acks coalesced up
   to eight per flit, timeouts, and ACK and TIMEOUT events.
 - Ejection on two AXI4-Stream streams chosen by source and class, where
@@ -115,8 +120,8 @@ the synthesis document, which are not part of CI.
 
 A release needs every unit to pass `make pnr` (routed, no router DRC
 violation, setup and hold met at both corners) in the form below, taken from
-[Synthesis and layout](doc/synthesis.rst), section Layout forms, which gives
-each layout top with its cells and result. The target refuses a top of more
+[Synthesis and layout](doc/synthesis.rst), sections Layout forms and Layout
+results, which give each layout top with its cells and its result. The target refuses a top of more
 than 40,000 cells, so five units are laid out by their sub-modules. The logic
 that such a unit's own module holds beside its sub-modules is in no layout
 top.
@@ -166,8 +171,10 @@ in [Known issues](doc/known_issues.rst).
   proved by induction. `make formal_long`, outside CI, proves the age walk
   hand-off of masked posts (bounded) and the ingress buffer at 8 slots by
   induction, in 644 and 815 seconds of its 1,800-second limit.
-- Thirteen mutant rows survive with neither a killing test nor a finished
-  equivalence proof and are listed as known survivors.
+- Mutant row 87 survives with neither a killing test nor a proof, because it
+  reads bits that the language leaves undefined, and rows 86 and 123 are
+  waived, because they differ from the design only on stimulus that its own
+  rules forbid.
 - `.ci/run` took 4,144 s of processor time in its last run, at least 35
   minutes on two cores against an aim of about half an hour.
 
