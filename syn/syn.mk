@@ -10,14 +10,16 @@ PNR_CELL_LIMIT ?= 40000
 SYN_BUILD_DIR := $(or $(BUILD_DIR),build)/syn
 SYN_EMPTY :=
 SYN_SPACE := $(SYN_EMPTY) $(SYN_EMPTY)
-SYN_RUN := $(UNIT)$(if $(strip $(PARAMS)),_$(subst $(SYN_SPACE),_,$(strip $(PARAMS))))
+# parameters as name and value pairs, written either NAME VALUE or NAME=VALUE
+SYN_PARAMS := $(strip $(subst =, ,$(PARAMS)))
+SYN_RUN := $(UNIT)$(if $(SYN_PARAMS),_$(subst $(SYN_SPACE),_,$(SYN_PARAMS)))
 SYN_WORK := $(abspath $(SYN_BUILD_DIR)/$(SYN_RUN))
 SYN_STAGE_DIR = $(SYN_WORK)/$(1)/asap7/$(UNIT)/base
 
 # The flow runs from its own folder, so every path handed to it is absolute.
 SYN_FLOW := $(MAKE) --no-print-directory -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_WORK) UNIT=$(UNIT) \
-  NUM_CORES=$(NUM_CORES) $(if $(strip $(PARAMS)),VERILOG_TOP_PARAMS="$(PARAMS)")
+  NUM_CORES=$(NUM_CORES) $(if $(SYN_PARAMS),VERILOG_TOP_PARAMS="$(SYN_PARAMS)")
 
 export TMPDIR := /tmp
 
@@ -98,7 +100,7 @@ synth:
 SYN_CELLS_WORK := $(abspath $(SYN_BUILD_DIR)/$(SYN_RUN)_cells)
 SYN_CELLS_FLOW := $(MAKE) --no-print-directory -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_CELLS_WORK) UNIT=$(UNIT) \
-  NUM_CORES=$(NUM_CORES) $(if $(strip $(PARAMS)),VERILOG_TOP_PARAMS="$(PARAMS)")
+  NUM_CORES=$(NUM_CORES) $(if $(SYN_PARAMS),VERILOG_TOP_PARAMS="$(SYN_PARAMS)")
 SYN_CELLS_STAT = $(SYN_CELLS_WORK)/reports/asap7/$(UNIT)/base/synth_cells.txt
 
 .PHONY: synth_cells
