@@ -72,11 +72,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 
-# The halo stays at 2 um, which leaves a 4 um channel without rows between macros. With
-# 3 um across the macros, clock tree synthesis put a macro clock inverter in a channel
-# where legalization found no site (DPL-0036), with or without a 2 um placement
-# blockage. Detailed routing takes memory in proportion to the die area, and a wider
-# halo needs a larger die for the same macros.
+# The halo stays at 2 um, which leaves a 4 um channel without rows between macros.
+# With 3 um across the macros, clock tree synthesis put one of its cells in a channel,
+# where legalization found no site (DPL-0036), with or without MACRO_BLOCKAGE_HALO of
+# 2 um. Detailed routing takes memory in proportion to the die area, and a wider halo
+# needs a larger die for the same macros.
 export MACRO_PLACE_HALO = 2 2
 
 # At 40% the repair after global routing of brg_ord_tbl put a buffer where detailed
