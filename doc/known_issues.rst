@@ -272,6 +272,15 @@ Weaknesses
   without timeouts and once with timeouts but without dispatch freezes and
   second-entry choices, so a timeout is not checked in the same run as a
   dispatch freeze.
+- Detailed routing takes memory in proportion to the die area, about 0.2 MB
+  per um2 in its first pass and 1.5 times that over the whole route
+  (Synthesis and layout, Detailed routing memory of macro arrays). A unit
+  whose die is set by many macros, such as brg_ord_tbl (44), brg_e2e (100),
+  brg_mpost or brg_munexp, needs more memory than the 24 GB build machine
+  provides beside other work, so the number of macros is the cause. No halo
+  or channel setting helped, and at 40% utilization brg_ord_tbl and a
+  44-macro test array fail detailed placement after global routing
+  (DPL-0036).
 - ``make model`` depends on the load of the machine. Its tracker run took
   135 s at a load average of 10 to 14, but did not finish within the
   target's five minutes at a load average of about 22, where it took 559 s

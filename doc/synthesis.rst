@@ -1706,6 +1706,148 @@ routing was killed by the system for lack of memory at 16.2 GB at 20% of the
 first pass. The 44-macro test top of Clock tree and power grid grew in memory
 in the same way in detailed routing.
 
+Detailed routing memory of macro arrays
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``syn/test/brg_syn_macro_array.sv`` places ``NUM_MACROS`` fakeregfile_128x64
+macros, which are written and read from one set of address, data, mask and
+enable registers, and folds their read data into one output register. Each
+layout ran the flow's targets on ``syn/config.mk`` with the parameter and halo
+given, ``make grt`` on two threads and ``make route`` on one thread, one run at
+a time. Peak memory is the maximum resident size from ``/usr/bin/time -v`` for
+a run that finished, and the larger of the router's own count and a 10 s sample
+of the resident size for a run that was stopped. Cells are those of synthesis.
+
+.. list-table:: Macro array layouts by macro count and halo
+   :header-rows: 1
+
+   * - Macros
+     - Halo and channel
+     - Die
+     - Cells
+     - Detailed routing time
+     - Peak memory
+     - DRC violations
+     - Routed
+   * - 11
+     - 2 um, 4 um channel
+     - 92.5 um
+     - 861
+     - 24.3 min, first pass 9.4 min
+     - 2.92 GB
+     - 0
+     - yes
+   * - 11
+     - 3 um across and 2 um along, 6 um channel
+     - 92.5 um
+     - 861
+     - none
+     - 0.47 GB in placement
+     - none
+     - no, clock tree synthesis found no site for a cell of the tree placed
+       in a channel (DPL-0036)
+   * - 11
+     - as above, with ``MACRO_BLOCKAGE_HALO`` of 2 um
+     - 92.5 um
+     - 861
+     - none
+     - 0.47 GB in placement
+     - none
+     - no, the same failure
+   * - 22
+     - 2 um, 4 um channel
+     - 129.3 um
+     - 1,576
+     - 5.5 min to 40% of the first pass, where it was stopped for time
+     - 3.92 GB at the stop
+     - 238 at the stop
+     - no, stopped
+   * - 44
+     - 2 um, 4 um channel, 40% utilization
+     - 181.6 um
+     - 3,006
+     - none
+     - 0.98 GB in global routing
+     - none
+     - no, the repair after global routing inserted 172 buffers for slew and
+       detailed placement found no site for 8 of them (DPL-0036)
+   * - 44
+     - 2 um, 4 um channel, 30% utilization
+     - 209.4 um
+     - 3,006
+     - none
+     - 0.68 GB in placement
+     - none
+     - no, the hold repair after clock tree synthesis found 2,529 endpoints,
+       inserted 4,570 buffers and reached its buffer limit (RSZ-0060)
+
+In the two sizes that reached detailed routing, the memory of the first pass
+grew with the die, not with the pins. Pin access ended at 443 MB for 11 macros
+and 499 MB for 22. Memory then rose steeply through the first 30% of the pass
+and slowly after it (1.97 to 2.38 GB for 11 macros).
+
+.. list-table:: First pass of detailed routing, router's own count
+   :header-rows: 1
+
+   * - Macros
+     - Die area
+     - V1 shapes
+     - 10%
+     - 20%
+     - 30%
+     - 40%
+   * - 11
+     - 8,552 um2
+     - 315,802
+     - 0.5 min, 0.90 GB
+     - 1.5 min, 1.63 GB
+     - 1.8 min, 1.97 GB
+     - 2.8 min, 1.97 GB
+   * - 22
+     - 16,721 um2
+     - 618,580
+     - 1.2 min, 1.37 GB
+     - 3.1 min, 3.35 GB
+     - 3.9 min, 3.76 GB
+     - 5.5 min, 3.76 GB
+
+Between 11 and 22 macros the die area grew 1.96 times, and so did the number
+of V1 shapes of the power grid (1.96), the time to 40% of the first pass
+(1.97) and the memory that the pass added after track assignment (1,453 MB to
+3,113 MB, 2.1 times), about 0.17 to 0.19 MB per um2 of die. The finished run
+reached 2.92 GB over the later passes, 1.5 times its level at 40% of the first
+pass. At a fixed utilization the die is set by the macros, which make up 96 to
+98% of the synthesized area of the array and 92% of that of brg_ord_tbl, so
+the memory of detailed routing follows the macro count. Pin access took about
+a minute and stayed below 0.5 GB at both sizes, so it does not account for the
+growth.
+
+A wider halo did not get as far as routing. At 3 um across the macros, clock
+tree synthesis put a load cell of the tree (``clkload0``, a CKINVDCx20) in the
+6 um channel beside the pins of a macro, where the placement blockage left no
+site. ``MACRO_BLOCKAGE_HALO`` of 2 um did not change that. A wider halo also
+needs a larger die for the same macros, which by the figures above costs
+memory, so ``syn/config.mk`` keeps 2 um.
+
+Neither 44-macro layout reached detailed routing. At 40% utilization the
+repair after global routing inserted 172 buffers on 122 nets for slew, and
+detailed placement found no site for 8 of them, the failure of brg_ord_tbl at
+40%. At 30% the hold repair after clock tree synthesis reached its buffer
+limit, probably because each address, data and mask register of the array
+drives the same pin of all 44 macros, which are clocked late (not examined).
+By the scaling above, and not by a measurement, the 44-macro array at 30%
+(43,800 um2) would need about 9 GB in the first pass and about 13 GB for the
+whole route, brg_ord_tbl about 9 and 14 GB, and brg_e2e (30,631 um2 at 40%)
+about 15 and 22 GB. brg_mpost and brg_munexp need more than brg_e2e.
+
+``make pnr UNIT=brg_ord_tbl NUM_CORES=4`` was started again on the present
+settings (30% utilization, a die of 215.1 by 215.1 um). Synthesis gave 11,126
+cells and 44 macros, and clock tree synthesis repaired hold on 1,019 endpoints
+with 1,392 buffers, as in the earlier run at 30%. The run was stopped by hand
+24 minutes after its start, in the 19th extra iteration of global routing, to
+free memory for a synthesis of the full design, and has no detailed routing
+figures.
+
 What was not run
 ~~~~~~~~~~~~~~~~
 
