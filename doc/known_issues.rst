@@ -293,11 +293,11 @@ Weaknesses
   on a loaded machine, because the wider operation record of the tag ignore
   masks lengthens the proof of brg_mctl, and that of row 102 did the same
   once at a load average of about 25 and finished in the next run.
-- Rows 69, 71, 77 to 79, 89, 92, 95, 108, 119, 147 and 189 survive, and each
+- Rows 69, 71, 77 to 79, 89, 92, 95, 108, 119 and 147 survive, and each
   mutant run proves them equivalent with the sequential miter of
   ``dv/mutants/miter.py`` (method, size and reason in
   ``dv/mutants/equivalent.tsv``). Rows 69, 89, 92, 95 and 147 are proved at
-  reduced sizes, rows 77 to 79 and 189 on a harness of dispatch and the flow
+  reduced sizes, rows 77 to 79 on a harness of dispatch and the flow
   table at 64 flows, and row 108 with ``o_tlast`` and ``o_tuser`` compared
   only while ``o_tvalid`` is high. Row 42 is killed by ``unit/host_tx
   lookup_ordered``. Rows 171 and 172 restore the faults of rows 5 and 9,
@@ -306,11 +306,14 @@ Weaknesses
 - Rows 86 and 123 are waived (``dv/mutants/waivers.tsv``). Each differs from
   the design only on stimulus that the design's own rules forbid (an access
   to the flow table during its init sweep, and updates that the assertions
-  of brg_mctl_ctx exclude), which the miter does not assume. Row 87 survives
-  with neither a test nor a proof (``dv/mutants/known_survivors.tsv``),
-  because it reads two bits that the language leaves undefined, which
-  Verilator reads as zero. A four-state simulation of the flow table could
-  show it and has not been run. Rows 80 and 84, listed as survivors before,
+  of brg_mctl_ctx exclude), which the miter does not assume. Rows 87 and 189
+  survive with neither a test nor a proof (``dv/mutants/known_survivors.tsv``).
+  Row 87 reads two bits that the language leaves undefined, which Verilator
+  reads as zero, and a four-state simulation of the flow table could show it
+  but has not been run. Row 189 changes the reset value of the refused
+  classes that dispatch sends with the decision of a CLASS_VC write, which
+  the register block reads only with the decision, and no proof harness
+  joins the two units. Rows 80 and 84, listed as survivors before,
   are killed by ``unit/host_tx stream_rate`` and ``unit/host_tx
   pin_table``.
 - Of the rows added with the tag ignore masks and the rate work, rows 61 to
@@ -344,7 +347,7 @@ Weaknesses
 - Rows 173 to 192 were drawn by the table's script from the new lines of the
   class map in dispatch and the register block, ten in control logic and ten
   in data. Rows 184 and 186 are proved equivalent by the same netlist, row
-  189 by the miter, and the others are killed by the class map tests of
+  189 survives (below), and the others are killed by the class map tests of
   unit/host_tx, csr and top.
 - Verilator 5.052 does not count the arm of an ``if`` whose body returns from
   a function, so such an arm reads zero however often it is taken. The three

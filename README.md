@@ -171,10 +171,9 @@ in [Known issues](doc/known_issues.rst).
   proved by induction. `make formal_long`, outside CI, proves the age walk
   hand-off of masked posts (bounded) and the ingress buffer at 8 slots by
   induction, in 644 and 815 seconds of its 1,800-second limit.
-- Mutant row 87 survives with neither a killing test nor a proof, because it
-  reads bits that the language leaves undefined, and rows 86 and 123 are
-  waived, because they differ from the design only on stimulus that its own
-  rules forbid.
+- Mutant rows 87 and 189 survive with neither a killing test nor a proof,
+  and rows 86 and 123 are waived, because they differ from the design only
+  on stimulus that its own rules forbid.
 - `.ci/run` took 4,144 s of processor time in its last run, at least 35
   minutes on two cores against an aim of about half an hour.
 
