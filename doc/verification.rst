@@ -2649,8 +2649,8 @@ lookup_ordered`` kills it at the lookup port of brg_host_tx. Before that test
 was written, a miter on ``brg_dispatch_path``, which adds both host injection
 engines, the only readers of ``o_start``, wired as in ``brg_host_tx``, proved
 that no output of dispatch, the flow table and the engines together changes
-(depth 2, 64 flows). That proof is kept in the folder of the harnesses and is
-not run, since the row is killed.
+(depth 2, 64 flows). The proof stays in ``dv/mutants/equivalent.tsv``, and
+``make mutants`` runs it only if the row survives its tests.
 
 Four rows stay without a proof. Rows 86 and 123 are waived and rows 87 and
 189 are known survivors. Row 86 sets the first decrement stage of
