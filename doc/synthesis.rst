@@ -953,52 +953,51 @@ Full design
    * - Figure
      - Value
    * - worst setup slack after fanout repair
-     - +101.39 ps
+     - +107.28 ps
    * - worst setup slack before repair
-     - -63.48 ps
+     - -95.89 ps
    * - failing endpoints
      - none
    * - worst path
-     - the adaptive request register of the host dispatch to the view
-       register of a class queue of stream 0
+     - the S1 register of the host dispatch to the view register of a class
+       queue of stream 1
    * - paths from ``i_rst_n``, not counted
-     - +35.82 ps
+     - +46.91 ps
    * - cells
-     - 1,048,437
+     - 1,055,107
    * - area
-     - 560,089 um2
+     - 560,562 um2
    * - macros
      - 769 (68 fakeram7_2048x39, 1 fakeram7_256x32, 700 fakeregfile_128x64)
    * - run time and memory
-     - 42 minutes of Yosys on one core and 13 minutes of the flow's report,
-       which peaked at 6.3 GB
+     - 40 minutes of Yosys on one core at 2.4 GB, then the flow's report and
+       the timing after repair side by side, at up to 5.7 GB each
 
 The worst register-to-register slack per instance was:
 
 ================================  ==========  ======  =====================
 Instance                          Cells       Macros  Slack (ps)
 ================================  ==========  ======  =====================
-``u_host_tx``                     151,461     40      101.39
-``u_match``                       103,392     313     276.92
-``u_match/u_mctl``                72,073      3       377.51
-``u_match/u_mpost``               19,127      152     276.92
-``u_match/u_munexp``              12,192      158     513.58
-``u_eject``                       86,091      16      317.38
-``g_port[0..3].u_ingress``        101,692 to  42      109.81 to 144.46
-                                  102,092
-``g_port[0..3].u_egress``         53,332 to   16      109.81 to 196.57
-                                  53,510
-``u_e2e``                         31,122      100     194.06
-``u_csr``                         38,978      24      204.31
-``u_ord_tbl``                     12,034      44      721.92
-``u_adapt``                       3,918       0       750.99
+``u_host_tx``                     152,976     40      107.28
+``u_match``                       103,678     313     256.91
+``u_match/u_mctl``                72,260      3       256.91
+``u_match/u_mpost``               19,302      152     327.44
+``u_match/u_munexp``              12,116      158     510.06
+``u_eject``                       86,209      16      359.44
+``g_port[0..3].u_ingress``        102,241 to  42      167 to 178
+                                  102,402
+``g_port[0..3].u_egress``         53,443 to   16      174 to 184
+                                  53,506
+``u_e2e``                         32,955      100     234.16
+``u_csr``                         39,757      24      207.64
+``u_ord_tbl``                     11,884      44      644.32
+``u_adapt``                       4,134       0       727
 ================================  ==========  ======  =====================
 
-The paths of the ingress and egress rows below 150 ps cross units: from the
-queue count of one port's ingress buffer into the read bypass of another's,
-and from the credit return total of the ingress link into the room register
-of the egress buffer. The worst path of ``u_match`` runs from the read data
-of a posted bin macro to a bypass register of brg_mpost.
+The worst path of ``u_csr`` runs from its run flag to the room register of an
+egress buffer, and that of ``u_eject`` from a result-present flag into the
+read bypass of an ingress buffer. The worst path of ``u_match`` runs from the
+context update register of brg_mctl_ctx into the event queue of brg_mctl.
 
 Units and sub-modules
 ~~~~~~~~~~~~~~~~~~~~~

@@ -629,9 +629,9 @@ fetch address of a class queue. Before fanout repair the worst path runs from
 freed-slot register. The flags, the pin table and the per-stream selection
 add 16,060 cells. The full-design synthesis includes this selection. In
 ``make synth`` on the full design the worst path of the whole design,
-+101.39 ps after fanout repair, runs from the adaptive request register of
-the dispatch to the view register of a class queue of stream 0 (Synthesis and
-layout, Full design).
++107.28 ps after fanout repair, runs from the S1 register of the dispatch to
+the view register of a class queue of stream 1 (Synthesis and layout, Full
+design).
 
 The class map and the ordered counts add to dispatch the map, the counts and
 the room flags of both data VCs. In ``make synth UNIT=brg_host_tx NUM_CORES=2``
