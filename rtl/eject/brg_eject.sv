@@ -2,9 +2,10 @@ module brg_eject
   import brg_pkg::*;
   import brg_rx_pkg::*;
 #(
-    parameter int NUM_PORTS = brg_pkg::NUM_PORTS,
-    parameter int PF_DEPTH  = 3,
-    parameter int REQ_WAIT  = 4
+    parameter int NUM_PORTS    = brg_pkg::NUM_PORTS,
+    parameter int PF_DEPTH     = 3,
+    parameter int REQ_WAIT     = 4,
+    parameter int RESULT_IDX_W = brg_pkg::TICKET_W
 ) (
     input  logic                                                          i_clk,
     input  logic                                                          i_rst_n,
@@ -54,6 +55,7 @@ module brg_eject
   } res_t;
 
   // per-port result tables, one copy per stream
+  logic [NUM_PORTS-1:0][(1 << RESULT_IDX_W)-1:0] res_flag_r;
   logic [NUM_PORTS-1:0][NUM_TICKETS-1:0] res_valid_r;
   logic [NUM_PORTS-1:0][NUM_STREAMS-1:0] res_arriving;
   logic [NUM_PORTS-1:0][NUM_STREAMS-1:0] res_succ_arriving;
@@ -79,14 +81,12 @@ module brg_eject
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream
-      // Result presence for the request queue head of the stream, looked up
-      // (a 256:1 select on the ticket) one cycle ahead from registers only.
-      // The lookup for the head serves while the head stays. For the flit
-      // behind the head the ticket comes from the ingress link registers, so
-      // a head that the last read replaced by its successor has its lookup
-      // ready in its first cycle. A head that an append placed in an empty
-      // queue waits for its own lookup in the next cycle. A result arriving
-      // for either ticket is compared directly in the lookup stage.
+      // Result presence for the request queue head of the stream, looked up (a select over the
+      // ticket range) one cycle ahead from registers only. The lookup for the head serves while
+      // the head stays. For the flit behind the head the ticket comes from the ingress link
+      // registers, so a head that the last read replaced by its successor has its lookup ready in
+      // its first cycle. A head that an append placed in an empty queue waits for its own lookup
+      // in the next cycle. A result arriving for either ticket is compared directly in the lookup.
       assign res_arriving[p][s] = i_mres_valid && (32'(i_mres.port) == p) &&
           (i_mres.ticket == i_q_meta[p][DVC_REQ][s].ticket);
       assign res_succ_arriving[p][s] = i_mres_valid && (32'(i_mres.port) == p) &&
@@ -120,15 +120,15 @@ module brg_eject
           i_q_meta[p][DVC_REQ][s].head && i_q_meta[p][DVC_REQ][s].msg;
 
       brg_ram_2p #(
-          .DEPTH(NUM_TICKETS),
+          .DEPTH(1 << RESULT_IDX_W),
           .WIDTH(RES_W)
       ) u_results (
           .i_clk    (i_clk),
           .i_wr_en  (i_mres_valid && (32'(i_mres.port) == p)),
-          .i_wr_addr(i_mres.ticket),
+          .i_wr_addr(i_mres.ticket[RESULT_IDX_W-1:0]),
           .i_wr_data(res_wr_data),
           .i_rd_en  (res_rd[p][s]),
-          .i_rd_addr(res_ticket[p][s]),
+          .i_rd_addr(res_ticket[p][s][RESULT_IDX_W-1:0]),
           .o_rd_data(res_rd_data[p][s])
       );
 
@@ -159,18 +159,22 @@ module brg_eject
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        res_valid_r[p] <= '0;
+        res_flag_r[p] <= '0;
       end else begin
         for (int s = 0; s < NUM_STREAMS; s++) begin
           if (res_take[p][s]) begin
-            res_valid_r[p][res_ticket[p][s]] <= 1'b0;
+            res_flag_r[p][res_ticket[p][s][RESULT_IDX_W-1:0]] <= 1'b0;
           end
         end
         if (i_mres_valid && (32'(i_mres.port) == p)) begin
-          res_valid_r[p][i_mres.ticket] <= 1'b1;
+          res_flag_r[p][i_mres.ticket[RESULT_IDX_W-1:0]] <= 1'b1;
         end
       end
     end
+
+    // A table smaller than the ticket range is repeated across it, so the lookups by the whole
+    // ticket find the entry of its low bits.
+    assign res_valid_r[p] = {(1 << (TICKET_W - RESULT_IDX_W)) {res_flag_r[p]}};
   end
 
   // one engine per host stream
@@ -241,6 +245,11 @@ module brg_eject
   end
 
   // assertions
+  initial begin
+    assert (RESULT_IDX_W >= 1 && RESULT_IDX_W <= TICKET_W)
+    else $error("brg_eject: result table wider than the ticket");
+  end
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_res_check
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_mres_valid && (32'(i_mres.port) == p) |-> !res_valid_r[p][i_mres.ticket])
