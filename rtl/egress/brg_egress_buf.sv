@@ -287,7 +287,7 @@ module brg_egress_buf
 
     depth_kept = 8'(occ_kept[VC_REQ] + occ_kept[VC_RSP]);
     depth_alloc = depth_kept + 8'(i_alloc_flits);
-    req_cap_kept = 8'(BUF_COUNT - RSP_COUNT - occ_kept[VC_REQ]);
+    req_cap_kept = 8'(BUF_COUNT) - 8'(RSP_COUNT) - 8'(occ_kept[VC_REQ]);
     req_cap_alloc = req_cap_kept;
     if (i_alloc_vc == VC_REQ) begin
       req_cap_alloc = req_cap_kept - 8'(i_alloc_flits);
