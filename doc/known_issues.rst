@@ -4,11 +4,19 @@ Known issues
 Features not yet built
 ----------------------
 
-- The top (about a million cells) has not been laid out, and a reduced-size
-  top was neither built nor synthesized, because the table sizes are package
-  constants that the RTL does not take as parameters. Since most cells are
-  512-bit datapath and control rather than tables, smaller tables were judged
-  (not measured) not to bring the top near the 40,000 cells of ``make pnr``.
+- The top (about a million cells) has not been laid out. Measured with
+  ``make synth_cells`` at a quarter of their sizes, brg_egress (33,247 cells)
+  and brg_ingress (38,937) fall below the 40,000 cells of ``make pnr``, and
+  brg_eject (170,713), brg_host_tx (111,800 at 128 flits) and brg_match
+  (164,643) do not. In brg_eject and brg_match the smaller tables fall below
+  the 4,096 bits that the RAM wrappers put in macros and are built from
+  flops, so they have more cells than at full size (Synthesis and layout,
+  Reduced sizes). brg_host_tx cannot be set below 128 flits, because its
+  response reserve and slot width are package constants.
+- The reduced-size layout of brg_egress has no routed result. Its detailed
+  routing was stopped by hand twice, at 80% of the first pass and in the
+  second pass, to free memory for a synthesis of the full design, and the
+  reduced brg_ingress has not been laid out.
 - The units above 40,000 cells (brg_host_tx, brg_egress, brg_ingress,
   brg_eject, brg_match) cannot be laid out by the target. ``make pnr`` passes
   on brg_adapt, brg_csr and eight sub-modules of those units. brg_e2e has not
@@ -22,7 +30,7 @@ Features not yet built
   in them until the top is laid out. A layout of brg_ord_tbl before its write
   ports were registered showed that wires can decide a path (brg_ord_tbl:
   ordered-flow table, Timing). Paths from ``i_rst_n`` are timed apart
-  (+35.82 ps in ``make synth`` of the full design), because the reset net
+  (+46.91 ps in ``make synth`` of the full design), because the reset net
   reaches every reset gate unbuffered until placement builds its tree
   (Synthesis and layout, Synthesis).
 

@@ -1165,6 +1165,95 @@ A worst path that starts at an input or ends at an output takes the 348 ps
 port budget at that end, and the worst path of brg_eject, from an input to an
 output, takes both.
 
+Reduced sizes
+~~~~~~~~~~~~~
+
+A unit above 40,000 cells may be laid out at reduced sizes, with every table,
+queue and buffer at a quarter of its depth or less and every data path at full
+width. The table gives the cells of ``make synth_cells UNIT=<unit>
+PARAMS="..." NUM_CORES=2``. brg_eject takes the index width of its result
+tables as the parameter ``RESULT_IDX_W`` (by default the ticket width) for
+this. A reduced configuration cannot carry a 65-flit packet where its buffer
+is smaller (brg_egress at 48 flits gives requests 32 flits, and brg_ingress
+at 64 flits holds less than one such packet), and brg_host_tx cannot go below
+128 flits, because its response reserve and slot width are constants of its
+package. The reduced configurations were linted with Verilator and slang, and
+the egress and ingress ones elaborated by Yosys, but none was simulated.
+
+.. list-table:: Reduced sizes
+   :header-rows: 1
+
+   * - Unit
+     - Sizes (``PARAMS``)
+     - Cells
+     - Flops
+     - Macros
+     - Layout
+   * - brg_egress
+     - ``BUF_FLITS 48 RSP_RESERVE 16``
+     - 33,247
+     - 6,017
+     - 8 fakeregfile_64x64
+     - ``make pnr UNIT=brg_egress PARAMS="BUF_FLITS 48 RSP_RESERVE 16"
+       NUM_CORES=3``: synthesis 33,802 cells and +157.20 ps after fanout
+       repair, after global routing setup +5.03 ps and hold +29.51 ps with
+       estimated parasitics. Detailed routing was stopped by hand to free
+       memory for a synthesis of the full design, once at 80% of the first
+       pass (4,979 violations, 11.3 GB) and once after a restart in the
+       second pass (5,201 violations, 12.1 GB). No routed result.
+   * - brg_ingress
+     - ``BUF_FLITS 64 VC_RESERVE 4``
+     - 38,937
+     - 6,306
+     - 21 fakeregfile_64x64
+     - not run
+   * - brg_eject
+     - ``RESULT_IDX_W 6``
+     - 170,713
+     - 32,626
+     - none
+     - above the limit. The eight result tables of 64 by 35 bits fall below
+       the macro size and take about 11,900 cells each, and the eight
+       prefetch queues 6,813 each.
+   * - brg_eject
+     - ``RESULT_IDX_W 6 PF_DEPTH 1``
+     - 129,828
+     - 24,292
+     - none
+     - above the limit
+   * - brg_eject
+     - ``PF_DEPTH 1``
+     - 46,014
+     - 6,868
+     - 16
+     - above the limit by 6,014; brg_eject itself holds 19,039 cells
+   * - brg_host_tx
+     - ``BUF_FLITS 128 CLASS_RESERVE 4``
+     - 111,800
+     - 15,492
+     - 20 fakeregfile_128x64
+     - above the limit. Dispatch 21,089, the two class queues 19,244 and
+       19,070, the two front ends 11,552 and 10,732, and brg_host_tx itself
+       14,015.
+   * - brg_match
+     - ``NUM_CTX 32 POSTED_ENTRIES 1024 UNEXP_ENTRIES 1024 MATCH_BINS 256``
+     - 164,643
+     - 28,415
+     - 90
+     - above the limit. The four next-pointer stores of brg_mpost (14,061
+       cells each) and its four free-list queues (about 11,100 each) fall
+       below the macro size.
+   * - brg_match
+     - ``NUM_CTX 16 POSTED_ENTRIES 256 UNEXP_ENTRIES 256 MATCH_BINS 64``
+     - 218,842
+     - 39,263
+     - 28
+     - above the limit
+
+The smaller tables of brg_eject and brg_match fall below the 4,096 bits that
+the RAM wrappers put in macros, so they are built from flops and the units
+grow. These three units are laid out by their sub-modules (Layout forms).
+
 Cells of the matching control
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1853,7 +1942,8 @@ What was not run
 * layout of brg_e2e (33,612 cells, 100 macros), which is below the limit,
 * layout of the sub-modules marked as not laid out in Layout results, and of
   brg_eject_engine to the end,
-* layout of the full design, or of any top at reduced size,
+* layout of the full design, and a reduced-size layout to its end
+  (Reduced sizes),
 * ``make synth`` of brg_syn_hdr_crc with the present header CRC function,
   written as one constant XOR mask per CRC bit,
 * ``make synth`` of brg_adapt and brg_syn_fifo_ram with the flop map, and of

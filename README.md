@@ -122,7 +122,11 @@ A release needs every unit to pass `make pnr` (routed, no router DRC
 violation, setup and hold met at both corners) in the form below, taken from
 [Synthesis and layout](doc/synthesis.rst), sections Layout forms and Layout
 results, which give each layout top with its cells and its result. The target refuses a top of more
-than 40,000 cells, so five units are laid out by their sub-modules. The logic
+than 40,000 cells, so five units are laid out by their sub-modules. At a
+quarter of their sizes brg_egress (`PARAMS="BUF_FLITS 48 RSP_RESERVE 16"`,
+33,247 cells) and brg_ingress (`PARAMS="BUF_FLITS 64 VC_RESERVE 4"`, 38,937
+cells) fall below the limit, and brg_eject, brg_host_tx and brg_match do not;
+neither reduced layout has been run to its end. The logic
 that such a unit's own module holds beside its sub-modules is in no layout
 top.
 
