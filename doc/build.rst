@@ -439,6 +439,17 @@ cannot share work between the two builds of a folder either, because the
 coverage instrumentation of the test build changes the generated code and the
 compiler flags of every file.
 
+The build options were measured again on ``unit/host_tx`` and ``top``, each
+built from an empty cache and run through all its tests. At ``-O1`` the
+host_tx build took four times as long (267 s against 67 s), because its test
+program compiles into one coroutine of about 41,000 lines, and its faster runs
+did not repay it. At ``-O2`` the top build took 225 s more than at ``-O1`` and
+its runs were no faster. The coverage instrumentation adds about a third to
+the top build and half to its run time, and ``make coverage`` needs it on
+every test. The cache settings (``ccache`` as in CI, in depend mode, or none)
+made no difference beyond the noise of the machine. The levels of the
+``Makefile`` are therefore kept.
+
 Two-core estimate
 ^^^^^^^^^^^^^^^^^
 
