@@ -441,7 +441,7 @@ compiler flags of every file.
 
 The build options were measured again on ``unit/host_tx`` and ``top``, each
 built from an empty cache and run through all its tests. At ``-O1`` the
-host_tx build took four times as long (267 s against 67 s), because its test
+host_tx build took four times as long (260 s against 67 s), because its test
 program compiles into one coroutine of about 41,000 lines, and its faster runs
 did not repay it. At ``-O2`` the top build took 225 s more than at ``-O1`` and
 its runs were no faster. The coverage instrumentation adds about a third to
