@@ -156,8 +156,11 @@ in [Known issues](doc/known_issues.rst).
   brg_ord_tbl, which now writes its tables from registers with
   four flows to a word (44 macros), has no routed layout in three attempts.
   The furthest met setup after global routing (112 ps at the slow corner with
-  estimated parasitics) before its detailed routing ran out of memory.
-  brg_e2e has not been laid out. brg_egress, brg_host_tx, brg_ingress,
+  estimated parasitics) before its detailed routing ran out of memory. A
+  study on a test array of 11 and 22 macros shows the memory of detailed
+  routing growing with the die, which the macros set, so brg_ord_tbl,
+  brg_e2e (100 macros) and the matching stores need fewer macros or a larger
+  machine. brg_e2e has not been laid out. brg_egress, brg_host_tx, brg_ingress,
   brg_eject and brg_match are above the 40,000 cells that the target takes
   and have no layout as a whole. Of their other sub-modules,
   brg_eject_engine was stopped before the end, brg_mctl_write has no flop
