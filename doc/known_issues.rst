@@ -356,7 +356,9 @@ Weaknesses
   class map in dispatch and the register block, ten in control logic and ten
   in data. Rows 184 and 186 are proved equivalent by the same netlist, row
   189 survives (below), and the others are killed by the class map tests of
-  unit/host_tx, csr and top.
+  unit/host_tx, csr and top. With the class map in dispatch, row 85 no longer
+  lowers the rate of ``unit/host_tx throughput_ordered`` below its bound and
+  is killed by ``throughput_ordered_ack4``, which was added to its tests.
 - Verilator 5.052 does not count the arm of an ``if`` whose body returns from
   a function, so such an arm reads zero however often it is taken. The three
   arms of this kind in the RTL (the round-robin pick of the ejection engine
