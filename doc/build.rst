@@ -256,11 +256,12 @@ loaded machine, the ingress and matching proofs ran past their limit, which
 was then 300 s.
 
 The last run of ``.ci/run`` on a clean clone with an empty home folder, on 8
-cores while a layout shared the machine, gave the times below. The free
-memory allowed 4 jobs. It ran 314 test lines, 162 mutant rows and 6 proofs,
-and passed. The aim is about half an hour on two cores. Its processor time of
-about 4,140 s suggests at least 35 minutes there, which misses the aim (known
-issues). The 8-core run before the changes to the mutant step and to the
+cores with 8 jobs and no other heavy job on the machine, gave the times below.
+It ran 336 test lines, 184 mutant rows and 6 proofs, and passed. The aim is
+about half an hour on two cores. Its processor time of about 3,570 s suggests
+at least 30 minutes there (known issues). The run before it, with 314 test
+lines and 162 rows on 4 jobs beside a layout, took 1,042 s with 4,144 s of
+processor time. The 8-core run before the changes to the mutant step and to the
 equivalence proofs described below, with 284 test lines and 153 rows, took
 1,300 s with 6,041 s of processor time (2,388 s for test and coverage, 2,196 s
 for mutants and 1,425 s for formal). Release 1.0 took 1,033 s on two cores,
@@ -269,12 +270,12 @@ with 2,018 s of processor time.
 =================  =========  ==============
 Step               Wall time  Processor time
 =================  =========  ==============
-lint               9 s        9 s
-test and coverage  432 s      1,710 s
-elab               12 s       12 s
-mutants            297 s      1,405 s
-formal             292 s      1,008 s
-whole script       1,042 s    4,144 s
+lint               5 s        5 s
+test and coverage  198 s      1,417 s
+elab               8 s        9 s
+mutants            257 s      1,531 s
+formal             183 s      609 s
+whole script       651 s      3,571 s
 =================  =========  ==============
 
 Two-core figures
@@ -461,6 +462,7 @@ cores. The six proofs with Bitwuzla in the table above took 994 s together
 when run one or two at a time, as ``make -j 2 formal`` runs them. The last run
 of ``.ci/run`` (Continuous integration), with the 314 test lines of the
 present list, took 4,144 s of processor time, at least 35 minutes on two
-cores. The aim of half an hour is not met. Most of what remains is the
+cores. The last run, with 336 test lines and 184 rows on an otherwise idle
+machine, took 3,571 s, at least 30 minutes on two cores. The aim of half an hour is not met. Most of what remains is the
 test step, whose builds took 1,039 s of processor time in its two-core run,
 and the proofs, of which match, ingress and credit take the most.

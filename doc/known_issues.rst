@@ -38,11 +38,11 @@ Missed targets
 --------------
 
 - ``.ci/run`` aims at about half an hour on two cores, and the whole script
-  has not been run on two cores. Its last run took 1,042 s on 8 cores with 4
-  jobs and a layout sharing the machine, with 4,144 s of processor time,
-  which suggests at least 35 minutes on two cores (Build and test flow,
-  Continuous integration). The tests (1,710 s of processor time for 314
-  runs), the mutants (1,405 s for 162 rows) and the proofs (1,008 s) take
+  has not been run on two cores. Its last run took 651 s on 8 cores with 8
+  jobs, with 3,571 s of processor time, which suggests at least 30 minutes
+  on two cores (Build and test flow, Continuous integration). The tests
+  (1,417 s of processor time for 336 runs), the mutants (1,531 s for 184
+  rows) and the proofs (609 s) take
   nearly all of it, and the testbench builds, made once for the tests and
   once for the mutants, take more than half of the first two.
 - ``make pnr UNIT=brg_ord_tbl NUM_CORES=2`` has no routed result after three

@@ -2275,13 +2275,13 @@ points not hit per file.
 =============  ==========  ======  ======  ======
 Measure        Hit         Total   Figure  Target
 =============  ==========  ======  ======  ======
-line points    2,130       2,130   100%    90%
-branch points  1,414       1,414   100%    90%
+line points    2,189       2,189   100%    90%
+branch points  1,432       1,432   100%    90%
 cover points   118         118     all     all
 =============  ==========  ======  ======  ======
 
 The figures are from the last run of ``.ci/run``, whose ``make test coverage``
-ran in a clean clone. Of the 314 test runs of the two lists, 312 passed and wrote their
+ran in a clean clone. Of the 336 test runs of the two lists, 334 passed and wrote their
 data, and the two known failures (``mask_overflow`` of the matching unit and
 of the top) wrote none. A line point is a source line of a block that
 Verilator counts. Nine points are excluded, on the six lines listed below.
@@ -2616,7 +2616,8 @@ Row   Module              Size                       Depth  Wall   Processor
 147   brg_munexp          formal sizes               2      8 s    4 s
 ====  ==================  =========================  =====  =====  =========
 
-A full run of ``make mutants MUTANT_JOBS=2`` on the table of 162 rows passed in 763 s of wall time
+Before the rows of the class map were added, a full run of ``make mutants
+MUTANT_JOBS=2`` on the table of 162 rows passed in 763 s of wall time
 on the same machine, with 140 rows killed, 19 equivalent, 3 known survivors
 and none waived, and 5 of the 162 rows built alone. Its 74 equivalence steps
 used 363 s of processor time, of which the twelve miter proofs above used 161 s

@@ -107,10 +107,10 @@ the synthesis document, which are not part of CI.
 | ejection stream, backlog of one-beat packets from one port and from four, and with slow matches pending | a beat in every cycle with a complete packet waiting | 1.0000 beats per cycle on each stream, no idle cycle | `make test` (top eject_drain_one_port, eject_drain_one_all, eject_drain_pending) |
 | ejection stream, two-beat packets, and with ack flits on every port | a beat in every cycle with a complete packet waiting | 1.0000 beats per cycle on each stream, no idle cycle | `make test` (top eject_drain_two_port, eject_drain_two_all, eject_acks) |
 | ejection stream, backlog of one-beat MPI messages with their results present, from one port and from four | a beat in every cycle with a complete packet waiting | 1.0000 beats per cycle on each stream | `make test` (top eject_msg_rate_port, eject_msg_rate_all) |
-| line coverage of the RTL (source lines of procedural blocks) | 90% | 100% of 2,130 | `make coverage` |
-| branch coverage of the RTL | 90% | 100%, 1,414 of 1,414, with 9 points excluded with reasons (6 of them on the three lines whose `if` arm returns from a function, which Verilator 5.052 does not count and covergroups count instead) | `make coverage` |
+| line coverage of the RTL (source lines of procedural blocks) | 90% | 100% of 2,189 | `make coverage` |
+| branch coverage of the RTL | 90% | 100%, 1,432 of 1,432, with 9 points excluded with reasons (6 of them on the three lines whose `if` arm returns from a function, which Verilator 5.052 does not count and covergroups count instead) | `make coverage` |
 | cover points of the test plan | all hit | 118 of 118 | `make coverage` |
-| mutants, deliberate one-line test bugs | every row killed, at most two waived | 162 rows: 140 killed, 7 proved equivalent, 2 waived, 13 known survivors without a killing test or proof (missed) | `make mutants` |
+| mutants, deliberate one-line test bugs | every row killed, at most two waived | 184 rows: 160 killed, 20 proved equivalent, 2 waived, 2 known survivors without a killing test or proof (missed) | `make mutants` |
 | worst setup slack of the full design at 575 MHz, slow corner, after synthesis | 0 ps or more | +107.28 ps after fanout repair, no failing endpoint, with ideal clocks and no wires | `make synth` |
 | layout, routed, no DRC violation, setup and hold met at both corners | each unit | brg_adapt and brg_csr pass; brg_ord_tbl has no routed layout in three attempts, the furthest meeting setup after global routing (112 ps, estimated parasitics) before its detailed routing ran out of memory; of the sub-modules of the large units, brg_mctl_decide, brg_mctl_purge, brg_ingress_parse, brg_ingress_link, brg_ingress_evt, brg_host_tx_front, brg_host_tx_events and brg_host_tx_engine pass; the others not laid out (missed) | `make pnr UNIT=<unit>` |
 | gate-level check of the synthesized top | passes | on the netlist of the current RTL, `smoke` and `data_random` passed against an RTL peer, and from X every control output was known from reset through 6,000 idle cycles (`make gate_top` and `make gate_xcheck`, run apart after the X check's command width was corrected) | `make gate` |
@@ -181,8 +181,9 @@ in [Known issues](doc/known_issues.rst).
 - Mutant rows 87 and 189 survive with neither a killing test nor a proof,
   and rows 86 and 123 are waived, because they differ from the design only
   on stimulus that its own rules forbid.
-- `.ci/run` took 4,144 s of processor time in its last run, at least 35
-  minutes on two cores against an aim of about half an hour.
+- `.ci/run` took 3,571 s of processor time in its last run, on 8 cores, so
+  at least 30 minutes on two cores against an aim of about half an hour. It
+  has not been run on two cores.
 
 ## Build and test
 
