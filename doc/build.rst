@@ -147,7 +147,10 @@ data file, or on a line of a data file it cannot parse.
 Points that no test should reach are listed in ``dv/coverage_exclusions.tsv``
 as file, line or line range, and reason, one per line. A cover point is
 excluded with ``cover`` in the first column and a regular expression over its
-name in the second. Every exclusion needs its reason.
+name in the second. Every exclusion needs its reason. The target fails when
+a row drops no point, which is the case for a row left on a moved or removed
+line. A row moved onto another line of code is not caught, so the rows are
+checked against their lines whenever the code above them changes.
 
 Verilator does not count the arm of an ``if`` whose body returns from a
 function. Such an arm is listed in the same file, and its reason names the

@@ -55,18 +55,19 @@ def exclusions():
 
 
 def excluded(rules, point):
+    """Index of the first rule that drops the point, or None."""
     kind, file, line, name = point
-    for pattern, lines, _ in rules:
+    for index, (pattern, lines, _) in enumerate(rules):
         if kind == "user":
             if pattern == "cover" and re.fullmatch(lines, name):
-                return True
+                return index
         elif pattern == file:
             if lines == "*":
-                return True
+                return index
             low, _, high = lines.partition("-")
             if int(low) <= line <= int(high or low):
-                return True
-    return False
+                return index
+    return None
 
 
 def main():
@@ -123,9 +124,12 @@ def main():
     unhit = collections.defaultdict(list)
     cover_total, cover_missed = 0, []
     dropped = 0
+    used = set()
     for point, count in sorted(counts.items()):
         kind, file, line, name = point
-        if excluded(rules, point):
+        rule = excluded(rules, point)
+        if rule is not None:
+            used.add(rule)
             dropped += 1
             continue
         if kind == "user":
@@ -168,6 +172,11 @@ def main():
     print(f"coverage: {len(tests)} test runs, {dropped} points excluded with a reason")
     if cover_missed or not cover_total:
         status = 1
+    # a row that drops nothing points at a moved or deleted line
+    for index, (pattern, lines, _) in enumerate(rules):
+        if index not in used:
+            print(f"coverage: exclusion {pattern} {lines} drops no point FAIL")
+            status = 1
     return status
 
 

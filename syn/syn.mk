@@ -81,7 +81,7 @@ define SYN_SYNTH
 	    echo "path raw      $$path"; \
 	    echo "slack         $$fixed ps at 1739 ps after fanout repair"; \
 	    echo "path          $$fixed_path"; \
-	    echo "reset slack   $${reset:-none} ps from i_rst_n, not counted"; } | tee $(SYN_WORK)/synth_summary.txt; \
+	    echo "reset slack   $${reset:-none} ps from i_rst_n, included in the slack above"; } | tee $(SYN_WORK)/synth_summary.txt; \
 	  cat $(SYN_WORK)/synth_units.txt; \
 	  if [ $(SYN_SLACK_CHECK) = 1 ] && awk -v s="$$fixed" 'BEGIN { exit !(s < 0) }'; then \
 	    echo "synth: negative setup slack"; status=1; fi; \

@@ -49,14 +49,11 @@ foreach cell [concat [all_registers] $memories] {
 # repaired before timing, as the floorplan step will do.
 repair_design
 
-# reset
-# The reset net gets its buffer tree at placement, so paths from i_rst_n are shown here
-# and left out of every figure below.
+# paths from the reset port
 puts "synth reset"
 set reset [get_ports -quiet i_rst_n]
 if { [llength $reset] } {
   report_checks -path_delay max -from $reset -format end
-  set_false_path -from $reset
 }
 
 puts "synth repaired"

@@ -315,6 +315,13 @@ module brg_ingress_pkt
     end
   end
 
+  // source NID of an error, from the layout of the flit's VC
+  /* verilator lint_off UNUSEDSIGNAL */
+  ack_t s2_ackf;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign s2_ackf = ack_t'(s2_data_r[HDR_FIELDS_W-1:0]);
+
   assign o_s2_vc = s2_side_r.vc;
   assign o_s2_pool = s2_side_r.pool;
   assign o_s2_fall = s2_mark_r.fall;
@@ -331,7 +338,7 @@ module brg_ingress_pkt
   assign o_close_vc = close_vc;
   assign o_flit_evt = flit_evt;
   assign o_flit_code = flit_code;
-  assign o_flit_src_nid = s2_hdr.src_nid;
+  assign o_flit_src_nid = is_ack ? s2_ackf.src_nid : s2_hdr.src_nid;
   assign o_cnt = cnt_nxt;
 
   // match requests

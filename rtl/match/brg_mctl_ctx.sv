@@ -98,7 +98,7 @@ module brg_mctl_ctx
     logic [PENDING_W-1:0] results;
   } count_t;
 
-  // init sweep of the count table
+  // init sweep of the count and post sequence tables
   logic init_busy_r;
   logic [CTX_IDX_W-1:0] init_ctx_r;
 
@@ -361,27 +361,34 @@ module brg_mctl_ctx
   assign o_peek = peek_r;
 
   // post sequence table
+  // The init sweep writes zero in the cycles of the count table sweep. No read,
+  // write or context read reaches the table before the sweep has ended.
   logic [CTX_IDX_W-1:0] seq_addr;
+  logic [SEQ_W-1:0] seq_wdata;
 
   always_comb begin
     if (i_seq_wr_en) begin
       seq_addr = i_seq_wr_ctx;
     end else if (i_seq_rd_en) begin
       seq_addr = i_seq_rd_ctx;
+    end else if (init_busy_r) begin
+      seq_addr = init_ctx_r;
     end else begin
       seq_addr = peek_ctx_r;
     end
   end
+
+  assign seq_wdata = init_busy_r ? '0 : i_seq_wr_data;
 
   brg_ram_1p #(
       .DEPTH(NUM_CTX),
       .WIDTH(SEQ_W)
   ) u_seq (
       .i_clk  (i_clk),
-      .i_en   (i_seq_rd_en || i_seq_wr_en || peek_read),
-      .i_we   (i_seq_wr_en),
+      .i_en   (i_seq_rd_en || i_seq_wr_en || peek_read || init_busy_r),
+      .i_we   (i_seq_wr_en || init_busy_r),
       .i_addr (seq_addr),
-      .i_wdata(i_seq_wr_data),
+      .i_wdata(seq_wdata),
       .o_rdata(o_seq)
   );
 
@@ -398,6 +405,10 @@ module brg_mctl_ctx
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) init_busy_r |-> !upd_req && !i_result_en)
   else $error("brg_mctl_ctx: count update during the init sweep");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      init_busy_r |-> !i_seq_rd_en && !i_seq_wr_en && !i_peek_valid && !peek_pend_r)
+  else $error("brg_mctl_ctx: post sequence access during the init sweep");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       upd_r && upd_dec_r |-> upd_count.entries != '0)

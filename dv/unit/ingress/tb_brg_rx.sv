@@ -1224,6 +1224,7 @@ module tb_brg_rx;
   `include "tests_cov.svh"
   `include "tests_ack.svh"
   `include "tests_mutants.svh"
+  `include "tests_err_detail.svh"
 
   initial begin
     string test;

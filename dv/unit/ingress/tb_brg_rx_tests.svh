@@ -1137,6 +1137,7 @@ task automatic run_test(string name);
     "ack_fill": test_ack_fill();
     "ack_link_down": test_ack_link_down();
     "ack_reset": test_ack_reset();
+    "ack_err_detail": test_ack_err_detail();
     "result_wait": test_result_wait();
     "result_hold": test_result_hold();
     default: begin

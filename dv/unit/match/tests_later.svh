@@ -438,6 +438,57 @@
     need(n_kind[match_model::EV_DISABLE_DONE] == 1, "a disabled context");
   endtask
 
+  // every context reads DISABLED with next post sequence 0 once the init sweep has ended
+  task automatic check_ctx_read_swept(string when);
+    bit [1:0] state;
+    bit [31:0] seq;
+    int wrong;
+    wrong = 0;
+    for (int c = 0; c < match_model::NUM_CTX; c++) begin
+      ctx_read(8'(c), state, seq);
+      if (state != 2'd0 || seq != 32'h0) begin
+        if (wrong < 4)
+          fail($sformatf("%s: context %0d read back state %0d, sequence 0x%08x, expected 0, 0",
+                         when, c, state, seq));
+        wrong++;
+      end
+    end
+    if (wrong > 0) fail($sformatf("%s: %0d contexts not read back as reset", when, wrong));
+  endtask
+
+  // the context read after the sweep of power-up, and after a reset that follows
+  // enables and stored posts
+  task automatic test_ctx_read_reset();
+    int ctxs[$];
+    check_ctx_read_swept("after power-up");
+
+    pick_contexts(8, ctxs);
+    foreach (ctxs[i]) enable(16'(ctxs[i]), 32'h8000_0000 | $urandom);
+    foreach (ctxs[i]) post(16'(ctxs[i]), 24'h3, 32'h9, new_cookie());
+    send(0, 16'(ctxs[0]), 24'h3, 32'h9);
+    wait_idle();
+    foreach (ctxs[i]) check_ctx_read(ctxs[i]);
+
+    @(negedge clk);
+    rst_n = 1'b0;
+    offers_on = 1'b0;
+    clear_stimulus();
+    model.reset();
+    repeat (6) @(negedge clk);
+    offers_on = 1'b1;
+    rst_n = 1'b1;
+    @(negedge clk);
+    while (!init_done) @(negedge clk);
+    check_free();
+    check_ctx_read_swept("after reset");
+
+    // the contexts stay disabled until enabled again
+    for (int i = 0; i < 4; i++) send(i % PORTS, 16'(ctxs[i]), 24'h3, 32'h9);
+    wait_idle();
+    need(n_status[match_model::ST_NOT_MATCHED] >= 4, "contexts disabled by reset");
+    need(n_reads >= 2 * match_model::NUM_CTX + 8, "context reads");
+  endtask
+
   // a purge completes in bounded time under steady traffic on every bin of the
   // purged context: its headers' three bins and its posted row
   task automatic test_purge_bound();
@@ -594,6 +645,7 @@
       "resume_flow": test_resume_flow();
       "bad_command": test_bad_command();
       "ctx_read": test_ctx_read();
+      "ctx_read_reset": test_ctx_read_reset();
       "purge_bound": test_purge_bound();
       "purge_lock": test_purge_lock();
       "disable_refused": test_disable_refused();
