@@ -221,51 +221,60 @@ Ack coalescing
 Each of the eight slots holds one source NID, up to seven pairs and an age
 counter. The deliveries of both streams are looked up in the same cycle, each
 comparing its source NID with all eight slots. A delivery goes to the slot of
-its source, else to a free slot, else to the victim slot (a rotating pointer),
-whose record is flushed in the same cycle. A slot is flushed:
+its source, else to a free slot, else to a victim slot, whose record is
+flushed in the same cycle. A slot is flushed:
 
 - by count: the eighth pair goes out with the record in the cycle it arrives,
 - by timer: ACK_TIMER cycles after its first pair (a slot that a delivery
   uses in that cycle waits one cycle),
 - by slot: when it is the victim.
 
-Both deliveries of a cycle are normally taken. Two deliveries from one source
-go to its slot together, the pair of stream 0 first. A slot of six pairs is
-then flushed with eight. A slot of seven is flushed with the pair of stream 0
-as its eighth, and the pair of stream 1 opens it again. Deliveries from two
-sources go to their two slots, one pair each.
+Both deliveries of a cycle are taken, whatever their sources, while the
+record queue has room for the records they flush. Two deliveries from one
+source go to its slot together, the pair of stream 0 first. A slot of six
+pairs is then flushed with eight. A slot of seven is flushed with the pair of
+stream 0 as its eighth, and the pair of stream 1 opens it again. Deliveries
+from two sources go to two different slots, one pair each:
 
-The record queue takes one record per cycle and a cycle opens at most one
-slot, so one of two deliveries from different sources waits in the cases
-below. The stream that waited comes first in the next such case.
+- Of two sources that both open a slot, stream 0 takes the lowest free slot
+  and stream 1 the highest. With one free slot, stream 0 takes it and
+  stream 1 opens on a victim.
+- The victim is the slot at a rotating pointer. A stream takes the slot after
+  it instead when the other stream hits the slot at the pointer, opens on it
+  as its own victim, or that slot is the free one the other stream takes. The
+  pointer then moves past the last victim taken.
+- A delivery that brings its slot to eight pairs or opens on a victim
+  flushes one record, so a cycle flushes up to two, stream 0's first.
 
 =============================================  ================================
-Case                                           Delivery taken
+Records due from two deliveries                Deliveries taken
 =============================================  ================================
-both would flush a record (by count or slot)   the first stream's
-both open a slot                               the first stream's
-one opens on the victim that the other hits    the first stream's
-the record queue is full                       any that flushes nothing
+none, or as many as the queue has room for     both
+two, with room for one                         the first stream's, then the
+                                               stream that waited comes first
+                                               the next time
+one or two, with the queue full                those that flush nothing
 =============================================  ================================
 
-Under one-beat traffic these cases are rare. A slot opens only for a source
-that holds none, and two sources that fill their records in the same cycle
-are one cycle apart after the first wait. ``e2e_coal_dual`` measures the
-rate: 64 deliveries per stream from one source are taken in 64 cycles, and
-from two sources in 65 cycles
-(``make build/sim/unit/e2e/e2e_coal_dual.1.result``).
+The record queue has six entries and takes up to two records per cycle. Its
+room is taken from its count alone and not from the pop of the same cycle,
+so the egress ready does not reach the delivery ready. Six entries hold the
+eight records that eight sources filling their slots together push in four
+cycles while one leaves per cycle. With up to eight sources, records flushed
+by count and a record taken at a port in every cycle, no delivery waits. With
+more sources than slots, every delivery can open on a victim, and two records
+per cycle against the one that leaves fill the queue.
 
 A slot is cleared when it opens, so the pairs of a record at and above its
 count are zero. The delivery bus keeps its last value while a stream is idle,
-so a slot match counts only with a valid delivery on that stream. Without
-this, a timer flush of a seven-pair slot in an idle cycle whose stale bus
-named that source was sent as a record of eight, its last pair a repeat. A
+so a slot match counts only with a valid delivery on that stream. Otherwise a
+timer flush of a seven-pair slot in an idle cycle whose stale bus named that
+source would be sent as a record of eight, its last pair a repeat. A
 timer flush waits while either delivery needs the record queue.
 
-Flushed records go into a two-entry queue. A record is loaded into the output
-stage only while ``i_ack_port_valid`` is high and takes the port of that cycle,
-which it keeps until that egress takes it. A delivery that needs a flush waits
-while the queue is full.
+A record is loaded from the queue into the output stage only while
+``i_ack_port_valid`` is high and takes the port of that cycle, which it keeps
+until that egress takes it.
 
 Decisions
 ---------
@@ -568,6 +577,16 @@ e2e_coal_dual          both streams every cycle: one source (pairs on
                        deliveries, random traffic over 2 to 12 sources;
                        every pair acked once for its source, in order per
                        stream
+e2e_coal_combos        one delivery per stream in one cycle from sources
+                       holding 0 to 7 pairs each, or from one source, with
+                       0 to 3 free slots, the victim on the slot the other
+                       stream hits or on the free slot, and a timer expiring
+                       beside the pair; both taken in that cycle
+e2e_coal_drain         backlogs on both streams from 2 to 8 sources, eight
+                       of them filling in the same four cycles, drained at
+                       a delivery per stream per cycle with none held; then
+                       short timers and 9 to 16 sources, a delivery held
+                       only in a cycle in which a record leaves at a port
 e2e_class_race         ordered IDs of every class with acks aimed at the
                        timeout scan of their ID; every ordered free gives
                        exactly one decrement of its class on
@@ -591,5 +610,13 @@ one stream and source must appear in the order they were taken. The test
 fails if one of these is not reached: a record filled by two pairs of one
 source, two pairs on a slot of seven, two sources at seven pairs delivering
 in one cycle, and a timer flush and a slot flush in a cycle with two
-deliveries. It also fails if the bursts of one source take more than 64
-cycles for 64 pairs per stream, or those of two sources more than 72.
+deliveries. It also fails if the bursts of one source or of two sources take
+more than 64 cycles for 64 pairs per stream.
+
+``e2e_coal_combos`` and ``e2e_coal_drain`` run both checks, keep every egress
+ready and fail on a delivery held against the rules of Ack coalescing. The
+kind of each directed pair (open on a free slot, open on a victim, one to six
+pairs, seven pairs) is taken from the pairs pending in the model, and
+``e2e_coal_combos`` fails if a combination of two sources, two deliveries of
+one source, a victim on the other stream's slot or on the free slot, two
+victims, two records or a timer expiring beside the pair was not reached.

@@ -23,63 +23,79 @@ module brg_e2e_coal
   localparam int SLOT_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
   localparam int PAIR_CNT_W = $clog2(ACK_PAIRS + 1);
   localparam int PAIR_IDX_W = $clog2(ACK_PAIRS);
-  localparam int OUT_QUEUE = 2;
+  localparam int OUT_QUEUE = 6;
+  localparam int QUEUE_PTR_W = $clog2(OUT_QUEUE);
+  localparam logic [QUEUE_PTR_W-1:0] QUEUE_LAST = QUEUE_PTR_W'(OUT_QUEUE - 1);
+  localparam int QUEUE_CNT_W = $clog2(OUT_QUEUE + 1);
 
   // deliveries
-  logic      [        NUM_STREAMS-1:0]                                        dlv_valid;
-  dlv_ack_t  [        NUM_STREAMS-1:0]                                        dlv;
-  ack_pair_t [        NUM_STREAMS-1:0]                                        new_pair;
-  logic                                                                       same_src;
-  logic                                                                       first_r;
-  logic      [        NUM_STREAMS-1:0]                                        first;
-  logic      [        NUM_STREAMS-1:0]                                        dlv_take;
-  logic                                                                       both;
+  logic      [NUM_STREAMS-1:0]                                        dlv_valid;
+  dlv_ack_t  [NUM_STREAMS-1:0]                                        dlv;
+  ack_pair_t [NUM_STREAMS-1:0]                                        new_pair;
+  logic                                                               same_src;
+  logic                                                               both;
+  logic                                                               pair;
+  logic                                                               first_r;
+  logic      [NUM_STREAMS-1:0]                                        first;
+  logic      [NUM_STREAMS-1:0]                                        dlv_take;
 
   // slots
-  logic      [              SLOTS-1:0]                                        slot_valid_r;
-  logic      [              SLOTS-1:0][     NID_W-1:0]                        slot_nid_r;
-  logic      [              SLOTS-1:0][PAIR_CNT_W-1:0]                        slot_count_r;
-  logic      [              SLOTS-1:0][ ACK_PAIRS-1:0][$bits(ack_pair_t)-1:0] slot_pairs_r;
-  logic      [              SLOTS-1:0][   TIMER_W-1:0]                        slot_age_r;
-  logic      [              SLOTS-1:0]                                        slot_six;
-  logic      [              SLOTS-1:0]                                        slot_seven;
-  logic      [              SLOTS-1:0]                                        slot_expired;
-  logic                                                                       free_any;
-  logic      [             SLOT_W-1:0]                                        free_idx;
-  logic      [             SLOT_W-1:0]                                        victim_r;
-  logic                                                                       timer_any;
-  logic      [             SLOT_W-1:0]                                        timer_idx;
-  logic                                                                       timer_push;
+  logic      [      SLOTS-1:0]                                        slot_valid_r;
+  logic      [      SLOTS-1:0][     NID_W-1:0]                        slot_nid_r;
+  logic      [      SLOTS-1:0][PAIR_CNT_W-1:0]                        slot_count_r;
+  logic      [      SLOTS-1:0][ ACK_PAIRS-1:0][$bits(ack_pair_t)-1:0] slot_pairs_r;
+  logic      [      SLOTS-1:0][   TIMER_W-1:0]                        slot_age_r;
+  logic      [      SLOTS-1:0]                                        slot_six;
+  logic      [      SLOTS-1:0]                                        slot_seven;
+  logic      [      SLOTS-1:0]                                        slot_expired;
+  logic                                                               free_any;
+  logic                                                               free_two;
+  logic      [     SLOT_W-1:0]                                        free_low;
+  logic      [     SLOT_W-1:0]                                        free_high;
+  logic      [     SLOT_W-1:0]                                        victim_r;
+  logic      [     SLOT_W-1:0]                                        victim_next;
+  logic      [     SLOT_W-1:0]                                        victim_after;
+  logic                                                               timer_any;
+  logic      [     SLOT_W-1:0]                                        timer_idx;
+  logic                                                               timer_push;
 
   // per stream lookup
-  logic      [        NUM_STREAMS-1:0][     SLOTS-1:0]                        slot_hit;
-  logic      [        NUM_STREAMS-1:0]                                        hit_any;
-  logic      [        NUM_STREAMS-1:0][    SLOT_W-1:0]                        hit_idx;
-  logic      [        NUM_STREAMS-1:0][    SLOT_W-1:0]                        target;
-  logic      [        NUM_STREAMS-1:0]                                        target_full;
-  logic      [        NUM_STREAMS-1:0]                                        opens;
-  logic      [        NUM_STREAMS-1:0]                                        needs_push;
-  logic      [        NUM_STREAMS-1:0]                                        victim_hit;
-  logic                                                                       pair_six;
-  logic                                                                       pair_push;
-  logic                                                                       conflict;
-  logic      [        NUM_STREAMS-1:0]                                        push_ok;
-  logic      [        NUM_STREAMS-1:0]                                        dlv_push;
-  logic                                                                       push_request;
-  logic      [             SLOT_W-1:0]                                        flush_idx;
+  logic      [NUM_STREAMS-1:0][     SLOTS-1:0]                        slot_hit;
+  logic      [NUM_STREAMS-1:0]                                        hit_any;
+  logic      [NUM_STREAMS-1:0][    SLOT_W-1:0]                        hit_idx;
+  logic      [NUM_STREAMS-1:0]                                        opens;
+  logic      [NUM_STREAMS-1:0]                                        use_free;
+  logic      [NUM_STREAMS-1:0][    SLOT_W-1:0]                        free_pick;
+  logic      [NUM_STREAMS-1:0]                                        victim_skip;
+  logic      [NUM_STREAMS-1:0][    SLOT_W-1:0]                        victim_pick;
+  logic      [NUM_STREAMS-1:0]                                        uses_victim;
+  logic      [NUM_STREAMS-1:0][    SLOT_W-1:0]                        target;
+  logic      [NUM_STREAMS-1:0]                                        target_full;
+  logic      [NUM_STREAMS-1:0]                                        needs_push;
+  logic                                                               pair_six;
+  logic                                                               pair_push;
+  logic                                                               contend;
+  logic      [NUM_STREAMS-1:0]                                        dlv_push;
+  logic                                                               push_request;
 
-  // output queue and output stage
-  logic                                                                       out_push;
-  logic                                                                       out_push_ready;
-  ack_rec_t                                                                   out_push_data;
-  logic                                                                       out_pop_valid;
-  logic                                                                       out_pop;
-  ack_rec_t                                                                   out_head;
-  logic      [$clog2(OUT_QUEUE+1)-1:0]                                        out_count;
-  logic                                                                       out_valid_r;
-  logic      [             PORT_W-1:0]                                        out_port_r;
-  ack_rec_t                                                                   out_rec_r;
-  logic                                                                       out_done;
+  // record queue and output stage
+  logic                                                               room_one;
+  logic                                                               room_two;
+  logic      [NUM_STREAMS-1:0]                                        lane_push;
+  logic      [NUM_STREAMS-1:0][    SLOT_W-1:0]                        lane_idx;
+  ack_rec_t  [NUM_STREAMS-1:0]                                        lane_rec;
+  ack_rec_t  [  OUT_QUEUE-1:0]                                        queue_r;
+  logic      [QUEUE_PTR_W-1:0]                                        queue_wr_r;
+  logic      [QUEUE_PTR_W-1:0]                                        queue_wr_one;
+  logic      [QUEUE_PTR_W-1:0]                                        queue_wr_two;
+  logic      [QUEUE_PTR_W-1:0]                                        queue_rd_r;
+  logic      [QUEUE_CNT_W-1:0]                                        queue_count_r;
+  logic      [QUEUE_CNT_W-1:0]                                        push_count;
+  logic                                                               out_pop;
+  logic                                                               out_valid_r;
+  logic      [     PORT_W-1:0]                                        out_port_r;
+  ack_rec_t                                                           out_rec_r;
+  logic                                                               out_done;
 
   // The delivery bus holds stale data while a stream is idle, so every
   // lookup result counts only with a valid delivery.
@@ -94,6 +110,7 @@ module brg_e2e_coal
 
   assign same_src = dlv[0].src_nid == dlv[1].src_nid;
   assign both = dlv_valid[0] && dlv_valid[1];
+  assign pair = both && same_src;
 
   // slot lookup, both streams in parallel
   always_comb begin
@@ -107,20 +124,32 @@ module brg_e2e_coal
     end
   end
 
+  // free slots from both ends
   always_comb begin
-    free_any = 1'b0;
-    free_idx = '0;
+    free_any  = 1'b0;
+    free_low  = '0;
+    free_high = '0;
     for (int s = SLOTS - 1; s >= 0; s--) begin
       if (!slot_valid_r[s]) begin
         free_any = 1'b1;
-        free_idx = SLOT_W'(s);
+        free_low = SLOT_W'(s);
+      end
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      if (!slot_valid_r[s]) begin
+        free_high = SLOT_W'(s);
       end
     end
   end
 
-  // A delivery goes to the slot of its source, else a free slot, else the
-  // victim, which is flushed first. A slot that reaches eight pairs is
-  // flushed with its new pairs in the same cycle.
+  assign free_two = free_any && free_low != free_high;
+  assign victim_next = (victim_r == SLOT_W'(SLOTS - 1)) ? '0 : victim_r + 1'b1;
+  assign victim_after = (victim_next == SLOT_W'(SLOTS - 1)) ? '0 : victim_next + 1'b1;
+
+  // A delivery goes to the slot of its source, else a free slot, else a
+  // victim, which is flushed first. Stream 0 takes the lowest free slot and
+  // stream 1 the highest. A victim is the slot at the pointer or the one
+  // after it, whichever the other stream neither uses nor opens on.
   always_comb begin
     for (int i = 0; i < NUM_STREAMS; i++) begin
       hit_any[i] = slot_hit[i] != '0;
@@ -128,36 +157,43 @@ module brg_e2e_coal
       for (int s = 0; s < SLOTS; s++) begin
         hit_idx[i] = hit_idx[i] | (slot_hit[i][s] ? SLOT_W'(s) : '0);
       end
-      target[i] = hit_any[i] ? hit_idx[i] : free_any ? free_idx : victim_r;
       target_full[i] = (slot_hit[i] & slot_seven) != '0;
       opens[i] = dlv_valid[i] && !hit_any[i];
-      needs_push[i] = target_full[i] || (opens[i] && !free_any);
-      victim_hit[i] = slot_hit[i][victim_r];
+    end
+
+    use_free[0] = free_any;
+    use_free[1] = free_any && (!opens[0] || same_src || free_two);
+    free_pick[0] = free_low;
+    free_pick[1] = free_high;
+    victim_skip[0] = slot_hit[1][victim_r];
+    victim_skip[1] = slot_hit[0][victim_r] || !slot_valid_r[victim_r]
+        || (opens[0] && !same_src && !free_any);
+
+    for (int i = 0; i < NUM_STREAMS; i++) begin
+      victim_pick[i] = victim_skip[i] ? victim_next : victim_r;
+      uses_victim[i] = opens[i] && !use_free[i];
+      target[i] = hit_any[i] ? hit_idx[i] : use_free[i] ? free_pick[i] : victim_pick[i];
+      needs_push[i] = target_full[i] || uses_victim[i];
     end
   end
 
   // Two deliveries of one source go to one slot together, and push a record
-  // when they bring it to eight pairs or open it on the victim. Deliveries of
-  // two sources are taken together unless both push, both open a slot, or one
-  // opens on the victim that the other hits. The stream that waits then comes
-  // first next time.
+  // when they bring it to eight pairs or open it on a victim. Deliveries of
+  // two sources push a record each on the same terms, in two lanes. When
+  // both need one and the queue has room for one, the first stream's is
+  // taken and the other stream comes first next time.
   assign pair_six = (slot_hit[0] & slot_six) != '0;
-  assign pair_push = pair_six || target_full[0] || (opens[0] && !free_any);
-  assign conflict = both && !same_src && (
-      (needs_push[0] && needs_push[1])
-      || (opens[0] && opens[1])
-      || (opens[0] && !free_any && victim_hit[1])
-      || (opens[1] && !free_any && victim_hit[0]));
+  assign pair_push = pair_six || needs_push[0];
+  assign contend = both && !same_src && needs_push[0] && needs_push[1] && !room_two;
   assign first = first_r ? 2'b10 : 2'b01;
 
   always_comb begin
     for (int i = 0; i < NUM_STREAMS; i++) begin
-      if (both && same_src) begin
-        push_ok[i] = !pair_push || out_push_ready;
+      if (pair) begin
+        dlv_take[i] = !pair_push || room_one;
       end else begin
-        push_ok[i] = (!needs_push[i] || out_push_ready) && (first[i] || !conflict);
+        dlv_take[i] = dlv_valid[i] && (!needs_push[i] || (room_one && (!contend || first[i])));
       end
-      dlv_take[i] = dlv_valid[i] && push_ok[i];
     end
   end
 
@@ -166,52 +202,54 @@ module brg_e2e_coal
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       first_r <= 1'b0;
-    end else if (conflict && dlv_take != '0) begin
+    end else if (contend && dlv_take != '0) begin
       first_r <= !first_r;
     end
   end
 
-  // timer flush of a slot no delivery uses, when no delivery needs the queue
+  // timer flush of a slot no delivery hits, when no delivery needs the queue
   always_comb begin
     timer_any = 1'b0;
     timer_idx = '0;
     for (int s = SLOTS - 1; s >= 0; s--) begin
-      if (slot_expired[s]
-          && !(dlv_valid[0] && target[0] == SLOT_W'(s))
-          && !(dlv_valid[1] && target[1] == SLOT_W'(s))) begin
+      if (slot_expired[s] && !slot_hit[0][s] && !slot_hit[1][s]) begin
         timer_any = 1'b1;
         timer_idx = SLOT_W'(s);
       end
     end
   end
 
-  assign push_request = (dlv_valid[0] && needs_push[0]) || (dlv_valid[1] && needs_push[1])
-      || (both && same_src && pair_push);
-  assign timer_push = timer_any && !push_request && out_push_ready;
-  assign dlv_push[0] = dlv_take[0] && (both && same_src ? pair_push : needs_push[0]);
-  assign dlv_push[1] = dlv_take[1] && !(both && same_src) && needs_push[1];
-  assign out_push = dlv_push != '0 || timer_push;
-  assign flush_idx = dlv_push[1] ? target[1] : dlv_push[0] ? target[0] : timer_idx;
+  assign push_request = needs_push[0] || needs_push[1] || (pair && pair_six);
+  assign timer_push   = timer_any && !push_request && room_one;
+  assign dlv_push[0]  = dlv_take[0] && (pair ? pair_push : needs_push[0]);
+  assign dlv_push[1]  = dlv_take[1] && !pair && needs_push[1];
 
-  // flushed record; pairs at and above the count are zero because a slot is
-  // cleared when it opens
+  // Flushed records, lane 0 for stream 0 or the timer, lane 1 for stream 1.
+  // The record data is selected by the lookup alone and not by the take, so
+  // the queue room stays off the data path. Pairs at and above the count are
+  // zero because a slot is cleared when it opens.
+  assign lane_push[0] = dlv_push[0] || timer_push;
+  assign lane_push[1] = dlv_push[1];
+  assign lane_idx[0]  = push_request ? target[0] : timer_idx;
+  assign lane_idx[1]  = target[1];
+
   always_comb begin
-    out_push_data = '0;
-    out_push_data.dst_nid = slot_nid_r[flush_idx];
-    out_push_data.count = 4'(slot_count_r[flush_idx]);
-    for (int p = 0; p < ACK_PAIRS; p++) begin
-      out_push_data.pairs[p] = slot_pairs_r[flush_idx][p];
+    for (int l = 0; l < NUM_STREAMS; l++) begin
+      lane_rec[l] = '0;
+      lane_rec[l].dst_nid = slot_nid_r[lane_idx[l]];
+      lane_rec[l].count = 4'(slot_count_r[lane_idx[l]]);
+      for (int p = 0; p < ACK_PAIRS; p++) begin
+        lane_rec[l].pairs[p] = slot_pairs_r[lane_idx[l]][p];
+      end
+      if (target_full[l]) begin
+        lane_rec[l].count = 4'(ACK_PAIRS);
+        lane_rec[l].pairs[ACK_PAIRS-1] = new_pair[l];
+      end
     end
-    if (dlv_push[1] && target_full[1]) begin
-      out_push_data.count = 4'(ACK_PAIRS);
-      out_push_data.pairs[ACK_PAIRS-1] = new_pair[1];
-    end else if (dlv_push[0] && target_full[0]) begin
-      out_push_data.count = 4'(ACK_PAIRS);
-      out_push_data.pairs[ACK_PAIRS-1] = new_pair[0];
-    end else if (dlv_push[0] && pair_six) begin
-      out_push_data.count = 4'(ACK_PAIRS);
-      out_push_data.pairs[ACK_PAIRS-2] = new_pair[0];
-      out_push_data.pairs[ACK_PAIRS-1] = new_pair[1];
+    if (pair && pair_six) begin
+      lane_rec[0].count = 4'(ACK_PAIRS);
+      lane_rec[0].pairs[ACK_PAIRS-2] = new_pair[0];
+      lane_rec[0].pairs[ACK_PAIRS-1] = new_pair[1];
     end
   end
 
@@ -225,7 +263,7 @@ module brg_e2e_coal
         slot_valid_r[timer_idx] <= 1'b0;
       end
       // a pair of one source closes a six-pair slot and reopens a seven-pair one
-      if (dlv_take[0] && dlv_take[1] && same_src) begin
+      if (pair && dlv_take[0]) begin
         slot_valid_r[target[0]] <= !pair_six;
       end else begin
         for (int i = 0; i < NUM_STREAMS; i++) begin
@@ -234,8 +272,12 @@ module brg_e2e_coal
           end
         end
       end
-      if ((dlv_take[0] && opens[0] && !free_any) || (dlv_take[1] && opens[1] && !free_any)) begin
-        victim_r <= (victim_r == SLOT_W'(SLOTS - 1)) ? '0 : victim_r + 1'b1;
+      if ((dlv_take[0] && uses_victim[0] && victim_skip[0])
+          || (dlv_take[1] && !pair && uses_victim[1] && victim_skip[1])) begin
+        victim_r <= victim_after;
+      end else if ((dlv_take[0] && uses_victim[0])
+          || (dlv_take[1] && !pair && uses_victim[1])) begin
+        victim_r <= victim_next;
       end
     end
   end
@@ -246,7 +288,7 @@ module brg_e2e_coal
         slot_age_r[s] <= slot_age_r[s] + 1'b1;
       end
     end
-    if (dlv_take[0] && dlv_take[1] && same_src) begin
+    if (pair && dlv_take[0]) begin
       if (!hit_any[0]) begin
         slot_nid_r[target[0]] <= dlv[0].src_nid;
         slot_count_r[target[0]] <= PAIR_CNT_W'(2);
@@ -282,20 +324,42 @@ module brg_e2e_coal
     end
   end
 
-  brg_fifo #(
-      .WIDTH($bits(ack_rec_t)),
-      .DEPTH(OUT_QUEUE)
-  ) u_out (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_push_valid(out_push),
-      .o_push_ready(out_push_ready),
-      .i_push_data (out_push_data),
-      .o_pop_valid (out_pop_valid),
-      .i_pop_ready (out_pop),
-      .o_pop_data  (out_head),
-      .o_count     (out_count)
-  );
+  // Record queue with two pushes and one pop per cycle. Its room is taken
+  // from the count alone, so the egress ready does not reach the delivery
+  // ready. Six entries hold the eight records that eight sources filling
+  // together push in four cycles while one leaves per cycle.
+  assign room_one = queue_count_r <= QUEUE_CNT_W'(OUT_QUEUE - 1);
+  assign room_two = queue_count_r <= QUEUE_CNT_W'(OUT_QUEUE - 2);
+  assign push_count = QUEUE_CNT_W'(lane_push[0]) + QUEUE_CNT_W'(lane_push[1]);
+  assign queue_wr_one = (queue_wr_r == QUEUE_LAST) ? '0 : queue_wr_r + 1'b1;
+  assign queue_wr_two = (queue_wr_one == QUEUE_LAST) ? '0 : queue_wr_one + 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queue_wr_r    <= '0;
+      queue_rd_r    <= '0;
+      queue_count_r <= '0;
+    end else begin
+      if (lane_push[0] && lane_push[1]) begin
+        queue_wr_r <= queue_wr_two;
+      end else if (lane_push != '0) begin
+        queue_wr_r <= queue_wr_one;
+      end
+      if (out_pop) begin
+        queue_rd_r <= (queue_rd_r == QUEUE_LAST) ? '0 : queue_rd_r + 1'b1;
+      end
+      queue_count_r <= queue_count_r + push_count - QUEUE_CNT_W'(out_pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (lane_push[0]) begin
+      queue_r[queue_wr_r] <= lane_rec[0];
+    end
+    if (lane_push[1]) begin
+      queue_r[lane_push[0]?queue_wr_one : queue_wr_r] <= lane_rec[1];
+    end
+  end
 
   // output stage: the port is chosen when a record is loaded and kept
   // until that egress takes it
@@ -307,7 +371,7 @@ module brg_e2e_coal
       end
     end
   end
-  assign out_pop = out_pop_valid && i_ack_port_valid && (!out_valid_r || out_done);
+  assign out_pop = queue_count_r != '0 && i_ack_port_valid && (!out_valid_r || out_done);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -322,7 +386,7 @@ module brg_e2e_coal
   always_ff @(posedge i_clk) begin
     if (out_pop) begin
       out_port_r <= i_ack_port;
-      out_rec_r  <= out_head;
+      out_rec_r  <= queue_r[queue_rd_r];
     end
   end
 
@@ -335,8 +399,24 @@ module brg_e2e_coal
   assign o_ackrec = out_rec_r;
 
   // assertions
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_push |-> out_push_ready)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      lane_push[0] && lane_push[1] |-> room_two)
+  else $error("brg_e2e_coal: record queue overflow by two");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lane_push != '0 |-> room_one)
   else $error("brg_e2e_coal: record queue overflow");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(queue_count_r) <= OUT_QUEUE)
+  else $error("brg_e2e_coal: record queue count out of range");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(queue_wr_r) < OUT_QUEUE && 32'(queue_rd_r) < OUT_QUEUE)
+  else $error("brg_e2e_coal: record queue pointer out of range");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(queue_rd_r) + 32'(queue_count_r) == 32'(queue_wr_r)
+      || 32'(queue_rd_r) + 32'(queue_count_r) == 32'(queue_wr_r) + OUT_QUEUE)
+  else $error("brg_e2e_coal: record queue pointers and count disagree");
 
   for (genvar i = 0; i < NUM_STREAMS; i++) begin : g_stream_check
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(slot_hit[i]))
@@ -344,18 +424,35 @@ module brg_e2e_coal
 
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dlv_ready[i] |-> i_dlv_valid[i])
     else $error("brg_e2e_coal: delivery %0d taken while not valid", i);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        uses_victim[i] && !(pair && i == 1) |-> slot_valid_r[target[i]])
+    else $error("brg_e2e_coal: stream %0d flushes a free slot as victim", i);
+
+    // a delivery waits only for a record that the queue has no room for
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        dlv_valid[i] && !dlv_take[i] |-> (pair ? pair_push : needs_push[i])
+        && (!room_one || dlv_push[NUM_STREAMS-1-i]))
+    else $error("brg_e2e_coal: delivery %0d held while the record queue has room", i);
   end
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({dlv_push, timer_push}))
-  else $error("brg_e2e_coal: two records pushed in one cycle");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) room_two |-> dlv_take == dlv_valid)
+  else $error("brg_e2e_coal: delivery held with room for two records");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(dlv_push[0] && timer_push))
+  else $error("brg_e2e_coal: timer and delivery records in one lane");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       dlv_take[0] && dlv_take[1] && !same_src |-> target[0] != target[1])
   else $error("brg_e2e_coal: two sources written to one slot");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      both && !conflict && (!push_request || out_push_ready) |-> dlv_take == '1)
-  else $error("brg_e2e_coal: delivery held without a conflict");
+      lane_push[0] && lane_push[1] |-> lane_idx[0] != lane_idx[1])
+  else $error("brg_e2e_coal: one slot flushed twice");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      timer_push |-> !slot_hit[0][timer_idx] && !slot_hit[1][timer_idx])
+  else $error("brg_e2e_coal: timer flush of a slot in use");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       o_ackrec_valid
@@ -370,11 +467,17 @@ module brg_e2e_coal
   ))
   else $error("brg_e2e_coal: record changed while waiting");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(out_count) <= OUT_QUEUE)
-  else $error("brg_e2e_coal: record queue count out of range");
+  for (genvar l = 0; l < NUM_STREAMS; l++) begin : g_lane_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        lane_push[l] |-> lane_rec[l].count != '0)
+    else $error("brg_e2e_coal: empty record flushed");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_push |-> out_push_data.count != '0)
-  else $error("brg_e2e_coal: empty record flushed");
+    for (genvar p = 0; p < ACK_PAIRS; p++) begin : g_pair_check
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          lane_push[l] && 32'(lane_rec[l].count) <= p |-> lane_rec[l].pairs[p] == '0)
+      else $error("brg_e2e_coal: pair %0d above the count of a flushed record", p);
+    end
+  end
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot_check
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -382,10 +485,8 @@ module brg_e2e_coal
     else $error("brg_e2e_coal: slot %0d holds %0d pairs", s, slot_count_r[s]);
   end
 
-  for (genvar p = 0; p < ACK_PAIRS; p++) begin : g_pair_check
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        out_push && 32'(out_push_data.count) <= p |-> out_push_data.pairs[p] == '0)
-    else $error("brg_e2e_coal: pair %0d above the count of a flushed record", p);
+  if (SLOTS < 2) begin : g_slots_param
+    $error("brg_e2e_coal: SLOTS must be at least 2");
   end
 
 endmodule

@@ -779,6 +779,7 @@ module tb_e2e_check;
 
   task automatic coal_sample();
     dlv_ack_t d[$];
+    bit consumed[$];
     bit d_used;
     pend_t exp[$];
     pend_t left[$];
@@ -790,35 +791,43 @@ module tb_e2e_check;
     bit slot_need;
     string got;
     string want;
-    d_used = 1'b0;
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      if (dlv_ready[s] && dlv_valid[s]) d.push_back(dlv[s]);
+      if (dlv_ready[s] && dlv_valid[s]) begin
+        d.push_back(dlv[s]);
+        consumed.push_back(1'b0);
+      end
     end
     if (d.size() > 1) cov_dual++;
-    if (u_dut.u_coal.out_push) begin
-      r   = u_dut.u_coal.out_push_data;
+    // sources holding pairs, and sources that open a slot, before this cycle's flushes
+    busy = 0;
+    foreach (pend[k]) if (pend[k].size() > 0) busy++;
+    opening = 0;
+    foreach (d[i]) begin
+      bit seen;
+      seen = 1'b0;
+      for (int j = 0; j < i; j++) if (d[j].src_nid == d[i].src_nid) seen = 1'b1;
+      if (!seen && pend_size(int'(d[i].src_nid)) == 0) opening++;
+    end
+    // up to two records per cycle, lane 0 ahead of lane 1 in the queue
+    for (int l = 0; l < NUM_STREAMS; l++) begin
+      if (!u_dut.u_coal.lane_push[l]) continue;
+      r = u_dut.u_coal.lane_rec[l];
       src = int'(r.dst_nid);
+      d_used = 1'b0;
       exp.delete();
+      left.delete();
       if (pend.exists(src)) exp = pend[src];
       // pairs of the flushed source taken now join it up to eight, stream 0 first
       foreach (d[i]) begin
-        if (int'(d[i].src_nid) == src) begin
+        if (int'(d[i].src_nid) == src && !consumed[i]) begin
           if (exp.size() < ACK_PAIRS) begin
             exp.push_back('{d: d[i], cycle: cycle});
             d_used = 1'b1;
           end else begin
             left.push_back('{d: d[i], cycle: cycle});
           end
+          consumed[i] = 1'b1;
         end
-      end
-      busy = 0;
-      foreach (pend[k]) if (pend[k].size() > 0) busy++;
-      opening = 0;
-      foreach (d[i]) begin
-        bit seen;
-        seen = 1'b0;
-        for (int j = 0; j < i; j++) if (d[j].src_nid == d[i].src_nid) seen = 1'b1;
-        if (!seen && int'(d[i].src_nid) != src && pend_size(int'(d[i].src_nid)) == 0) opening++;
       end
       timer_due = exp.size() > 0 && cycle - exp[0].cycle >= longint'(cfg.ack_timer);
       slot_need = !d_used && opening > 0 && busy + opening > COAL_SLOTS;
@@ -898,8 +907,7 @@ module tb_e2e_check;
       coal_dlvs++;
       recent.push_back(d[i]);
       if (recent.size() > 32) void'(recent.pop_front());
-      if (!(d_used && int'(d[i].src_nid) == src))
-        pend[int'(d[i].src_nid)].push_back('{d: d[i], cycle: cycle});
+      if (!consumed[i]) pend[int'(d[i].src_nid)].push_back('{d: d[i], cycle: cycle});
     end
   endtask
 
@@ -1065,6 +1073,8 @@ module tb_e2e_check;
       "e2e_ack_events_off": ack_events_off();
       "e2e_id_exhaust": id_exhaust();
       "e2e_coal_dual": coal_dual();
+      "e2e_coal_combos": coal_combos();
+      "e2e_coal_drain": coal_drain();
       "e2e_class_race": class_race();
       default: fail($sformatf("unknown test %s", test));
     endcase

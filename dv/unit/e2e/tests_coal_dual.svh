@@ -14,6 +14,23 @@ int dual_acked;
 int cov_fill_both;  // two sources at seven pairs deliver in one cycle
 int cov_pair_reopen;  // two pairs of one source reach a seven-pair slot
 
+// held deliveries: with wait_strict none is allowed, otherwise only in a
+// cycle in which a record leaves at a port (the record path is busy)
+bit wait_check;
+bit wait_strict;
+int held;
+
+// the cycle of a directed pair of deliveries
+bit probe;
+int probe_kind[NUM_STREAMS];  // open on a free slot, on a victim, 1 to 6 pairs, 7 pairs, one source
+int probe_timer_src;  // source whose timer expires around the pair, or -1
+int cov_kind[5][5];
+int cov_victim_hit;  // the victim of one stream is the slot the other hits
+int cov_victim_free;  // two sources open with one free slot, the victim pointer on it
+int cov_two_victims;
+int cov_two_records;  // both deliveries push a record
+int cov_timer_pair;  // a timer expired in the cycle of the pair
+
 function automatic longint dual_key(int src, int pid, int gen);
   return (longint'(src) << 16) | (longint'(pid) << 4) | longint'(gen);
 endfunction
@@ -28,12 +45,69 @@ task automatic dual_clear();
   dual_acked = 0;
   cov_fill_both = 0;
   cov_pair_reopen = 0;
+  wait_check = 1'b0;
+  wait_strict = 1'b0;
+  held = 0;
+  probe = 1'b0;
+  foreach (cov_kind[a, b]) cov_kind[a][b] = 0;
+  cov_victim_hit  = 0;
+  cov_victim_free = 0;
+  cov_two_victims = 0;
+  cov_two_records = 0;
+  cov_timer_pair  = 0;
+endtask
+
+task automatic probe_sample();
+  int vic;
+  int k0;
+  int k1;
+  if (!probe || dlv_valid != '1) return;
+  probe = 1'b0;
+  k0 = probe_kind[0];
+  k1 = probe_kind[1];
+  cov_kind[k0][k1]++;
+  vic = int'(u_dut.u_coal.victim_r);
+  if (k0 == 1 && u_dut.u_coal.slot_hit[1][vic]) cov_victim_hit++;
+  if (k1 == 1 && u_dut.u_coal.slot_hit[0][vic]) cov_victim_hit++;
+  if (k0 == 0 && k1 == 1 && !u_dut.u_coal.slot_valid_r[vic]) cov_victim_free++;
+  if (k0 == 1 && k1 == 1) cov_two_victims++;
+  if (k0 % 2 == 1 && k1 % 2 == 1) cov_two_records++;
+  if (probe_timer_src >= 0 && pend_size(probe_timer_src) > 0)
+    if (cycle - pend[probe_timer_src][0].cycle > longint'(cfg.ack_timer)) cov_timer_pair++;
 endtask
 
 // called by the harness before the coalescing model updates
 task automatic dual_sample();
   bit taken[NUM_STREAMS];
   for (int s = 0; s < NUM_STREAMS; s++) taken[s] = dlv_ready[s] && dlv_valid[s];
+  probe_sample();
+  if (wait_check) begin
+    bit moved;
+    moved = 1'b0;
+    for (int p = 0; p < PORTS; p++) if (ackrec_valid[p] && ackrec_ready[p]) moved = 1'b1;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      if (dlv_valid[s] && !taken[s]) begin
+        held++;
+        if (wait_strict)
+          fail($sformatf(
+               "stream %0d delivery from %0d held (other stream %0s from %0d, %0d and %0d pairs pending)",
+               s,
+               dlv[s].src_nid,
+               dlv_valid[1-s] ? (taken[1-s] ? "taken" : "held") : "idle",
+               dlv[1-s].src_nid,
+               pend_size(
+                   int'(dlv[s].src_nid)
+               ),
+               pend_size(
+                   int'(dlv[1-s].src_nid)
+               )
+               ));
+        else if (!moved)
+          fail($sformatf(
+               "stream %0d delivery from %0d held while no record leaves", s, dlv[s].src_nid));
+      end
+    end
+  end
   if (dlv_valid == '1 && dlv[0].src_nid != dlv[1].src_nid && pend_size(
           int'(dlv[0].src_nid)
       ) == ACK_PAIRS - 1 && pend_size(
@@ -124,7 +198,6 @@ endtask
 task automatic coal_dual();
   int pid;
   int cycles;
-  int bound;
   reset_dut(0);
   dual_clear();
   coal_check = 1'b1;
@@ -144,12 +217,9 @@ task automatic coal_dual();
   if (cycles > 64) fail($sformatf("63 pairs per stream, skewed by one, took %0d cycles", cycles));
   coal_settle(1200);
 
-  // two sources filling their records in the same cycle: one stream waits
-  // a cycle for the record queue, once per record at most
+  // two sources filling their records in the same cycle
   dual_burst(2100, 2101, 64, 0, pid, cycles);
-  bound = 64 + 64 / ACK_PAIRS;
-  if (cycles > bound)
-    fail($sformatf("64 pairs per stream of two sources took %0d cycles, bound %0d", cycles, bound));
+  if (cycles > 64) fail($sformatf("64 pairs per stream of two sources took %0d cycles", cycles));
   $display("coal_dual: two sources, 64 pairs per stream in %0d cycles", cycles);
   coal_settle(200);
 
@@ -220,4 +290,232 @@ task automatic coal_dual();
   if (cov_dual == 0 || cov_dual_full == 0 || cov_dual_timer == 0 || cov_dual_slot == 0
         || cov_fill_both == 0 || cov_pair_reopen == 0)
     fail("a two-delivery case was not reached");
+endtask
+
+// every slot emptied by the timer, then the timer off
+task automatic coal_empty();
+  cfg.ack_timer = 16'd1;
+  coal_settle(400);
+  cfg.ack_timer = 16'hffff;
+endtask
+
+// n pairs of one source on stream 0, one per cycle
+task automatic coal_fill(int src, int n, ref int pid);
+  for (int i = 0; i < n; i++) begin
+    dlvq[0].push_back(mk_dlv(src, pid % IDS));
+    pid++;
+  end
+  while (dlvq[0].size() > 0) @(negedge clk);
+endtask
+
+// A delivery on each stream in one cycle, from sources holding k0 and k1
+// pairs (0 opens a slot, 7 fills the record) with free slots left, and
+// from one source holding k0 pairs. Both must be taken in that cycle, and
+// every pair is checked at its flush and at the ports.
+task automatic coal_combos();
+  int pid;
+  int base;
+  reset_dut(0);
+  dual_clear();
+  coal_check = 1'b1;
+  dual_check = 1'b1;
+  wait_check = 1'b1;
+  wait_strict = 1'b1;
+  dlv_idle_mode = 1;
+  pid = 0;
+  base = 3000;
+
+  for (int timer = 0; timer < 2; timer++) begin
+    for (int k0 = 0; k0 < ACK_PAIRS; k0++) begin
+      for (int k1 = 0; k1 <= ACK_PAIRS; k1++) begin
+        for (int free = 0; free < 4; free++) begin
+          int src0;
+          int src1;
+          int fillers;
+          int rounds;
+          bit one_src;
+          one_src = k1 == ACK_PAIRS;
+          fillers = COAL_SLOTS - free - (k0 > 0) - (!one_src && k1 > 0) - timer;
+          if (fillers < 0) continue;
+          if (timer == 1 && (free != 1 || one_src || k0 % 6 > 1 || k1 % 6 > 1)) continue;
+          rounds = ((k0 == 0 || k1 == 0) && free <= 1) ? COAL_SLOTS : 2;
+          if (timer == 1) rounds = 5;
+          for (int round = 0; round < rounds; round++) begin
+            longint t_first;
+            int kind[NUM_STREAMS];
+            int busy;
+            coal_empty();
+            base += 16;
+            src0 = base;
+            src1 = one_src ? base : base + 1;
+            // a timer source first, expiring around the cycle of the pair
+            if (timer == 1) begin
+              cfg.ack_timer = 16'd40;
+              coal_fill(base + 15, 1, pid);
+              t_first = cycle;
+            end
+            coal_fill(src0, k0, pid);
+            if (!one_src) coal_fill(src1, k1, pid);
+            for (int f = 0; f < fillers; f++) coal_fill(base + 2 + f, $urandom_range(3, 1), pid);
+            if (timer == 1) begin
+              while (cycle < t_first + 64'd38 + longint'(round)) @(negedge clk);
+            end
+
+            // classify from the model
+            busy = 0;
+            foreach (pend[k]) if (pend[k].size() > 0) busy++;
+            for (int s = 0; s < NUM_STREAMS; s++) begin
+              int k;
+              k = pend_size(s == 0 ? src0 : src1);
+              if (one_src) kind[s] = 4;
+              else if (k == ACK_PAIRS - 1) kind[s] = 3;
+              else if (k > 0) kind[s] = 2;
+              else kind[s] = 0;
+            end
+            if (!one_src) begin
+              int opens;
+              opens = int'(kind[0] == 0) + int'(kind[1] == 0);
+              if (kind[0] == 0 && busy >= COAL_SLOTS) kind[0] = 1;
+              if (kind[1] == 0 && busy + opens > COAL_SLOTS) kind[1] = 1;
+            end
+            probe_kind = kind;
+            probe_timer_src = (timer == 1) ? base + 15 : -1;
+            probe = 1'b1;
+            dlvq[0].push_back(mk_dlv(src0, pid % IDS));
+            pid++;
+            dlvq[1].push_back(mk_dlv(src1, pid % IDS));
+            pid++;
+            wait_cycles(3);
+            if (probe) fail("directed pair not presented in one cycle");
+          end
+        end
+      end
+    end
+  end
+  coal_empty();
+  wait_cycles(20);
+
+  $display("coal_combos: %0d + %0d delivered, %0d acked, %0d held", dual_taken[0], dual_taken[1],
+           dual_acked, held);
+  $display("coal_combos: %0d victims hit by the other stream, %0d victims on the free slot",
+           cov_victim_hit, cov_victim_free);
+  $display("coal_combos: %0d cycles with two victims, %0d with two records, %0d timer expiries",
+           cov_two_victims, cov_two_records, cov_timer_pair);
+  // a victim on stream 0 leaves no free slot for stream 1
+  for (int a = 0; a < 4; a++) begin
+    for (int b = 0; b < 4; b++) begin
+      if (cov_kind[a][b] == 0 && !(a == 1 && b == 0))
+        fail($sformatf("combination %0d/%0d not reached", a, b));
+    end
+  end
+  if (cov_kind[4][4] == 0) fail("two deliveries of one source not reached");
+  if (cov_victim_hit == 0 || cov_victim_free == 0 || cov_two_victims == 0 || cov_two_records == 0
+      || cov_timer_pair == 0 || cov_dual_timer == 0)
+    fail("a victim, record or timer case was not reached");
+  if (dual_pos.size() != 0) fail($sformatf("%0d delivered pairs never acked", dual_pos.size()));
+  if (dual_acked != dual_taken[0] + dual_taken[1])
+    fail($sformatf("%0d pairs acked, %0d delivered", dual_acked, dual_taken[0] + dual_taken[1]));
+  if (coal_acked != coal_dlvs)
+    fail($sformatf("model: %0d pairs flushed, %0d delivered", coal_acked, coal_dlvs));
+endtask
+
+// both streams loaded with n pairs each, stream 0 from src0[], stream 1
+// from src1[] in turn; returns the cycles until both are taken
+task automatic drain_burst(int src0[$], int src1[$], int n, ref int pid, output int cycles);
+  for (int i = 0; i < n; i++) begin
+    dlvq[0].push_back(mk_dlv(src0[i%src0.size()], pid % IDS));
+    pid++;
+    dlvq[1].push_back(mk_dlv(src1[i%src1.size()], pid % IDS));
+    pid++;
+  end
+  cycles = 0;
+  while (dlvq[0].size() + dlvq[1].size() > 0 && cycles < 20 * n) begin
+    @(negedge clk);
+    cycles++;
+  end
+endtask
+
+// Backlogs of both streams drained at one delivery per cycle each. With up
+// to eight sources no delivery may wait; with more, or with the timer, one
+// may wait only while records leave at the ports.
+task automatic coal_drain();
+  int pid;
+  int cycles;
+  int src0[$];
+  int src1[$];
+  reset_dut(0);
+  dual_clear();
+  coal_check = 1'b1;
+  dual_check = 1'b1;
+  wait_check = 1'b1;
+  wait_strict = 1'b1;
+  dlv_idle_mode = 1;
+  pid = 0;
+  cfg.ack_timer = 16'hffff;
+
+  // eight sources in turn, four per stream: all eight fill in four cycles
+  src0 = '{4000, 4001, 4002, 4003};
+  src1 = '{4004, 4005, 4006, 4007};
+  drain_burst(src0, src1, 240, pid, cycles);
+  $display("coal_drain: eight sources in turn, 240 pairs per stream in %0d cycles", cycles);
+  if (cycles != 240) fail($sformatf("240 pairs per stream took %0d cycles", cycles));
+  coal_empty();
+
+  // the eight sources on both streams in turn, shifted
+  for (int shift = 0; shift < 8; shift++) begin
+    src0.delete();
+    src1.delete();
+    for (int i = 0; i < 8; i++) begin
+      src0.push_back(4100 + 16 * shift + i);
+      src1.push_back(4100 + 16 * shift + (i + shift) % 8);
+    end
+    drain_burst(src0, src1, 96, pid, cycles);
+    if (cycles != 96)
+      fail($sformatf("shift %0d: 96 pairs per stream took %0d cycles", shift, cycles));
+  end
+  coal_empty();
+
+  // random sources, two to eight
+  for (int round = 0; round < 30; round++) begin
+    int pool;
+    pool = 2 + round % 7;
+    src0.delete();
+    src1.delete();
+    for (int i = 0; i < 200; i++) begin
+      src0.push_back(4300 + 16 * round + $urandom_range(pool - 1));
+      src1.push_back(4300 + 16 * round + $urandom_range(pool - 1));
+    end
+    drain_burst(src0, src1, 200, pid, cycles);
+    if (cycles != 200)
+      fail($sformatf("%0d sources: 200 pairs per stream took %0d cycles", pool, cycles));
+    if (round % 7 == 6) coal_empty();
+  end
+  coal_empty();
+
+  // with the timer, and with more sources than slots
+  wait_strict = 1'b0;
+  for (int round = 0; round < 30; round++) begin
+    int pool;
+    pool = (round % 2 == 0) ? 4 + round % 5 : 9 + round % 8;
+    cfg.ack_timer = (round % 2 == 0) ? 16'($urandom_range(40, 3)) : 16'hffff;
+    src0.delete();
+    src1.delete();
+    for (int i = 0; i < 200; i++) begin
+      src0.push_back(4800 + 32 * round + $urandom_range(pool - 1));
+      src1.push_back(4800 + 32 * round + $urandom_range(pool - 1));
+    end
+    drain_burst(src0, src1, 200, pid, cycles);
+    coal_empty();
+  end
+  wait_cycles(20);
+
+  $display("coal_drain: %0d + %0d delivered, %0d acked, %0d held, %0d cycles with two deliveries",
+           dual_taken[0], dual_taken[1], dual_acked, held, cov_dual);
+  $display("coal_drain: flushes: %0d full, %0d timer, %0d slot", cov_full, cov_timer, cov_slot);
+  if (dual_pos.size() != 0) fail($sformatf("%0d delivered pairs never acked", dual_pos.size()));
+  if (dual_acked != dual_taken[0] + dual_taken[1])
+    fail($sformatf("%0d pairs acked, %0d delivered", dual_acked, dual_taken[0] + dual_taken[1]));
+  if (coal_acked != coal_dlvs)
+    fail($sformatf("model: %0d pairs flushed, %0d delivered", coal_acked, coal_dlvs));
+  if (cov_full == 0 || cov_timer == 0 || cov_slot == 0) fail("a flush cause was not reached");
 endtask
