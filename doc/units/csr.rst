@@ -45,8 +45,33 @@ CTX_NEXT_SEQ      ``o_ctx_peek_valid`` made one cycle after the handshake
 ================  =============================================================
 
 The port counters are flops, eleven per port, incremented by the pulses of
-``i_ing_cnt`` and ``i_egr_cnt``. EVT_LOST is the eleventh. Any ``evt_lost``
-pulse also sets IRQ_CAUSE bit 15.
+``i_ing_cnt`` and ``i_egr_cnt``. EVT_LOST is the eleventh. It also advances
+by two for each cancelled link change (below). Any ``evt_lost`` pulse and any
+cancelled change also sets IRQ_CAUSE bit 15.
+
+Link state and port events
+--------------------------
+
+The live state of a port is its ``i_link_up`` bit while ENABLE is set and
+``o_run`` is high. ``o_port_now`` gives it in the current cycle, and
+``o_port_live`` gives it registered once. The egress gates ``o_tx_valid`` with
+``o_port_now`` and registers it for its flush in the same edge. The own
+ingress, brg_adapt and the port events below take ``o_port_live``, so every
+user of the link state sees a change in the same cycle.
+
+Each port keeps the level of its last event and a four-bit count of the
+changes of ``o_port_live`` that have not yet been taken by the event merge.
+The waiting events alternate from that level, starting with PORT_DOWN when
+the level is up, so every fall and every rise is reported in order however
+long the event queue is full. The count rises in the cycle in which
+``o_port_live`` changes and falls when the merge takes the port's event. A
+change while fifteen wait cancels the last of them, so its event and that of
+the new change are not raised, and the port's EVT_LOST advances by two.
+
+The ports with changes waiting share one input of the event merge and take
+turns on it in round-robin order (brg_rr_arb), which moves on when the merge
+takes a port event. A port whose link bounces therefore does not hold back
+the events of another port.
 
 Class map
 ---------
@@ -170,6 +195,9 @@ lane 0 never sets NOT_MATCHED                                  brg_csr_ctx
 every context read is answered within 8 cycles                 brg_csr
 no context read answer and no counter data without a request   brg_csr
 no read taken while another is open                            brg_csr
+the level and count of each port's events agree with its link  brg_csr
+a port change is cancelled only while fifteen wait             brg_csr
+a port event is taken only while a change waits                brg_csr
 =============================================================  ================
 
 Verification
@@ -195,13 +223,42 @@ csr_ctx_directed   the sweep, a read taken in the cycle of an increment, before
 csr_evt_lost       EVT_LOST counts, IRQ_CAUSE bit 15 with its enable and clear
 csr_ctx_state      CTX_STATE and CTX_NEXT_SEQ against a context table model
                    that answers after 1 to 8 cycles
+csr_port_fair      all seven sources offer an event in every cycle and the
+                   stream is open while port 0 changes every 7 cycles and
+                   port 3 every 25 cycles, 16 times: the 16 events of port 3
+                   in order, each within 52 cycles of its change, and EVT_LOST
+                   0 for port 3. The events of port 0 alternate, and with its
+                   EVT_LOST they account for every change.
 =================  ============================================================
 
 ``dv/csr`` runs the register block inside ``brg_top``. Its test csr_ctx_top
 enables a context, posts, cancels and sends a command of each rejected kind
 through the receive command channel, and checks the counters, CTX_STATE and
 CTX_NEXT_SEQ against the values the specification gives for those commands,
-then the clear.
+then the clear. In the tests below the event stream is held by a low
+``i_evt_tready`` while posts to contexts out of range fill the event queue
+with POST_REJECTED events.
+
+=================  ============================================================
+Test               Content
+=================  ============================================================
+csr_port_flap      port 2 down for 40 cycles and up again while 300 rejected
+                   posts wait: every POST_REJECTED in order, then PORT_DOWN and
+                   PORT_UP of port 2. The same drop left down gives PORT_DOWN.
+csr_port_flaps     2, 15, 16 and 19 link changes on the four ports while the
+                   stream is held: the events of each port in order, EVT_LOST
+                   of two for 16 changes and four for 19, IRQ_CAUSE bit 15 and
+                   ``o_irq``, then one event per change with the stream
+                   running
+csr_enable_events  PORT_DOWN and PORT_UP of the live ports as ENABLE clears and
+                   is set, none for link changes while it is 0, and both
+                   events when it clears and is set while the stream is held
+csr_link_tx        control flits held on port 2 by a low ``i_tx_ready``: no
+                   flit offered or taken from the cycle the link drops for one
+                   cycle, nor after the ENABLE write, and the first flit
+                   afterwards is the INIT with sequence 0 without the INIT_ACK
+                   owed before
+=================  ============================================================
 
 Counter wrap at 2^32 is not tested.
 

@@ -234,17 +234,32 @@ out and are dropped by the peer, which has not yet received the INIT_ACK.
 Link down
 ---------
 
-``i_link_up`` is registered once. While the registered link is low, or
-``i_run`` is low, or the block is in reset, the port is flushed: the queues,
-occupancies, free slots, ack records, read and CRC stages and output queue are
-cleared, the credits are zero, ``o_cr_ready`` is low, drop mode and the INIT_ACK owed
-are cleared and ``o_hint`` is zero. ``o_tx_valid`` falls in the second cycle
-after ``i_link_up`` falls. Once the link is back, control flits can go at
-once, and ack and data flits wait until the port is confirmed again. ``o_ackrec_ready`` stays high while the link is down and
+The port takes the link state from brg_csr in two forms. ``i_link_now`` is
+``i_link_up`` of the port while ENABLE is set and the block runs, in the
+current cycle. ``i_link_up`` is the same state registered once, which the
+own ingress, brg_adapt and the port events take. The port registers
+``i_link_now`` itself in the same edge, so that the flush fans out from a
+flop of this block, and an assertion holds its register equal to
+``i_link_up``. ``o_tx_valid`` is the output queue's valid gated by the
+current and the registered state, so nothing is offered or taken from the
+cycle in which ``i_link_now`` falls. The path from the ``i_link_up`` pin of
+the block to ``o_tx_valid`` is one AND gate in brg_csr and one here.
+
+While the registered link is low, or the block is in reset, the port is
+flushed: the queues, occupancies, free slots, ack records, read and CRC stages
+and output queue are cleared, the credits are zero, ``o_cr_ready`` is low,
+drop mode and the INIT_ACK owed are cleared and ``o_hint`` is zero. The flush
+starts in the cycle after ``i_link_now`` falls and empties everything by the
+cycle after that, so a drop of a single cycle also leaves no flit, returns or
+INIT_ACK from before it. Once the link is back, control flits can go at once,
+and ack and data flits wait until the port is confirmed again. The own ingress
+raises no control flit until it has taken the change of the link, so the first
+flit after a drop is its INIT with sequence 0 (brg_ingress: fabric receive
+port, section INIT). ``o_ackrec_ready`` stays high while the link is down and
 the records taken are dropped, so brg_e2e never waits on a dead port.
 ``o_ackrec_ready`` is low while ``i_run`` is low and rises one cycle after
-``i_run``, when the registered link state is valid, so a record offered from
-the first cycle after reset is held and then kept.
+``i_run``, so a record offered from the first cycle after reset is held and
+then kept.
 
 A packet that an engine is writing when the link drops is accepted to its tail
 and dropped, and so is a packet allocated while the registered link is low
@@ -312,8 +327,8 @@ Decisions where the specification is silent
 * Room counts flits from allocation, so ``o_depth`` includes reserved room not
   yet written. The response reserve is a reserve of the buffer (requests see
   at most 127 flits), not of free space.
-* ``i_link_up`` is registered before use, and a low ``i_run`` is handled as a
-  link down.
+* A low ``i_run`` is handled as a link down, through the link state that
+  brg_csr forms.
 * A packet in progress is abandoned on every applied INIT, not only on
   sequence 0, because the peer drops the rest of it until the INIT_ACK.
 * A control flit takes ``i_cr`` only when ``i_cr_due`` is high.
@@ -452,6 +467,12 @@ link_down              link drop with packets, an open packet and acks queued,
 random                 2,000 and 3,000 packets of 1 to 65 flits with gaps, paired
                        allocations, acks, returns, paced link, and restarts,
                        pacing changes and link drops in the second run
+link_fall              the link falls while a 65-flit response leaves at full
+                       rate: nothing offered or taken from that cycle on
+link_blip              a drop of one cycle in the middle of a packet, with the
+                       peer's INIT answered in flight and returns presented:
+                       the first flit after it is the INIT with sequence 0
+                       that the own ingress presents, and nothing else goes
 conservation           at rest every credit is back and ``o_missing`` is zero,
                        then every pool is spent to exactly its INIT value
 reset                  reset in mid-traffic, then 20 cycles with ``i_run``
@@ -460,7 +481,8 @@ reset                  reset in mid-traffic, then 20 cycles with ``i_run``
                        taken once and sent
 =====================  ========================================================
 
-The tests run in sequence in one simulation, together with the brg_adapt
-directed test, whatever ``+test`` names, and the testbench prints
-``TEST PASSED`` when all of them pass. One run is about 150,000 cycles and
+With ``+test=egress`` the tests run in sequence in one simulation, together
+with the brg_adapt directed test, and the testbench prints ``TEST PASSED``
+when all of them pass. ``+test=link_fall`` and ``+test=link_blip`` run that
+test alone after the first INIT. One run is about 150,000 cycles and
 delivers about 5,300 packets and 6,500 ack flits. Seeds 1 to 40 pass.

@@ -1,5 +1,6 @@
 
 module tb_csr;
+  import brg_pkg::*;
 
   localparam int PORTS = 4;
   localparam int WATCHDOG = 200000;
@@ -30,6 +31,13 @@ module tb_csr;
   logic         cmd_tvalid = 1'b0;
   logic         cmd_tready;
   logic [255:0] cmd_tdata = '0;
+  logic [PORTS-1:0] tx_valid;
+  logic [PORTS-1:0][FLIT_W-1:0] tx_data;
+  side_t [PORTS-1:0] tx_side;
+  logic [PORTS-1:0] tx_ready = '1;
+  logic [PORTS-1:0] rx_valid = '0;
+  logic [PORTS-1:0][FLIT_W-1:0] rx_data = '0;
+  side_t [PORTS-1:0] rx_side = '0;
 
   int errors = 0;
   int checks = 0;
@@ -77,13 +85,13 @@ module tb_csr;
       .i_axil_rready (rready),
       .o_axil_rdata  (rdata),
       .o_axil_rresp  (rresp),
-      .o_tx_valid    (),
-      .o_tx_data     (),
-      .o_tx_side     (),
-      .i_tx_ready    ('1),
-      .i_rx_valid    ('0),
-      .i_rx_data     ('0),
-      .i_rx_side     ('0),
+      .o_tx_valid    (tx_valid),
+      .o_tx_data     (tx_data),
+      .o_tx_side     (tx_side),
+      .i_tx_ready    (tx_ready),
+      .i_rx_valid    (rx_valid),
+      .i_rx_data     (rx_data),
+      .i_rx_side     (rx_side),
       .i_link_up     (link_up)
   );
 
@@ -374,6 +382,351 @@ module tb_csr;
     check(data == 32'd1, "context 5 still ACTIVE after its counters were cleared");
   endtask
 
+
+  // events as they leave the event stream
+  typedef struct {
+    logic [127:0] data;
+    int           at;
+  } evt_rec_t;
+  evt_rec_t evt_log[$];
+
+  always @(posedge clk) begin
+    if (rst_n && evt_tvalid && evt_tready) evt_log.push_back('{data: evt_tdata, at: cycle});
+  end
+
+  localparam logic [3:0] EV_POST_REJECTED = 4'd7;
+  localparam logic [3:0] EV_PORT_DOWN = 4'd10;
+  localparam logic [3:0] EV_PORT_UP = 4'd11;
+
+  function automatic string port_events(input int port);
+    string out;
+    out = "";
+    foreach (evt_log[i]) begin
+      if (evt_log[i].data[1:0] == 2'(port)) begin
+        if (evt_log[i].data[127:124] == EV_PORT_DOWN) out = {out, "D"};
+        if (evt_log[i].data[127:124] == EV_PORT_UP) out = {out, "U"};
+      end
+    end
+    return out;
+  endfunction
+
+  // posts to contexts out of range, each answered by POST_REJECTED with its cookie
+  int posts_sent = 0;
+  task automatic send_rejected_posts(input int count, input int first_cookie);
+    for (int n = 0; n < count; n++) begin
+      send_cmd(3'd0, 16'(300 + n % 100), '0, '0, 32'(first_cookie + n));
+      posts_sent++;
+    end
+  endtask
+
+  // the rejected posts from first_cookie on, each once and in order
+  task automatic check_rejected(input int count, input int first_cookie);
+    int next;
+    next = first_cookie;
+    foreach (evt_log[i]) begin
+      if (evt_log[i].data[127:124] == EV_POST_REJECTED) begin
+        check(evt_log[i].data[47:16] == 32'(next),
+              $sformatf("POST_REJECTED cookie %0d, expected %0d", evt_log[i].data[47:16], next));
+        next++;
+      end
+    end
+    check(next == first_cookie + count,
+          $sformatf("%0d POST_REJECTED events, expected %0d", next - first_cookie, count));
+  endtask
+
+  task automatic wait_events(input int count, input int limit);
+    for (int n = 0; n < limit && evt_log.size() < count; n++) @(posedge clk);
+    repeat (50) @(posedge clk);
+  endtask
+
+  // enable with every link in link_mask up, and take the PORT_UP events
+  task automatic bring_up(input logic [PORTS-1:0] link_mask);
+    logic [1:0] resp;
+    reset_block();
+    link_up <= link_mask;
+    evt_tready <= 1'b1;
+    write(16'h000C, 32'h1, 4'hF, resp);
+    write(16'h0008, 32'h1, 4'hF, resp);
+    wait_events($countones(link_mask), 200);
+    for (int p = 0; p < PORTS; p++) begin
+      check(port_events(p) == (link_mask[p] ? "U" : ""),
+            $sformatf("port %0d events after enable %s", p, port_events(p)));
+    end
+    evt_log.delete();
+  endtask
+
+  // hold the event stream and fill the event queue with rejected posts
+  task automatic hold_events(input int posts);
+    evt_tready <= 1'b0;
+    posts_sent = 0;
+    fork
+      send_rejected_posts(posts, 0);
+    join_none
+    repeat (300) @(posedge clk);
+    check(evt_tvalid, "event stream holds events");
+  endtask
+
+  // a flap of port 2 while the event stream is held
+  task automatic test_port_flap();
+    bring_up(4'b1111);
+    hold_events(300);
+    link_up[2] <= 1'b0;
+    repeat (40) @(posedge clk);
+    link_up[2] <= 1'b1;
+    repeat (20) @(posedge clk);
+    evt_tready <= 1'b1;
+    wait_events(302, 20000);
+    check(posts_sent == 300, $sformatf("%0d of 300 posts sent", posts_sent));
+    check_rejected(300, 0);
+    check(port_events(2) == "DU", $sformatf("port 2 events %s, expected DU", port_events(2)));
+    for (int p = 0; p < PORTS; p++) begin
+      if (p != 2) check(port_events(p) == "", $sformatf("port %0d events %s", p, port_events(p)));
+    end
+    // the same flap left down
+    evt_log.delete();
+    hold_events(40);
+    link_up[2] <= 1'b0;
+    repeat (40) @(posedge clk);
+    evt_tready <= 1'b1;
+    wait_events(41, 5000);
+    check_rejected(40, 0);
+    check(port_events(2) == "D", $sformatf("port 2 left down: events %s, expected D", port_events(2)));
+  endtask
+
+  // Several flaps per port while the stream is held. Up to fifteen changes
+  // wait, and each change after that cancels the last waiting one or waits in
+  // its place, with the events of a cancelled pair counted in EVT_LOST.
+  localparam int PEND_MAX = 15;
+
+  function automatic string held_events(input int changes, output int lost);
+    int waiting;
+    string out;
+    waiting = 0;
+    lost = 0;
+    for (int k = 0; k < changes; k++) begin
+      if (waiting == PEND_MAX) begin
+        waiting--;
+        lost += 2;
+      end else begin
+        waiting++;
+      end
+    end
+    out = "";
+    for (int k = 0; k < waiting; k++) out = {out, (k % 2 == 0) ? "D" : "U"};
+    return out;
+  endfunction
+
+  task automatic test_port_flaps();
+    logic [31:0] data;
+    logic [1:0] resp;
+    int changes[PORTS] = '{2, 15, 16, 19};
+    string expect_events[PORTS];
+    int expect_lost[PORTS];
+    int total;
+    total = 40;
+    for (int p = 0; p < PORTS; p++) begin
+      expect_events[p] = held_events(changes[p], expect_lost[p]);
+      total += expect_events[p].len();
+    end
+    bring_up(4'b1111);
+    write(16'h0034, 32'h0000_8000, 4'hF, resp);
+    read(16'h0030, data, resp);
+    check(data[15] == 1'b0, "EVT_LOST cause clear before the flaps");
+    hold_events(40);
+    for (int k = 0; k < 19; k++) begin
+      for (int p = 0; p < PORTS; p++) begin
+        if (k < changes[p]) link_up[p] <= ~link_up[p];
+      end
+      repeat (3 + k % 4) @(posedge clk);
+    end
+    repeat (20) @(posedge clk);
+    evt_tready <= 1'b1;
+    wait_events(total, 5000);
+    check_rejected(40, 0);
+    for (int p = 0; p < PORTS; p++) begin
+      check(port_events(p) == expect_events[p],
+            $sformatf("port %0d after %0d changes: events %s, expected %s", p, changes[p],
+                      port_events(p), expect_events[p]));
+      read(16'h0128 + 16'(64 * p), data, resp);
+      check(data == 32'(expect_lost[p]),
+            $sformatf("port %0d EVT_LOST %0d, expected %0d", p, data, expect_lost[p]));
+    end
+    read(16'h0030, data, resp);
+    check(data[15] == 1'b1, "IRQ_CAUSE bit 15 after lost port events");
+    check(irq, "interrupt with EVT_LOST enabled");
+    // with the stream running, each change raises its event
+    evt_log.delete();
+    link_up <= 4'b1111;
+    repeat (10) @(posedge clk);
+    link_up <= 4'b0000;
+    repeat (30) @(posedge clk);
+    check(port_events(0) == "D" && port_events(1) == "UD" && port_events(2) == "D" &&
+          port_events(3) == "UD", $sformatf("events with the stream running %s %s %s %s",
+          port_events(0), port_events(1), port_events(2), port_events(3)));
+  endtask
+
+  // port events follow the links as gated by CONTROL.ENABLE
+  task automatic test_enable_events();
+    logic [1:0] resp;
+    bring_up(4'b0101);
+    write(16'h0008, 32'h0, 4'hF, resp);
+    wait_events(2, 200);
+    check(port_events(0) == "D" && port_events(2) == "D" && port_events(1) == "" &&
+          port_events(3) == "", "PORT_DOWN of the live ports when ENABLE clears");
+    evt_log.delete();
+    link_up <= 4'b0011;
+    repeat (60) @(posedge clk);
+    check(evt_log.size() == 0, "link changes while ENABLE is 0 raise no event");
+    write(16'h0008, 32'h1, 4'hF, resp);
+    wait_events(2, 200);
+    check(port_events(0) == "U" && port_events(1) == "U" && port_events(2) == "" &&
+          port_events(3) == "", "PORT_UP of the live ports when ENABLE is set");
+    // clear and set while the event stream is held
+    evt_log.delete();
+    hold_events(40);
+    write(16'h0008, 32'h0, 4'hF, resp);
+    write(16'h0008, 32'h1, 4'hF, resp);
+    repeat (20) @(posedge clk);
+    evt_tready <= 1'b1;
+    wait_events(44, 5000);
+    check_rejected(40, 0);
+    for (int p = 0; p < PORTS; p++) begin
+      check(port_events(p) == ((p < 2) ? "DU" : ""),
+            $sformatf("port %0d events for ENABLE cleared and set while held: %s", p,
+                      port_events(p)));
+    end
+  endtask
+
+  // flits taken by the fabric on port 2
+  typedef struct {
+    logic [FLIT_W-1:0] data;
+    side_t side;
+    int at;
+    bit link;
+  } tx_rec_t;
+  tx_rec_t tx_log[$];
+  localparam int TX_PORT = 2;
+  bit enabled = 1'b0;
+  int valid_down = 0;
+
+  // CONTROL.ENABLE as written, from the cycle after the write handshake
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      enabled <= 1'b0;
+    end else if (awvalid && awready && wvalid && wready && awaddr == 16'h0008 && wstrb[0]) begin
+      enabled <= wdata[0];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && tx_valid[TX_PORT] && !(link_up[TX_PORT] && enabled)) valid_down++;
+    if (rst_n && tx_valid[TX_PORT] && tx_ready[TX_PORT]) begin
+      tx_log.push_back('{data: tx_data[TX_PORT], side: tx_side[TX_PORT], at: cycle,
+                         link: link_up[TX_PORT] && enabled});
+    end
+  end
+
+  // the first flit taken at or after cycle from: INIT with sequence 0, and no
+  // INIT_ACK for the INIT the peer sent before
+  task automatic check_first_flit(input int from, input string when);
+    ctrl_t c;
+    int k;
+    k = -1;
+    foreach (tx_log[i]) begin
+      if (k < 0 && tx_log[i].at >= from) k = i;
+    end
+    if (k < 0) begin
+      check(0, $sformatf("%s: no flit sent", when));
+      return;
+    end
+    c = tx_log[k].data[$bits(ctrl_t)-1:0];
+    check(tx_log[k].side.ctrl && c.init && c.init_seq == '0 && !c.init_ack,
+          $sformatf("%s: first flit ctrl %0d init %0d seq %0d init_ack %0d, expected INIT 0",
+                    when, tx_log[k].side.ctrl, c.init, c.init_seq, c.init_ack));
+    for (int i = k; i < tx_log.size(); i++) begin
+      c = tx_log[i].data[$bits(ctrl_t)-1:0];
+      check(!tx_log[i].side.ctrl || !c.init_ack,
+            $sformatf("%s: INIT_ACK in cycle %0d for an INIT from before", when, tx_log[i].at));
+    end
+  endtask
+
+  task automatic check_no_flit_down();
+    foreach (tx_log[i]) begin
+      check(tx_log[i].link, $sformatf("flit taken in cycle %0d with the port down", tx_log[i].at));
+    end
+    check(valid_down == 0, $sformatf("o_tx_valid high in %0d cycles with the port down", valid_down));
+  endtask
+
+  // the peer's INIT, with sequence 5 so that it is not a restart
+  task automatic peer_init(input int seq);
+    ctrl_t c;
+    c = '0;
+    c.init = 1'b1;
+    c.init_seq = 4'(seq);
+    c.ret_shared = 9'd100;
+    for (int v = 0; v < NUM_VCS; v++) c.ret_rsv[v] = CREDIT_W'(8);
+    rx_data[TX_PORT] <= FLIT_W'(c);
+    rx_side[TX_PORT] <= '0;
+    rx_side[TX_PORT].ctrl <= 1'b1;
+    rx_valid[TX_PORT] <= 1'b1;
+    @(posedge clk);
+    rx_valid[TX_PORT] <= 1'b0;
+  endtask
+
+  // control flits held on port 2 when its link drops for one cycle, and when
+  // ENABLE clears: nothing is taken from that cycle on, and the first flit
+  // afterwards is the new INIT
+  task automatic test_link_tx();
+    logic [1:0] resp;
+    int t;
+    tx_ready <= '1;
+    tx_ready[TX_PORT] <= 1'b0;
+    bring_up(4'b0100);
+    for (int n = 0; n < 200 && !tx_valid[TX_PORT]; n++) @(posedge clk);
+    check(tx_valid[TX_PORT], "port 2 offers its INIT");
+    peer_init(5);
+    repeat (20) @(posedge clk);
+    tx_log.delete();
+    // a drop of one cycle, with the fabric taking flits from that cycle on
+    @(negedge clk);
+    link_up[TX_PORT] = 1'b0;
+    tx_ready[TX_PORT] = 1'b1;
+    t = cycle;
+    @(negedge clk);
+    link_up[TX_PORT] = 1'b1;
+    repeat (50) @(posedge clk);
+    check_no_flit_down();
+    check_first_flit(t, "after a drop of one cycle");
+    // ENABLE clears while a repeat of the INIT is held
+    tx_ready[TX_PORT] <= 1'b0;
+    for (int n = 0; n < 1200 && !tx_valid[TX_PORT]; n++) @(posedge clk);
+    check(tx_valid[TX_PORT], "port 2 offers the repeat of its INIT");
+    peer_init(6);
+    repeat (20) @(posedge clk);
+    tx_log.delete();
+    awvalid <= 1'b1;
+    awaddr  <= 16'h0008;
+    wvalid  <= 1'b1;
+    wdata   <= 32'h0;
+    wstrb   <= 4'hF;
+    do @(posedge clk); while (!(awready && wready));
+    awvalid <= 1'b0;
+    wvalid  <= 1'b0;
+    tx_ready[TX_PORT] <= 1'b1;
+    t = cycle;
+    bready <= 1'b1;
+    do @(posedge clk); while (!bvalid);
+    bready <= 1'b0;
+    repeat (20) @(posedge clk);
+    check_no_flit_down();
+    check(tx_log.size() == 0, $sformatf("%0d flits taken after ENABLE cleared", tx_log.size()));
+    write(16'h0008, 32'h1, 4'hF, resp);
+    t = cycle;
+    repeat (50) @(posedge clk);
+    check_no_flit_down();
+    check_first_flit(t, "after ENABLE is set again");
+  endtask
+
   initial begin
     string test;
     regs = '{
@@ -418,6 +771,10 @@ module tb_csr;
           "csr_reset_write": test_reset_write();
           "csr_events": test_events();
           "csr_ctx_top": test_ctx();
+          "csr_port_flap": test_port_flap();
+          "csr_port_flaps": test_port_flaps();
+          "csr_enable_events": test_enable_events();
+          "csr_link_tx": test_link_tx();
           default: check(0, {"unknown test ", test});
         endcase
       end

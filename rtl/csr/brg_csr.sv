@@ -31,6 +31,7 @@ module brg_csr
     output cfg_t                            o_cfg,
     input  logic [            NUM_INIT-1:0] i_init_done,
     output logic                            o_run,
+    output logic [           NUM_PORTS-1:0] o_port_now,
     output logic [           NUM_PORTS-1:0] o_port_live,
     // class map writes and ordered counts (brg_host_tx)
     output logic                            o_class_wr_valid,
@@ -82,6 +83,9 @@ module brg_csr
   localparam int ARB_W = (NUM_ARB > 1) ? $clog2(NUM_ARB) : 1;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam int PORT_PEND_W = 4;
+  localparam logic [PORT_PEND_W-1:0] PORT_PEND_MAX = '1;
+  localparam int CNT_EVT_LOST = 10;
 
   // register offsets
   localparam logic [15:0] A_ID = 16'h0000;
@@ -344,39 +348,92 @@ module brg_csr
           evt_enable: evt_enable_r
       };
 
-  // live ports: link up, block enabled and sweep done
+  // Live ports: link up, block enabled and sweep done. The egress gates its
+  // output valid with the state of this cycle, and every user of the link
+  // state acts on it registered once, here or in the same edge.
+  logic [NUM_PORTS-1:0] port_now;
   logic [NUM_PORTS-1:0] port_live_r;
+  assign port_now = i_link_up & {NUM_PORTS{enable_r && run_r}};
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       port_live_r <= '0;
     end else begin
-      port_live_r <= i_link_up & {NUM_PORTS{enable_r && run_r}};
+      port_live_r <= port_now;
     end
   end
+  assign o_port_now  = port_now;
   assign o_port_live = port_live_r;
 
-  // port up and down events, one pending per port
-  logic [NUM_PORTS-1:0] port_seen_r;
-  logic [NUM_PORTS-1:0] port_pend;
-  logic [NUM_PORTS-1:0] port_take;
-  logic                 port_evt_valid;
-  logic [PORT_W-1:0]    port_evt_idx;
-  evt_t                 port_evt;
-  evt_port_t            port_body;
+  // Port up and down events. Each port keeps the level of its last event and
+  // the count of link changes not yet taken, which alternate from that level.
+  // A change while PORT_PEND_MAX wait cancels the last waiting one, and both
+  // events count in the port's EVT_LOST.
+  logic [NUM_PORTS-1:0]                  port_rep_r;
+  logic [NUM_PORTS-1:0][PORT_PEND_W-1:0] port_pend_r;
+  logic [NUM_PORTS-1:0][PORT_PEND_W-1:0] port_pend_nxt;
+  logic [NUM_PORTS-1:0]                  port_edge;
+  logic [NUM_PORTS-1:0]                  port_lost;
+  logic [NUM_PORTS-1:0]                  port_take;
+  logic [NUM_PORTS-1:0]                  port_wait;
+  logic [NUM_PORTS-1:0]                  port_grant;
+  logic                                  port_pick_take;
+  logic                                  port_evt_valid;
+  logic [PORT_W-1:0]                     port_evt_idx;
+  evt_t                                  port_evt;
+  evt_port_t                             port_body;
 
-  assign port_pend = port_seen_r ^ port_live_r;
+  assign port_edge = port_now ^ port_live_r;
+
   always_comb begin
-    port_evt_valid = 1'b0;
-    port_evt_idx   = '0;
-    for (int p = NUM_PORTS - 1; p >= 0; p--) begin
-      if (port_pend[p]) begin
-        port_evt_valid = 1'b1;
-        port_evt_idx   = PORT_W'(p);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_lost[p] = 1'b0;
+      port_pend_nxt[p] = port_pend_r[p];
+      if (port_edge[p] && !port_take[p]) begin
+        if (port_pend_r[p] == PORT_PEND_MAX) begin
+          port_pend_nxt[p] = PORT_PEND_MAX - 1'b1;
+          port_lost[p] = 1'b1;
+        end else begin
+          port_pend_nxt[p] = port_pend_r[p] + 1'b1;
+        end
+      end else if (!port_edge[p] && port_take[p]) begin
+        port_pend_nxt[p] = port_pend_r[p] - 1'b1;
       end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      port_rep_r  <= '0;
+      port_pend_r <= '0;
+    end else begin
+      port_rep_r  <= port_rep_r ^ port_take;
+      port_pend_r <= port_pend_nxt;
+    end
+  end
+
+  // ports with changes waiting take turns
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_wait[p] = port_pend_r[p] != '0;
+    end
+  end
+
+  brg_rr_arb #(
+      .N(NUM_PORTS)
+  ) u_port_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (port_wait),
+      .i_take     (port_pick_take),
+      .o_grant    (port_grant),
+      .o_grant_idx(port_evt_idx),
+      .o_valid    (port_evt_valid)
+  );
+
+  always_comb begin
     port_body      = '0;
     port_body.port = port_evt_idx;
-    port_evt.kind  = port_live_r[port_evt_idx] ? EVT_PORT_UP : EVT_PORT_DOWN;
+    port_evt.kind  = port_rep_r[port_evt_idx] ? EVT_PORT_DOWN : EVT_PORT_UP;
     port_evt.body  = port_body;
   end
 
@@ -423,17 +480,9 @@ module brg_csr
   end
 
   assign o_evt_ready = arb_grant[NUM_EVT_SRC-1:0] & {NUM_EVT_SRC{fifo_ready}};
-  assign port_take = (evt_take && arb_grant[ARB_PORT]) ?
-      (NUM_PORTS'(1) << port_evt_idx) : '0;
+  assign port_pick_take = evt_take && arb_grant[ARB_PORT];
+  assign port_take = port_grant & {NUM_PORTS{port_pick_take}};
   assign class_evt_take = evt_take && arb_grant[ARB_CLASS];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      port_seen_r <= '0;
-    end else begin
-      port_seen_r <= port_seen_r ^ port_take;
-    end
-  end
 
   // disabled event types are taken from the source and dropped
   assign evt_keep  = evt_enable_r[arb_evt.kind];
@@ -464,7 +513,7 @@ module brg_csr
       irq_cause_nxt[arb_evt.kind] = 1'b1;
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (i_ing_cnt[p].evt_lost) begin
+      if (i_ing_cnt[p].evt_lost || port_lost[p]) begin
         irq_cause_nxt[IRQ_EVT_LOST] = 1'b1;
       end
     end
@@ -540,6 +589,10 @@ module brg_csr
           if (cnt_inc[p][c]) begin
             cnt_r[p][c] <= cnt_r[p][c] + 1'b1;
           end
+        end
+        // a cancelled link change loses two port events
+        if (port_lost[p]) begin
+          cnt_r[p][CNT_EVT_LOST] <= cnt_r[p][CNT_EVT_LOST] + 32'(i_ing_cnt[p].evt_lost) + 32'd2;
         end
       end
     end
@@ -752,6 +805,20 @@ module brg_csr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !run_r |->
                    !o_axil_awready && !o_axil_arready && !o_axil_wready)
   else $error("brg_csr: register access taken before the init sweep ended");
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     port_live_r[p] == (port_rep_r[p] ^ port_pend_r[p][0]))
+    else $error("brg_csr: port %0d events do not follow its link", p);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     port_lost[p] |-> port_pend_r[p] == PORT_PEND_MAX)
+    else $error("brg_csr: port %0d event lost while its queue had room", p);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     port_take[p] |-> port_pend_r[p] != '0)
+    else $error("brg_csr: port %0d event taken without a link change", p);
+  end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_evt_ready))
   else $error("brg_csr: two event sources taken in one cycle");

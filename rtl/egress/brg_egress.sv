@@ -11,6 +11,8 @@ module brg_egress
     // verilator lint_off UNUSEDSIGNAL
     input  cfg_t                             i_cfg,
     // verilator lint_on UNUSEDSIGNAL
+    // link state of this cycle, and the registered copy of brg_csr
+    input  logic                             i_link_now,
     input  logic                             i_link_up,
     // packets from brg_host_tx
     input  logic                             i_alloc_valid,
@@ -162,6 +164,7 @@ module brg_egress
   logic out_valid;
   logic [OUT_W-1:0] out_data;
   logic out_rst_n;
+  logic tx_pop;
   logic tx_take;
   egr_cnt_t cnt_r;
 
@@ -174,13 +177,15 @@ module brg_egress
   logic alloc_r;
   logic alloc_down_r;
 
-  // link, registered; i_run low counts as a link down
+  // The link state is registered here in the same edge as in brg_csr, so the
+  // flush fans out from a flop of this block and agrees with i_link_up in
+  // every cycle. It empties the port in the cycle after i_link_now falls.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       link_r <= 1'b0;
       run_r  <= 1'b0;
     end else begin
-      link_r <= i_link_up && i_run;
+      link_r <= i_link_now;
       run_r  <= i_run;
     end
   end
@@ -520,15 +525,19 @@ module brg_egress
       .o_push_ready(out_push_ready),
       .i_push_data ({s3_side_r, s3_flit}),
       .o_pop_valid (out_valid),
-      .i_pop_ready (i_tx_ready),
+      .i_pop_ready (tx_pop),
       .o_pop_data  (out_data),
       .o_count     (out_count)
   );
 
-  assign o_tx_valid = out_valid;
+  // Nothing leaves from the cycle in which the link falls. The live state
+  // covers that cycle, and the registered state covers the flush cycle, in
+  // which the queue still holds flits from before a drop of a single cycle.
+  assign o_tx_valid = out_valid && i_link_now && link_ok;
   assign o_tx_data = out_data[FLIT_W-1:0];
   assign o_tx_side = out_data[FLIT_W+:SIDE_W];
-  assign tx_take = out_valid && i_tx_ready;
+  assign tx_pop = i_tx_ready && i_link_now && link_ok;
+  assign tx_take = o_tx_valid && i_tx_ready;
 
   // packets taken and not yet finished on the link; a link down discards
   // all of them at once and the counter pulses once for each afterwards
@@ -627,12 +636,22 @@ module brg_egress
   else $error("brg_egress: sent while the link is down");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n || flush)
-      o_tx_valid && !i_tx_ready && link_r && i_link_up |=> o_tx_valid && $stable(
+      o_tx_valid && !i_tx_ready |=> !i_link_now || (o_tx_valid && $stable(
       o_tx_data
   ) && $stable(
       o_tx_side
-  ))
+  )))
   else $error("brg_egress: flit changed while stalled");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) link_r == i_link_up)
+  else $error("brg_egress: link state differs from that of brg_csr");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_link_now || flush |-> !o_tx_valid)
+  else $error("brg_egress: flit offered while the link is down");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flush |=> !s2_valid_r && !s3_valid_r &&
+                   (out_count == '0) && !ack_owed_r && !cr_ready_r && (drop_r == '0))
+  else $error("brg_egress: state kept across a link down");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (discard_r != '1) && ((pkts_open_r != '1) || flush))

@@ -82,6 +82,8 @@ module brg_ingress_link
   logic echo_due_r;
   logic confirm_due_r;
   logic [1:0] wait_seen_r;
+  logic [1:0] link_seen_r;
+  logic link_steady;
 
   // pools
   always_comb begin
@@ -266,12 +268,27 @@ module brg_ingress_link
     end
   end
 
+  // No control flit is due until a change of the link has reached stage 2,
+  // where the INIT handshake takes it, so after a drop shorter than the
+  // pipeline the first control flit is the new INIT.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      link_seen_r <= '0;
+    end else begin
+      link_seen_r <= {link_seen_r[0], i_link_now};
+    end
+  end
+  assign link_steady = i_link_now && (link_seen_r == '1);
+
   assign ret_due = (ret_total_r != '0) &&
       ((ret_total_r >= RET_TOTAL_W'(CREDIT_RETURN_PENDING)) || (age_r == AGE_LAST));
-  assign o_cr_due = i_link_now && (init_wait_r ? (init_due_r || (echo_due_r && init_sent_r)) :
+  assign o_cr_due = link_steady && (init_wait_r ? (init_due_r || (echo_due_r && init_sent_r)) :
       (confirm_due_r || ret_due));
 
   // assertions
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_s2_fall || i_s2_rise |-> !o_cr_due)
+  else $error("brg_ingress_link: control flit due while a link change is at stage 2");
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr |-> !o_over && !init_wait_r)
   else $error("brg_ingress_link: flit stored without a credit");
 

@@ -67,6 +67,7 @@ module brg_top
   // configuration and run
   cfg_t                 cfg;
   logic                 run;
+  logic [NUM_PORTS-1:0] port_now;
   logic [NUM_PORTS-1:0] port_live;
   logic [NUM_INIT-1:0]  init_done;
 
@@ -333,6 +334,7 @@ module brg_top
         .i_rst_n        (i_rst_n),
         .i_run          (run),
         .i_cfg          (cfg),
+        .i_link_now     (port_now[p]),
         .i_link_up      (port_live[p]),
         .i_alloc_valid  (egr_alloc_valid[p]),
         .i_alloc_vc     (egr_alloc_vc[p]),
@@ -500,6 +502,7 @@ module brg_top
       .o_cfg           (cfg),
       .i_init_done     (init_done),
       .o_run           (run),
+      .o_port_now      (port_now),
       .o_port_live     (port_live),
       .o_class_wr_valid  (class_wr_valid),
       .o_class_wr_map    (class_wr_map),

@@ -56,6 +56,10 @@ module tb_csr_unit;
   logic      [CTX_IDX_W-1:0] peek_ctx;
   logic                      peek_done = 1'b0;
   ctx_peek_t                 peek = '0;
+  logic      [  EVT_SRC-1:0] src_valid = '0;
+  evt_t      [  EVT_SRC-1:0] src_evt = '0;
+  logic      [  EVT_SRC-1:0] src_ready;
+  logic      [    PORTS-1:0] link_up = '0;
 
   int                        errors = 0;
   int                        checks = 0;
@@ -96,15 +100,16 @@ module tb_csr_unit;
       .i_ord_count     ('0),
       .i_init_done     (1'b1),
       .o_run           (run),
+      .o_port_now      (),
       .o_port_live     (),
-      .i_evt_valid     ('0),
-      .i_evt           ('0),
-      .o_evt_ready     (),
+      .i_evt_valid     (src_valid),
+      .i_evt           (src_evt),
+      .o_evt_ready     (src_ready),
       .o_evt_tvalid    (evt_tvalid),
       .i_evt_tready    (1'b1),
       .o_evt_tdata     (evt_tdata),
       .o_irq           (irq),
-      .i_link_up       ('0),
+      .i_link_up       (link_up),
       .i_cr_ready      ('0),
       .i_ids_free      ('0),
       .i_stale_ack     (1'b0),
@@ -339,6 +344,8 @@ module tb_csr_unit;
     cnt_valid  <= 1'b0;
     mdlv_valid <= '0;
     ing_cnt    <= '0;
+    src_valid  <= '0;
+    link_up    <= '0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
   endtask
@@ -689,6 +696,130 @@ module tb_csr_unit;
     check(!irq, "interrupt low once disabled");
   endtask
 
+  // port events as they leave the event stream, with the cycle
+  typedef struct {
+    int port;
+    bit up;
+    int at;
+  } port_rec_t;
+  port_rec_t port_log[$];
+
+  always @(posedge clk) begin
+    if (rst_n && evt_tvalid) begin
+      evt_t e;
+      evt_port_t b;
+      e = evt_t'(evt_tdata);
+      b = evt_port_t'(e.body);
+      if (e.kind == EVT_PORT_DOWN || e.kind == EVT_PORT_UP) begin
+        port_log.push_back('{port: int'(b.port), up: e.kind == EVT_PORT_UP, at: cycle});
+      end
+    end
+  end
+
+  function automatic string port_events(input int port);
+    string out;
+    out = "";
+    foreach (port_log[i]) begin
+      if (port_log[i].port == port) out = {out, port_log[i].up ? "U" : "D"};
+    end
+    return out;
+  endfunction
+
+  // every source offers a new event in every cycle
+  int src_sent[EVT_SRC];
+  always @(posedge clk) begin
+    for (int s = 0; s < EVT_SRC; s++) begin
+      if (src_valid[s] && src_ready[s]) src_sent[s]++;
+      src_evt[s].kind <= EVT_MATCH;
+      src_evt[s].body <= 124'({s[15:0], 32'(src_sent[s])});
+    end
+  end
+
+  // One port bouncing every 7 cycles and another changing every 25 cycles
+  // while all sources keep the event merge busy and the stream is open. The
+  // slow port's events are all raised, in order, each within the bound set by
+  // round-robin service of the merge inputs and of the ports.
+  task automatic test_port_fair();
+    localparam int FAST = 0;
+    localparam int SLOW = 3;
+    localparam int SLOW_CHANGES = 16;
+    localparam int BOUND = PORTS * (EVT_SRC + 2) + 16;
+    int fast_changes;
+    int slow_at[$];
+    int lost[PORTS];
+    string want;
+    logic [31:0] data;
+    reset_block();
+    port_log.delete();
+    foreach (src_sent[s]) src_sent[s] = 0;
+    link_up <= (PORTS'(1) << FAST) | (PORTS'(1) << SLOW);
+    write(16'h0008, 32'h1);
+    for (int n = 0; n < 200 && port_log.size() < 2; n++) @(posedge clk);
+    check(port_events(FAST) == "U" && port_events(SLOW) == "U", "PORT_UP after enable");
+    port_log.delete();
+
+    src_valid <= '1;
+    repeat (50) @(posedge clk);
+    fast_changes = 0;
+    fork
+      begin
+        for (int k = 0; k < SLOW_CHANGES; k++) begin
+          repeat (25) @(posedge clk);
+          link_up[SLOW] <= ~link_up[SLOW];
+          slow_at.push_back(cycle);
+        end
+      end
+      begin
+        for (int k = 0; k < SLOW_CHANGES * 25 / 7; k++) begin
+          repeat (7) @(posedge clk);
+          link_up[FAST] <= ~link_up[FAST];
+          fast_changes++;
+        end
+      end
+    join
+    repeat (100) @(posedge clk);
+    src_valid <= '0;
+    repeat (200) @(posedge clk);
+
+    for (int p = 0; p < PORTS; p++) begin
+      read(16'h0100 + 16'(64 * p + 4 * EVT_LOST), data);
+      lost[p] = int'(data);
+    end
+    want = "";
+    for (int k = 0; k < SLOW_CHANGES; k++) want = {want, (k % 2 == 0) ? "D" : "U"};
+    check(port_events(SLOW) == want, $sformatf("port %0d events %s, expected %s", SLOW,
+                                               port_events(SLOW), want));
+    check(lost[SLOW] == 0, $sformatf("port %0d EVT_LOST %0d, expected 0", SLOW, lost[SLOW]));
+    begin
+      int k;
+      k = 0;
+      foreach (port_log[i]) begin
+        if (port_log[i].port == SLOW && k < slow_at.size()) begin
+          check(port_log[i].at - slow_at[k] <= BOUND, $sformatf(
+                "port %0d change %0d at cycle %0d raised at cycle %0d", SLOW, k, slow_at[k],
+                port_log[i].at));
+          k++;
+        end
+      end
+    end
+
+    // the fast port is over its share, so it may lose changes in pairs
+    want = "";
+    for (int k = 0; k < port_events(FAST).len(); k++) want = {want, (k % 2 == 0) ? "D" : "U"};
+    check(port_events(FAST) == want, $sformatf("port %0d events %s do not alternate from D",
+                                               FAST, port_events(FAST)));
+    check(port_events(FAST).len() + lost[FAST] == fast_changes, $sformatf(
+          "port %0d: %0d events and EVT_LOST %0d for %0d changes", FAST,
+          port_events(FAST).len(), lost[FAST], fast_changes));
+    for (int p = 0; p < PORTS; p++) begin
+      if (p != FAST && p != SLOW) begin
+        check(port_events(p) == "" && lost[p] == 0, $sformatf("port %0d events %s", p,
+                                                               port_events(p)));
+      end
+    end
+    for (int s = 0; s < EVT_SRC; s++) need(src_sent[s] > 50, $sformatf("source %0d busy", s));
+  endtask
+
   // state and next post sequence from the context table
   task automatic test_state();
     logic [31:0] data;
@@ -727,6 +858,7 @@ module tb_csr_unit;
           "csr_ctx_directed": test_directed();
           "csr_evt_lost": test_evt_lost();
           "csr_ctx_state": test_state();
+          "csr_port_fair": test_port_fair();
           default: check(0, {"unknown test ", test});
         endcase
       end

@@ -30,6 +30,7 @@ module tb_brg_egress;
   logic run;
   cfg_t cfg;
   logic link_up;
+  logic link_seen;
   logic alloc_valid;
   logic [VC_W-1:0] alloc_vc;
   logic [6:0] alloc_flits;
@@ -62,7 +63,8 @@ module tb_brg_egress;
       .i_rst_n        (rst_n),
       .i_run          (run),
       .i_cfg          (cfg),
-      .i_link_up      (link_up),
+      .i_link_now     (link_up && run),
+      .i_link_up      (link_seen),
       .i_alloc_valid  (alloc_valid),
       .i_alloc_vc     (alloc_vc),
       .i_alloc_flits  (alloc_flits),
@@ -134,7 +136,6 @@ module tb_brg_egress;
 
   // ------------------------------------------------------------------
   // link state as the dut sees it, one register behind
-  logic link_seen;
   always @(posedge clk) begin
     cyc <= cyc + 1;
     if (!rst_n) begin
@@ -413,6 +414,9 @@ module tb_brg_egress;
   // own ingress: returns to send, held until taken
   int cr_pct = 0;
   int own_init_seq = 0;
+  bit cr_offer_valid = 1'b0;
+  ctrl_t cr_offer;
+  bit cr_withdraw = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -441,6 +445,15 @@ module tb_brg_egress;
         c.init_ack_seq = 4'($urandom);
         cr_due <= 1'b1;
         cr <= c;
+      end
+      // returns or an INIT that a test presents, or withdraws
+      if (cr_withdraw) begin
+        cr_due <= 1'b0;
+        cr_withdraw = 1'b0;
+      end else if (cr_offer_valid) begin
+        cr_due <= 1'b1;
+        cr <= cr_offer;
+        cr_offer_valid = 1'b0;
       end
     end
   end
@@ -627,9 +640,11 @@ module tb_brg_egress;
         confirm_at = cyc;
       end
     end
+    // a link down also voids the INIT_ACK owed
     if (!link_seen) begin
       model_applied  = 1'b0;
       model_cr_ready = 1'b0;
+      init_answered  = 1'b1;
     end
     if (rst_n && peer_restart) restarts_seen++;
   end
@@ -871,6 +886,25 @@ module tb_brg_egress;
         end
       end
     end
+  end
+
+  // nothing is offered while the link is down, from the cycle in which it falls
+  always @(posedge clk) begin
+    if (rst_n && tx_valid && !(link_up && run)) begin
+      fail($sformatf("flit offered while the link is down, taken %0d", tx_ready));
+    end
+  end
+
+  // flits taken while a test watches
+  bit watch_on = 1'b0;
+  typedef struct {
+    logic [FLIT_W-1:0] data;
+    side_t side;
+  } watch_t;
+  watch_t watch_q[$];
+  always @(posedge clk) begin
+    if (rst_n && watch_on && tx_valid && tx_ready)
+      watch_q.push_back('{data: tx_data, side: tx_side});
   end
 
   // a link down throws away everything queued in the dut
@@ -1251,6 +1285,97 @@ module tb_brg_egress;
     wait_idle(1000);
   endtask
 
+  // the link falls in the middle of a 65-flit packet taken at full rate
+  task automatic test_link_fall();
+    longint t;
+    int start_flits;
+    tx_ready_pct = 100;
+    quiet_all();
+    wait_idle(2000);
+    start_flits = delivered_flits[RSP];
+    watch_q.delete();
+    fork
+      send_pkt(RSP, 65, t);
+      begin
+        while (delivered_flits[RSP] - start_flits < 20) @(posedge clk);
+        link_up  = 1'b0;
+        watch_on = 1'b1;
+        wait_cycles(40);
+        watch_on = 1'b0;
+      end
+    join
+    if (watch_q.size() != 0) fail($sformatf("%0d flits taken after the link fell", watch_q.size()));
+    link_up = 1'b1;
+    wait_cycles(3);
+    peer_init_full();
+    wait_init_done();
+    send_pkt(REQ, 3, t);
+    wait_idle(2000);
+  endtask
+
+  // A drop of one cycle in the middle of a packet, with an INIT of the peer
+  // answered by a control flit in flight and returns due. Nothing from before
+  // the drop follows it, and the first flit after it is the own INIT of
+  // sequence 0.
+  task automatic test_link_blip();
+    longint t;
+    ctrl_t  c;
+    tx_ready_pct = 100;
+    quiet_all();
+    wait_idle(2000);
+    watch_q.delete();
+    fork
+      send_pkt(RSP, 65, t);
+      begin
+        wait_cycles(15);
+        peer_init_seq(9, 1'b0, 0, 0, 0, 0);
+        forever begin
+          @(posedge clk);
+          if (rx_valid && rx_ctrl.init && rx_ctrl.init_seq == 4'd9) break;
+        end
+        c = '0;
+        c.ret_shared = 9'd5;
+        cr_offer = c;
+        cr_offer_valid = 1'b1;
+        wait_cycles(2);
+        link_up = 1'b0;
+        watch_on = 1'b1;
+        cr_withdraw = 1'b1;
+        @(posedge clk);
+        link_up = 1'b1;
+        wait_cycles(2);
+        c = '0;
+        c.init = 1'b1;
+        cr_offer = c;
+        cr_offer_valid = 1'b1;
+        wait_cycles(30);
+        watch_on = 1'b0;
+      end
+    join
+    if (watch_q.size() == 0) begin
+      fail("nothing sent after a drop of one cycle");
+    end else begin
+      c = watch_q[0].data[255:0];
+      if (!watch_q[0].side.ctrl || !c.init || c.init_seq != 0 || c.init_ack) begin
+        fail($sformatf(
+             "first flit after a drop of one cycle: ctrl %0d init %0d seq %0d ack %0d",
+             watch_q[0].side.ctrl,
+             c.init,
+             c.init_seq,
+             c.init_ack
+             ));
+      end
+      if (watch_q.size() != 1) begin
+        fail($sformatf(
+             "%0d flits sent after a drop of one cycle, the INIT alone expected", watch_q.size()));
+      end
+    end
+    peer_init_full();
+    wait_init_done();
+    send_pkt(REQ, 3, t);
+    wait_idle(2000);
+  endtask
+
   // random traffic
   task automatic test_random(input int packets, input bit with_events);
     longint t;
@@ -1415,6 +1540,8 @@ module tb_brg_egress;
     wait_idle(1000);
   endtask
 
+  string test_name;
+
   initial begin
     cfg = '0;
     cfg.local_nid = LOCAL_NID;
@@ -1442,6 +1569,17 @@ module tb_brg_egress;
     link_up = 1'b1;
     repeat (4) @(posedge clk);
 
+    if (!$value$plusargs("test=%s", test_name)) test_name = "egress";
+    if (test_name == "link_fall" || test_name == "link_blip") begin
+      peer_init_full();
+      wait_init_done();
+      if (test_name == "link_fall") test_link_fall();
+      else test_link_blip();
+      if (errors == 0 && delivered_pkts > 0) $display("TEST PASSED");
+      else $display("FAIL %0d errors, %0d packets delivered", errors, delivered_pkts);
+      $finish;
+    end
+
     test_crc_self();
     $display("test no_init at %0d", cyc);
     test_no_init();
@@ -1466,6 +1604,10 @@ module tb_brg_egress;
     test_conservation();
     $display("test link_down at %0d", cyc);
     test_link_down();
+    $display("test link_fall at %0d", cyc);
+    test_link_fall();
+    $display("test link_blip at %0d", cyc);
+    test_link_blip();
     $display("test random at %0d", cyc);
     test_random(2000, 1'b0);
     test_random(3000, 1'b1);
