@@ -43,20 +43,23 @@ flit buffer        256 x 512    brg_ram_2p. One write (writer), one read
 flit link          256 x 8      flops, indexed by slot. The slot of the next
                                 flit of the packet, written with the flit,
                                 read by the engine.
-descriptor         256 x 89     brg_ram_2p, indexed by header slot. One write
+descriptor         256 x 98     brg_ram_2p, indexed by header slot. One write
                                 at the header write, one read by the fetch.
 packet link        256 x 8      flops, indexed by header slot. One write at
                                 enqueue, one read by the fetch.
 free slots         256          brg_free_list. One take (writer), one free
                                 (engine).
-class heads        8 x 2 x 89   flops, the two oldest untaken descriptors of
+class heads        8 x 2 x 98   flops, the two oldest untaken descriptors of
                                 each class
 =================  ===========  ==============================================
 
 The descriptor holds header slot, flit count, response VC bit, ordered bit,
-order tag, flow, dst_nid, cookie, and the space the packet took from the
-response pool and from shared space. The response VC bit is written at
-admission and replaced by dispatch when it selects the packet (see Class map).
+order tag, admission count, flow, dst_nid, cookie, and the space the packet
+took from the response pool and from shared space. The admission count is a
+9-bit count of the packets admitted on the stream. A stream holds fewer than
+256 packets, so the count orders any two of them. The response VC bit is
+written at admission and replaced by dispatch when it selects the packet (see
+Class map).
 
 Front end
 ---------
@@ -149,7 +152,8 @@ one cycle later. A first beat
 offered while the bit is high is admitted as soon as it reaches the head of
 the skid buffer, because only the packets ahead of it can take space in the
 meantime and those are already counted. Tready then falls inside the packet
-only for the header cycle. A response class with nothing queued always shows
+only for the header cycle, and while a packet ahead of it that was cut short by
+its tlast is padded. A response class with nothing queued always shows
 room, because requests never use the response pool. A host that ignores the
 room bit waits at the head of the skid buffer until space is returned, which
 stalls that stream only.
@@ -203,9 +207,9 @@ Dispatch pipeline
 =======  =================================================================
 Stage    Action
 =======  =================================================================
-S0       Round-robin over the class heads of each stream whose path can
-         proceed, in two levels of preference, then a choice of stream.
-         The head is taken from its queue.
+S0       The oldest class head of each stream whose path can proceed, in
+         two levels of preference, then a choice of stream. The head is
+         taken from its queue.
 S1       Flow lookup request for an ordered packet (result in S3) and port
          choice request with VC and flit count (result in S2).
 S2       Port check: which ports can take the packet in S3, and the port
@@ -217,14 +221,15 @@ S3       Decision on the flow lookup result, the ID and the engines: send,
 
 A head can proceed in S0 when its class queue shows it, no choice of its
 stream is in S1, its class did not fail in the previous cycle, its engine is
-predicted free at S3, it is not an ordered head behind the choice in S1 (see
-below), and either it is ordered and holds the next speculative tag, or it is
+predicted free at S3, it is not an ordered head behind the choice in S1 or
+predicted to be pinned to a port that the other stream claims (see below),
+and either it is ordered and holds the next speculative tag, or it is
 unordered, an ID was offered in the previous cycle and some port that is up
 showed room for it in the previous cycle. The engine prediction assumes that
 the choice of the same stream in S2 or S3, if any, is sent. Choices of one
 stream are at least two cycles apart, so the two streams alternate at full
-rate. When both streams have a head that can proceed, the stream not granted
-last is chosen.
+rate. When both streams have a head that can proceed, the stream that alone
+holds a port claim is chosen, and otherwise the stream not granted last.
 
 The flags of each head are formed a cycle ahead from registers, so that S0
 only combines registered bits and picks. Each class queue shows, besides its
@@ -232,7 +237,8 @@ head, the head it will show in the next cycle if the head is not taken now:
 the head itself, or the descriptor fetched or bypassed into an empty head
 register. From it dispatch registers the ordered bit, the room check against
 every port that is up, the predicted pin (below), the flow match with each head
-of the other stream, and three compares of the order tag, with the speculative
+of the other stream, the age order against each other head of its stream from
+the admission counts, and three compares of the order tag, with the speculative
 tag, with the speculative tag plus one and with the committed tag. In S0 a
 select from registered bits applies the update of the speculative tag made in
 the previous cycle: the committed tag after a failure, plus one after an
@@ -240,8 +246,8 @@ ordered selection of the class, otherwise unchanged. A head taken in a cycle
 is not selectable in the next, because its stream is then in S1, so its stale
 flags are never used.
 
-Each stream has its own round-robin pointer over its eight classes and takes
-its heads in two levels of preference. First come heads whose class has an
+Each stream takes the oldest of its heads that can proceed, by admission
+count, in two levels of preference. First come heads whose class has an
 ordered head on the other stream that waits for its tag, at most in every
 other grant of the stream while other heads can proceed, so that they cannot
 hold the others back, and then all others. An ordered head is behind when the
@@ -250,7 +256,7 @@ or when both are predicted to be pinned to the same port. Its decision would
 come one cycle after that choice's on the port that the other engine is then
 reading and fail, so such a head does not proceed in that cycle.
 
-Dispatch predicts pins from a table of 16 flows with packets out. An ordered
+Dispatch predicts pins from a table of 32 flows with packets out. An ordered
 send enters its flow with its port and a count of one, or adds one to the
 count and sets the port when the flow is present. An ack or timeout from
 brg_e2e for the flow, taken from the same signals that brg_ord_tbl receives,
@@ -263,7 +269,8 @@ S2 checks every port against the state that the decision of S3 in the same
 cycle leaves behind. A port is usable when it is up, has room for the whole
 packet on the packet's VC once the flits that S3 allocates on it in this cycle
 are counted, and the other engine has at most one flit of it left to read in
-the next cycle, counting the packet that S3 starts on that engine. The port is
+the next cycle, counting the packet that S3 starts on that engine, and the
+other stream holds no claim on it (see Port claims). The port is
 the one from brg_adapt, or, when that port is not usable, the next usable port
 after it in port order. The usable flags of all ports and this port are
 registered for S3. When the ordered choice in S1 has a predicted pin, the
@@ -272,15 +279,16 @@ that one when there is one, so that its engine does not hold that port when
 the choice in S1 is decided.
 
 In S3 a packet is sent when its engine is free (idle, or reading its last flit
-this cycle), an ID is offered, and its port was found usable in S2 and is still
-up. The port is the flow's pinned port for an ordered packet whose flow is
-busy, otherwise the port found in S2. When the other engine reads its last
-flit of that port in this cycle, the packet starts with a delay and its header
-is read a cycle late. An ordered packet of a frozen flow is dropped with
-FROZEN_DROP. One whose pinned port is down is dropped with PIN_DOWN_DROP and
-the flow is frozen. A drop needs a free engine, which walks the packet to free
-its slots and return its space, and a free drop event register. An ordered
-packet that is sent presents an update with the port to pin in the next cycle.
+this cycle), an ID is offered, and its port was found usable in S2, is still up
+and is not claimed by the other stream. The port is the flow's pinned port for
+an ordered packet whose flow is busy, otherwise the port found in S2. When the
+other engine reads its last flit of that port in this cycle, the packet starts
+with a delay and its header is read a cycle late. An ordered packet of a frozen
+flow is dropped with FROZEN_DROP. One whose pinned port is down is dropped with
+PIN_DOWN_DROP and the flow is frozen. A drop needs a free engine, which walks
+the packet to free its slots and return its space, and a free drop event
+register. An ordered packet that is sent presents an update with the port to
+pin in the next cycle.
 
 The flow lookup answers with the table as it stood in the request cycle, so
 it leaves out the updates of the two choices ahead, which are decided in the
@@ -304,6 +312,35 @@ to its oldest killed or failed packet, the speculative tag of the class
 returns to the committed tag, and S0 does not select the class in that cycle.
 A failure therefore costs only the classes involved, and order within a class
 queue and within the ordered tags is kept.
+
+Port claims
+-----------
+
+A choice that fails with its engine free and an ID offered, while the other
+engine holds the port it needs, can claim that port for its class. The port it
+needs is the pinned port of a busy flow, and otherwise the port found in S2,
+or any port when S2 found none usable. The failure claims the port when the
+other engine has more than two flits of it left to read, or when the class
+failed this way before and has not committed since. A failure behind a
+shorter hold claims nothing at first, because a choice that merely follows the
+other engine's packet by a cycle goes at its retry, and a claim would cost the
+other stream's next choices on the port. A stream holds at most one claim, and
+a port that the other stream claims is not claimed again.
+
+While the claim stands, the other stream starts no packet on the port: S2
+does not find it usable for that stream, S3 does not send there, and S0 holds
+that stream's ordered heads that are predicted to be pinned to it. When both
+streams have a head that can proceed, the stream holding the only claim goes
+first. The claim ends when its class commits a packet, which is the packet
+that failed, because the class was rewound to it.
+
+The claiming packet therefore waits for at most the packet that the other
+engine reads on the port when the claim is made, and the assertions check that
+the other engine reads no more than one maximum packet there while a claim
+stands. Without the claim, the stream on the port could select its next packet
+ahead of its engine's last flit, decide it in the cycle in which the port
+frees, and keep the port for as long as it has packets. A claim never blocks
+its own stream, so two claims never wait on each other.
 
 Class map
 ---------
@@ -446,39 +483,50 @@ throughput 1                   unordered                  1,000
 throughput_one_class 1         unordered, one class       1,000
 throughput_ordered 1           half ordered, ack in the   999
                                cycle of the update
-throughput_ordered 10          the same, seed 10          999
+throughput_ordered 10          the same, seed 10          997
 throughput_ordered_ack4 1      the same, ack 4 cycles     999
                                after the update
-throughput_ordered_ack16 1     the same, ack 16 cycles    999
+throughput_ordered_ack16 1     the same, ack 16 cycles    998
                                after the update
 throughput_ordered_ack16 5     the same, seed 5           996
 =============================  =========================  ==========
 
-With ordered packets, a cycle is lost when the next packet of an ordered flow,
-or of a flow predicted to be pinned to the same port, comes from the other
-stream right behind the previous one, because its decision would fail while
-the engines copy back to back. It then waits a cycle (see Dispatch pipeline).
-A choice still fails when a prediction is wrong, and its class is rewound.
-Over seeds 1 to 12 the three ordered tests give 997 to 1,000, 995 to 1,000
-and 996 to 1,000 dispatches, and ``throughput_ordered_ack4`` misses the
-window only at seed 7.
+While the engines copy back to back, two packets decided in consecutive
+cycles, which are of the two streams, cannot take one port, because their
+flits would be read in one cycle. An ordered packet of a busy flow must take
+its pinned port, so a head predicted to be pinned to the port of the other
+stream's choice in S1 waits a cycle (see Dispatch pipeline), and a choice
+still fails when a prediction is wrong, and its class is rewound. Over seeds
+1 to 12 the three ordered tests give 997 to 1,000, 997 to 1,000 and 996 to
+999 dispatches.
+
+With every packet ordered and 32 flows shared by both streams, a stream often
+has no head that is both eligible by its order tag and off the port of the
+other stream's choice. ``ordered_flows`` dispatches 2,884 to 2,959 of the
+3,000 packets of its window over seeds 1 to 12, below the 2,988 that the
+dispatch target needs (see Known issues).
 
 Design decisions
 ----------------
 
 * The order FIFO of stream numbers is kept as per-class order tags, which give
   the same order with one compare per head.
-* Each stream has its own selection pointer. With one pointer over the 16
-  heads, every grant of one stream moved it past the classes of the other, so
-  each stream took its lowest eligible class first, and an ordered head that
-  the other stream waited for could stay behind the lower classes for many
-  grants.
+* Each stream takes its oldest head that can proceed, by admission count,
+  rather than its classes in turn. Taken in turn, the heads of a stream leave
+  out of admission order, the order tags of both streams advance unevenly,
+  and with ordered flows shared by both streams a stream is left more often
+  with no head that can proceed.
+* The pin table holds 32 flows. A flow with packets out that the table does
+  not hold is predicted free, and its choice fails when it meets the other
+  stream's choice on its pinned port, so the table is sized for traffic over
+  32 flows at full host rate.
 * Head flags are formed a cycle ahead, so that the preference levels and the
-  per-stream pointers add no compare to the path from the head registers and
-  S1 through selection into the class queues and the order tags.
+  age order add no compare to the path from the head registers and S1 through
+  selection into the class queues and the order tags.
 * Space is reserved per packet at admission rather than per flit, so a host
   that keeps to the room bits sees tready low inside a packet only in the
-  header cycle, and a host that ignores them waits at a first beat. It is
+  header cycle and while a packet cut short by its tlast is padded, and a
+  host that ignores them waits at a first beat. It is
   returned per flit read, shared space first, so that the room bit of the next
   packet rises before the engine has finished the previous one.
 * The response pool is 65 flits in addition to the class reserves, leaving 62
@@ -518,6 +566,9 @@ class
 Head taken in the cycle its next flags are     Its stream is in S1 in the next
 formed from it                                 cycle, so the stale flags are
                                                not used.
+A stream selects its next packet before its    A choice of the other stream
+engine's last flit and takes its port again    that failed on the port claims
+                                               it (see Port claims).
 Speculative tag updated in the cycle the       Compares with that tag, that
 flags are formed                               tag plus one and the committed
                                                tag, one picked in S0.
@@ -697,6 +748,15 @@ path from a register to a macro pin has 1,253 ps, from the engine's read
 enable register, and the worst path from a macro to ``o_egr_wr_data`` 1,032
 ps against the 348 ps output delay.
 
+With the port claims, the age order and the pin table of 32 flows, ``make
+synth UNIT=brg_host_tx NUM_CORES=2`` gives 157,620 cells, 32,226 um2 and 40
+fakeregfile_128x64 macros, with no failing endpoint. The worst slack, 270 ps
+both raw and after fanout repair, is on the path from a response pool counter
+of the front end to ``o_inj_room``. The worst dispatch path, register to
+register, runs from the S1 register through selection into the ordered count
+with 339 ps, and the worst path of a class queue, into its next-head register,
+has 329 ps.
+
 Verification
 ------------
 
@@ -704,10 +764,11 @@ The unit testbench in ``dv/unit/host_tx`` drives both streams with random
 commands, lengths, gaps, bad commands and early or late tlast, and uses
 stand-ins for brg_e2e (an ID counter that wraps its generation during a run),
 brg_ord_tbl (an associative model that answers two cycles after the request
-with the entry as it stood in the request cycle, with random acks, timeouts
-and resumes, each ack and timeout also presented to the unit as brg_e2e
-presents it to brg_ord_tbl, and a freeze or timeout presented in the cycle of
-a resume applied after it), brg_adapt (a rotating port) and the egress rooms. It checks every
+with the entry as it stood in the request cycle, with random acks or acks a
+chosen number of cycles after the take, timeouts and resumes, each ack and
+timeout also presented to the unit as brg_e2e presents it to brg_ord_tbl, and
+a freeze or timeout presented in the cycle of a resume applied after it),
+brg_adapt (a rotating port) and the egress rooms. It checks every
 packet against its own model: sent exactly once or dropped with the right
 event, header fields, ID and generation, VC and sideband, payload with padding
 and cuts, the allocation before each packet, no interleaving on a port,
@@ -768,6 +829,15 @@ class_vc_random           random class map writes under ordered and
 class_vc_full             one class held at 4,096 ordered packets
                           outstanding: its ordered heads wait, a write is
                           refused, and every packet drains after the acks
+starve_port               one port up and held by maximum packets of one
+                          stream, ordered or not, with more queued; one
+                          packet of the other stream waits for at most two
+                          of them, for each stream on each port
+ordered_flows             both streams at full rate in two-flit ordered
+                          packets over 32 flows that both share, acked 13 to
+                          48 cycles after the take; at least 2,988
+                          dispatches in a 3,000-cycle window (listed as
+                          known failing)
 ========================  ====================================================
 
 The two resume tests and their checks are described in the Top-level

@@ -79,7 +79,7 @@ module brg_host_tx_dispatch
 
   localparam logic [ORD_SEQ_W-1:0] SEQ_ONE = ORD_SEQ_W'(1);
   localparam int PORT_IDX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
-  localparam int NUM_RECENT = 16;
+  localparam int NUM_RECENT = 32;
   localparam int OUT_W = 4;
   localparam logic [OUT_W-1:0] OUT_ONE = OUT_W'(1);
 
@@ -99,12 +99,14 @@ module brg_host_tx_dispatch
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] tag_commit_r;
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0][NUM_DATA_VCS-1:0] room_ok_r;
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0][NUM_CLASSES-1:0] pair_flow_r;
+  logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0][NUM_CLASSES-1:0] older_r;
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] head_ord_nxt;
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] tag_same_nxt;
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] tag_next_nxt;
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] tag_commit_nxt;
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0][NUM_DATA_VCS-1:0] room_ok_nxt;
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0][NUM_CLASSES-1:0] pair_flow_nxt;
+  logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0][NUM_CLASSES-1:0] older_nxt;
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] pin_valid_r;
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0][PORT_W-1:0] pin_port_r;
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] pin_valid_nxt;
@@ -121,19 +123,18 @@ module brg_host_tx_dispatch
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] head_req;
   logic s1_long;
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] head_behind;
+  logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] head_claimed;
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] head_urgent;
   logic [NUM_STREAMS-1:0] urgent_used;
   logic [NUM_STREAMS-1:0] urgent_skip_r;
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] sel_req;
-  // the arbiter indices are used, their one-hot grants are not
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] sel_grant;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_STREAMS-1:0][CLASS_W-1:0] sel_cls;
   logic [NUM_STREAMS-1:0] sel_any;
   logic [STREAM_W-1:0] sel_stream;
   logic sel_valid;
   logic [STREAM_W-1:0] last_stream_r;
+  logic prefer_one;
   cand_t s0;
   cand_t s1_r;
   cand_t s2_r;
@@ -203,6 +204,20 @@ module brg_host_tx_dispatch
   logic commit;
   logic fail;
 
+  // port claims of classes that failed on a port the other engine held
+  logic [NUM_STREAMS-1:0] held_r;
+  logic [NUM_STREAMS-1:0][CLASS_W-1:0] held_cls_r;
+  logic [NUM_STREAMS-1:0] claim_r;
+  logic [NUM_STREAMS-1:0][CLASS_W-1:0] claim_cls_r;
+  logic [NUM_STREAMS-1:0][PORT_W-1:0] claim_port_r;
+  logic other_active;
+  logic claim_need;
+  logic held_fail;
+  logic held_long;
+  logic held_again;
+  logic claim_set;
+  logic claim_done;
+
   // a failure rewinds its class in the next cycle
   logic fail_r;
   logic [CLASS_W-1:0] fail_cls_r;
@@ -243,6 +258,13 @@ module brg_host_tx_dispatch
   logic [NUM_CLASSES-1:0] ord_select;
   logic [NUM_CLASSES-1:0] ord_drop;
   logic [NUM_CLASSES-1:0][2:0] ord_early;
+
+  // admission counts of one stream lie within half their range of each other
+  function automatic logic older(logic [AGE_W-1:0] age, logic [AGE_W-1:0] than);
+    logic [AGE_W-1:0] diff;
+    diff = age - than;
+    return diff[AGE_W-1];
+  endfunction
 
   // order tag assignment, stream 0 first in a tie
   always_comb begin
@@ -292,6 +314,7 @@ module brg_host_tx_dispatch
         for (int k = 0; k < NUM_CLASSES; k++) begin
           pair_flow_nxt[s][c][k] = i_next_desc[s][c].flow[FLOW_W-1:0] ==
               i_head_desc[NUM_STREAMS-1-s][k].flow[FLOW_W-1:0];
+          older_nxt[s][c][k] = older(i_next_desc[s][c].age, i_next_desc[s][k].age);
         end
         pin_valid_nxt[s][c] = 1'b0;
         pin_port_nxt[s][c]  = '0;
@@ -313,6 +336,7 @@ module brg_host_tx_dispatch
       tag_commit_r   <= '0;
       room_ok_r      <= '0;
       pair_flow_r    <= '0;
+      older_r        <= '0;
       pin_valid_r    <= '0;
       pin_port_r     <= '0;
       s1_pin_valid_r <= 1'b0;
@@ -326,6 +350,7 @@ module brg_host_tx_dispatch
       tag_commit_r   <= tag_commit_nxt;
       room_ok_r      <= room_ok_nxt;
       pair_flow_r    <= pair_flow_nxt;
+      older_r        <= older_nxt;
       pin_valid_r    <= pin_valid_nxt;
       pin_port_r     <= pin_port_nxt;
       s1_pin_valid_r <= s0.valid && s0.desc.ordered && pin_valid_r[s0.stream][s0.cls];
@@ -365,7 +390,10 @@ module brg_host_tx_dispatch
         head_wait[s][c] = i_head_valid[s][c] && head_ord_r[s][c] && !tag_ok[s][c];
         head_behind[s][c] = head_ord_r[s][c] && s1_long && (pair_flow_r[s][c][s1_r.cls] ||
             (pin_valid_r[s][c] && s1_pin_valid_r && pin_port_r[s][c] == s1_pin_port_r));
+        head_claimed[s][c] = head_ord_r[s][c] && pin_valid_r[s][c] &&
+            claim_r[NUM_STREAMS-1-s] && pin_port_r[s][c] == claim_port_r[NUM_STREAMS-1-s];
         head_req[s][c] = i_head_valid[s][c] && path_ok && !head_behind[s][c] &&
+            !head_claimed[s][c] &&
             engine_ok_pred[s] && !(s1_r.valid && s1_r.stream == STREAM_W'(s)) &&
             !(fail_r && fail_cls_r == CLASS_W'(c));
       end
@@ -388,27 +416,34 @@ module brg_host_tx_dispatch
     end
   end
 
-  // a class arbiter per stream, so that the grants of one stream leave the
-  // pointer of the other alone
-  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_sel
-    brg_rr_arb #(
-        .N(NUM_CLASSES)
-    ) u_sel_arb (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_req      (sel_req[s]),
-        .i_take     (sel_valid && sel_stream == STREAM_W'(s)),
-        .o_grant    (sel_grant[s]),
-        .o_grant_idx(sel_cls[s]),
-        .o_valid    (sel_any[s])
-    );
+  // Each stream takes its oldest head of the level, by admission. The heads of
+  // a stream hold distinct admission counts, so exactly one is granted.
+  always_comb begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      sel_grant[s] = sel_req[s];
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        for (int k = 0; k < NUM_CLASSES; k++) begin
+          if (k != c && sel_req[s][k] && !older_r[s][c][k]) begin
+            sel_grant[s][c] = 1'b0;
+          end
+        end
+      end
+      sel_any[s] = sel_req[s] != '0;
+      sel_cls[s] = '0;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (sel_grant[s][c]) begin
+          sel_cls[s] = CLASS_W'(c);
+        end
+      end
+    end
   end
 
-  // The stream granted last waits in a tie. Run gates only the grant, so that
-  // the input passes few gates on its way to the order tags and class queues.
+  // In a tie the stream with the only claim goes first, otherwise the stream
+  // granted last waits. Run gates only the grant, so that the input passes few
+  // gates on its way to the order tags and class queues.
+  assign prefer_one = (claim_r[1] != claim_r[0]) ? claim_r[1] : (last_stream_r == STREAM_W'(0));
   assign sel_valid = i_run && (sel_any != '0);
-  assign sel_stream = (sel_any[1] && (!sel_any[0] || last_stream_r == STREAM_W'(0))) ?
-      STREAM_W'(1) : STREAM_W'(0);
+  assign sel_stream = (sel_any[1] && (!sel_any[0] || prefer_one)) ? STREAM_W'(1) : STREAM_W'(0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -470,7 +505,8 @@ module brg_host_tx_dispatch
       held = ((i_eng_rem[other] > FLITS_W'(2)) ||
           (i_eng_rem[other] == FLITS_W'(2) && !i_eng_go[other])) &&
           !i_eng_drop[other] && (i_eng_port[other] == PORT_W'(p));
-      other_busy[p] = held || (y_blocks && send_port == PORT_W'(p));
+      other_busy[p] = held || (y_blocks && send_port == PORT_W'(p)) ||
+          (claim_r[other] && claim_port_r[other] == PORT_W'(p));
       usable[p] = !i_port_down[p] && !other_busy[p] &&
           (i_egr_room[p][s2_r.desc.rsp] >= need[p]);
     end
@@ -583,7 +619,8 @@ module brg_host_tx_dispatch
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       port_free[p] = usable_r[p] && !i_port_down[p] &&
-          !(other_holds && i_eng_port[y_other] == PORT_W'(p));
+          !(other_holds && i_eng_port[y_other] == PORT_W'(p)) &&
+          !(claim_r[y_other] && claim_port_r[y_other] == PORT_W'(p));
     end
   end
 
@@ -600,6 +637,59 @@ module brg_host_tx_dispatch
   // predate a resume that the table has taken since.
   assign pin_drop = drop && pin_down && !flow_frozen;
   assign fail = y_live && !commit;
+
+  // A class whose choice could go but for the port that the other engine
+  // holds claims that port when the other engine has more than two flits of it
+  // left, or when the class fails on a held port a second time before it
+  // commits. The other stream then starts no packet on the port until the
+  // class commits, so a stream whose next packet is selected ahead of its
+  // engine's last flit cannot keep the port. A short hold claims nothing at
+  // first, because a choice that merely followed the other engine too closely
+  // goes at its retry. Only one stream claims a port, so two claims never wait
+  // on each other.
+  assign other_active = (i_eng_rem[y_other] != '0) && !i_eng_drop[y_other];
+  assign claim_need = pinned ? (flow_port == i_eng_port[y_other]) :
+      (!pick_valid_r || pick_port_r == i_eng_port[y_other]);
+  assign held_fail = fail && engine_free && i_id_valid && !(y.desc.ordered && flow_frozen) &&
+      other_active && claim_need;
+  assign held_long = i_eng_rem[y_other] > FLITS_W'(2);
+  assign held_again = held_r[y.stream] && held_cls_r[y.stream] == y.cls;
+  assign claim_set = held_fail && (held_long || held_again) && !claim_r[y.stream] &&
+      !(claim_r[y_other] && claim_port_r[y_other] == i_eng_port[y_other]);
+  assign claim_done = commit && claim_r[y.stream] && claim_cls_r[y.stream] == y.cls;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r  <= '0;
+      claim_r <= '0;
+    end else begin
+      if (commit && held_r[y.stream] && held_cls_r[y.stream] == y.cls) begin
+        held_r[y.stream] <= 1'b0;
+      end
+      if (held_fail && !held_r[y.stream]) begin
+        held_r[y.stream] <= 1'b1;
+      end
+      if (claim_done) begin
+        claim_r[y.stream] <= 1'b0;
+      end
+      if (claim_set) begin
+        claim_r[y.stream] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (held_fail && !held_r[y.stream]) begin
+      held_cls_r[y.stream] <= y.cls;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (claim_set) begin
+      claim_cls_r[y.stream]  <= y.cls;
+      claim_port_r[y.stream] <= i_eng_port[y_other];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -1002,6 +1092,42 @@ module brg_host_tx_dispatch
       s0.valid && s0.desc.ordered |-> !ord_full[s0.cls])
   else $error("brg_host_tx_dispatch: ordered select past the packet IDs");
 
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      send && claim_r[y_other] |-> send_port != claim_port_r[y_other])
+  else $error("brg_host_tx_dispatch: packet started on a port the other stream claims");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(claim_r[0] && claim_r[1] && claim_port_r[0] == claim_port_r[1]))
+  else $error("brg_host_tx_dispatch: both streams claim one port");
+
+`ifndef SYNTHESIS
+  // claim wait
+  // A claim waits for no more than the packet that the other engine reads on
+  // the claimed port.
+  logic [NUM_STREAMS-1:0][FLITS_W:0] claim_reads_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      claim_reads_r <= '0;
+    end else begin
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        if (!claim_r[s]) begin
+          claim_reads_r[s] <= '0;
+        end else if (i_eng_go[NUM_STREAMS-1-s] && !i_eng_drop[NUM_STREAMS-1-s] &&
+                     i_eng_port[NUM_STREAMS-1-s] == claim_port_r[s]) begin
+          claim_reads_r[s] <= claim_reads_r[s] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_claim_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        32'(claim_reads_r[s]) <= MAX_PKT_FLITS)
+    else $error("brg_host_tx_dispatch: claim of stream %0d waits past one packet on its port", s);
+  end
+`endif
+
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_flag_check
     for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -1009,7 +1135,27 @@ module brg_host_tx_dispatch
           head_ord_r[s][c] == i_head_desc[s][c].ordered &&
           tag_ok[s][c] == (i_head_desc[s][c].seq == seq_spec_r[c]))
       else $error("brg_host_tx_dispatch: head flags of stream %0d class %0d out of date", s, c);
+
+      for (genvar k = 0; k < NUM_CLASSES; k++) begin : g_pair
+        if (k != c) begin : g_other
+          assert property (@(posedge i_clk) disable iff (!i_rst_n)
+              i_head_valid[s][c] && i_head_valid[s][k] &&
+              !(s1_r.valid && s1_r.stream == STREAM_W'(s)) |->
+              i_head_desc[s][c].age != i_head_desc[s][k].age &&
+              older_r[s][c][k] == !older_r[s][k][c] &&
+              older_r[s][c][k] == older(i_head_desc[s][c].age, i_head_desc[s][k].age))
+          else $error("brg_host_tx_dispatch: ages of stream %0d classes %0d and %0d out of date", s,
+                      c, k);
+        end
+      end
     end
+  end
+
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_grant_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(sel_grant[s]) &&
+        (sel_grant[s] != '0) == (sel_req[s] != '0))
+    else $error("brg_host_tx_dispatch: stream %0d grants %0b for requests %0b", s, sel_grant[s],
+                sel_req[s]);
   end
 
 endmodule

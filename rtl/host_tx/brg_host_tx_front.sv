@@ -158,6 +158,7 @@ module brg_host_tx_front
   logic [CLASS_W-1:0] enq_cls_r;
   desc_t enq_desc_r;
   desc_t enq_desc;
+  logic [AGE_W-1:0] age_r;
 
   // events
   logic evt_valid_r;
@@ -464,6 +465,7 @@ module brg_host_tx_front
     enq_desc.rsp         = head_rsp;
     enq_desc.ordered     = head_r.cmd.ordered;
     enq_desc.seq         = head_r.seq;
+    enq_desc.age         = age_r;
     enq_desc.flow        = flow_hash(head_r.cmd.dst_nid, head_r.cmd.cls);
     enq_desc.dst_nid     = head_r.cmd.dst_nid;
     enq_desc.cookie      = head_r.cmd.cookie;
@@ -477,6 +479,15 @@ module brg_host_tx_front
       enq_valid_r <= 1'b0;
     end else begin
       enq_valid_r <= admit;
+    end
+  end
+
+  // admission count, which orders the packets of the stream for dispatch
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      age_r <= '0;
+    end else if (admit) begin
+      age_r <= age_r + 1'b1;
     end
   end
 

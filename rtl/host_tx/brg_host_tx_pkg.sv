@@ -11,6 +11,8 @@ package brg_host_tx_pkg;
   localparam int ORD_SEQ_W = $clog2(NUM_STREAMS * (HOSTTX_FLITS + 4));
   localparam int WORD_W = FLIT_W + SLOT_W;
   localparam int STREAM_W = $clog2(NUM_STREAMS);
+  // a stream holds fewer than HOSTTX_FLITS packets, so one more bit orders them
+  localparam int AGE_W = SLOT_W + 1;
 
   // packet descriptor, one per queued packet
   typedef struct packed {
@@ -19,6 +21,7 @@ package brg_host_tx_pkg;
     logic                    rsp;
     logic                    ordered;
     logic [ORD_SEQ_W-1:0]    seq;
+    logic [AGE_W-1:0]        age;
     logic [FLOW_W-1:0] flow;
     logic [NID_W-1:0]        dst_nid;
     logic [COOKIE_W-1:0]     cookie;

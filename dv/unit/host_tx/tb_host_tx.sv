@@ -36,6 +36,7 @@ module tb_host_tx;
     int                  out_vc = -1;
     longint              sel_cycle = -1;
     int                  n_sel;
+    int                  ack_wait;  // cycles from its take to its ack, with ack_spread set
   endclass
 
   packet pkts[$];
@@ -167,6 +168,7 @@ module tb_host_tx;
   int p_mismatch = 8;
   int p_ack = 20;
   int ack_delay = 0;  // cycles from a flow update to the earliest ack of its packet
+  int ack_spread = 0;  // when set, an ordered packet is acked ack_delay plus up to this after take
   int p_timeout = 0;  // per mille
   int p_resume = 0;  // per mille
   int p_port_flip = 0;  // per mille
@@ -436,6 +438,15 @@ module tb_host_tx;
     n_ripe = 0;
     foreach (take_cycle[i]) begin
       if (cyc > take_cycle[i] + longint'(ack_delay)) n_ripe++;
+    end
+    // the oldest packet whose ack is due joins the explicit acks
+    if (ack_spread > 0 && ack_now.size() == 0) begin
+      foreach (outstanding[i]) begin
+        if (ack_now.size() == 0 &&
+            cyc >= take_cycle[i] + longint'(pkts[outstanding[i]].ack_wait)) begin
+          ack_now.push_back(outstanding[i]);
+        end
+      end
     end
     if (n_ripe > 0 && rnd(100) < p_ack) begin
       int k;
@@ -766,6 +777,7 @@ module tb_host_tx;
             fail($sformatf("packet %0d left the port of an earlier packet of its flow", pk.num));
           end
         end
+        if (ack_spread > 0) pk.ack_wait = ack_delay + rnd(ack_spread + 1);
         outstanding.push_back(pk.num);
         take_cycle.push_back(cyc);
       end
@@ -1241,6 +1253,7 @@ module tb_host_tx;
   `include "tests_cov.svh"
   `include "tests_mutants.svh"
   `include "tests_resume.svh"
+  `include "tests_dispatch.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
@@ -1319,6 +1332,8 @@ module tb_host_tx;
       "class_vc_select": test_class_vc_select();
       "class_vc_random": test_class_vc_random();
       "class_vc_full": test_class_vc_full();
+      "starve_port": test_starve_port();
+      "ordered_flows": test_ordered_flows();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     final_checks();

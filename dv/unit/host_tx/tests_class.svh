@@ -266,10 +266,12 @@
     end
   endtask
 
-  // wait until nothing of the test is left and every count is zero
+  // wait until nothing of the test is left and every count is zero; the packets
+  // still out are acked in turn and random acks stop, so none is acked twice
   task automatic class_drain(int limit);
     int n;
     run_until_done(limit);
+    p_ack = 0;
     ack_now.delete();
     foreach (outstanding[i]) ack_now.push_back(outstanding[i]);
     n = 0;

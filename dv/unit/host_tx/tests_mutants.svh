@@ -1,5 +1,5 @@
   // pin prediction table of dispatch against its own model
-  localparam int PIN_ENTRIES = 16;
+  localparam int PIN_ENTRIES = 32;
   bit pin_check = 0;
   int pin_count[int];
   int pin_port[int];
