@@ -192,10 +192,12 @@ handle it was delivered with. A held command is applied once no message can
 still be placed ahead of it. MATCH events are then paired in the order the
 reference raises them within each context. In this mode a message and a
 command of one context that meet within that window may be taken in either
-order. The Matching section allows this for a post and a message that arrive
-at the same time, and the tests extend it to the other receive commands
-because the ports do not show the cycle in which the engine takes a message.
-The window itself is a choice of the testbench.
+order. The Matching section allows either order whenever the command's
+handshake comes no later than the message's header beat. The window itself is
+a choice of the testbench. It puts first a command taken more than 16 cycles
+before the header arrives, which the specification does not require, and it
+allows either order up to 256 cycles after the arrival, also after the header
+beat.
 
 The reference follows the tag ignore masks of the Matching section. A post or
 cancel takes its effective mask when the channel accepts it: all ones when
@@ -435,7 +437,63 @@ init_drop           Each of the eight links is dropped three times inside its
                     every port must come up with credits, 200 packets are
                     delivered and acked, credits are conserved, and PORT_DOWN
                     and PORT_UP are raised once per falling and rising edge.
+port_flap_held      B's event tready is held low, and POST commands to contexts
+                    out of range fill its event queue until the receive
+                    command channel stalls. Links of B then change every 40
+                    cycles, each round on its own: two changes of port 2,
+                    six of port 1, 15 of port 3, 16 of port 0, 19 of port 2
+                    and two of every port. After the stream is released,
+                    every POST_REJECTED must be taken, and each port must
+                    raise the events of its changes in order as far as the
+                    15 waiting changes of the Events section allow, with
+                    none for the other ports. 16 changes give 14 events with
+                    EVT_LOST 2 and 19 give 15 with EVT_LOST 4, and IRQ_CAUSE
+                    bit 15, the only bit of IRQ_ENABLE, is set and drives
+                    ``o_irq`` exactly when a change was lost. A link left
+                    down raises PORT_UP once it is up again.
+port_enable_events  CONTROL.ENABLE of A is cleared and set with every link up,
+                    then with port 3 down at the clear and up again while
+                    ENABLE is 0 and port 0 flapping while ENABLE is 0, then
+                    with the event stream held and the event queue full. In
+                    each round every port must raise one PORT_DOWN and then
+                    one PORT_UP.
+link_drop_tx        The links of A take a flit in every cycle, also while
+                    down. A 4 KiB packet leaves on each port of A alone in
+                    turn, and its link falls after 12 data flits, for 60
+                    cycles and on port 2 for one cycle. The fabric then sends
+                    a fresh INIT on port 3 or 1 and the link drops for one
+                    cycle, 1 to 6 cycles after the INIT arrives. Last,
+                    CONTROL.ENABLE is cleared while 4 KiB packets leave on at
+                    least two ports. No flit may be transferred from the
+                    cycle in which ``i_link_up`` falls, or from the cycle after
+                    the write handshake of CONTROL, until the port is up
+                    again. Its first flit then must be the INIT with sequence
+                    0, no INIT_ACK may name an INIT received before, and the
+                    fabric's INIT that arrives with the rise must be
+                    answered without a repeat.
 dispatch_rate       Dispatch rate, below.
+dispatch_starve_s1  PORT_ENABLE of A leaves port 0, whose link runs at one flit
+                    per cycle. Stream 0 offers 4 KiB class 0 requests to the
+                    remote nodes back to back with eight more queued, and 400
+                    cycles later stream 1 offers one. Its header must leave
+                    within 3,000 cycles, behind at most 4 headers of stream 0
+                    sent after its first beat (1 packet started on the held
+                    port as Ordering and dispatch allows, 2 already whole in
+                    the egress buffer and 1 while its beats are taken), and
+                    every packet must be delivered and acked.
+dispatch_starve_s0  As ``dispatch_starve_s1`` with the streams swapped.
+dispatch_ordered    Every link of A runs at one flit per cycle. Both streams of
+                    A offer one-beat ordered DATA packets of 1 to 64 bytes
+                    back to back, each for a random one of 32 flows (two
+                    random classes on each of the 16 remote nodes, in distinct
+                    flow table entries) shared by both streams, and each node
+                    acks a packet 5 to 40 cycles after it arrives. From cycle
+                    2,000 to cycle 5,000 after the first beat, the headers that
+                    leave A and the first beats accepted must each reach 0.996
+                    per cycle (2,988), and every flow must be delivered in
+                    order and acked.
+dispatch_ord_split  As ``dispatch_ordered`` with 16 flows of its own on each
+                    stream.
 overrun             B holds stream 0 while port 0 of B receives 4 KiB requests
                     for it, until the fabric has no credit left for the request
                     VC in the middle of a packet. The fabric then sends one body
@@ -675,6 +733,16 @@ msoak_full          Each store filled to exactly full, probed, partly drained
 msoak_handoff       32 contexts with 31 to 34 chain hand-offs, 45 to 55 purges
                     and re-enables, and traffic after each cut and while a
                     context is disabled.
+ctx_seq_reset       CTX_STATE and CTX_NEXT_SEQ of contexts 0, 3 and 200 of both
+                    instances, and CTX_NEXT_SEQ of all 256 contexts of A, must
+                    read 0 after the init sweep, with no context ever enabled.
+                    Then B enables the three with first
+                    sequences 0x10000040, 0x23456789 and 0xFFFFFFF0 and takes
+                    six posts in each, and CTX_NEXT_SEQ must read the first
+                    sequence plus six. B takes six more posts in each and is
+                    reset 150 cycles after 60 packets start both ways, and
+                    the three contexts must again read 0 after the sweep.
+                    Context 3 enabled again from 0x55 must read 0x55.
 ==================  ===========================================================
 
 Each soak test ends with a drain check: every packet delivered once or
@@ -1085,6 +1153,15 @@ fabric_random       Random INIT values on every link, then twelve rounds. Each
                     restart of a fabric end. Every fault kind must be applied
                     at least twice, and at least 100 messages MATCHED, 20
                     UNEXPECTED and 20 MATCH events must be seen.
+ack_flit_detail     An ack flit with src_nid 0x5A5A5 and count 8, whose pairs 6
+                    and 7 make bits 127:108 read 0x89AB7, arrives at each
+                    instance on a random port once with the other instance's
+                    NID as dst_nid and once with a wrong header CRC. Each must
+                    raise one ERROR (DST_NID or HDR_CRC) with the port as
+                    source, VC 2 and 0x5A5A5 in bits 21:2 of the detail, add
+                    one to NID_ERR or CRC_ERR of the port and change neither
+                    RX_ACK nor STALE_ACK. Then 40 packets both ways must be
+                    delivered and acked.
 ==================  ===========================================================
 
 The figures below are from ``make build/sim/top/<test>.<seed>.result`` on the
@@ -1668,21 +1745,28 @@ eject_tready           Two drains of two-beat packets on the four ports, each
                        window must hold a beat in every cycle with tready
                        high, and the ejection host checks that a stalled beat
                        holds its valid and data.
+eject_drain_senders    120 one-flit DATA packets from remote nodes 1 to 8 in
+                       turn, with random classes, forged by the fabric toward
+                       B on one port chosen by the seed while B holds both
+                       streams low. Once all are complete and 300 cycles
+                       later, both streams are released. Each packet must be
+                       delivered once on its stream with status NONE, and
+                       acked once to its node after its delivery.
+eject_drain_sixteen    As ``eject_drain_senders`` with the sixteen remote
+                       nodes, the third node among them.
+eject_drain_spread     As ``eject_drain_senders`` on the four ports in turn.
 =====================  ======================================================
 
-The figures below are from one run of ``.ci/run`` on a clean clone of the
-design with the ingress ack record queue, the ejection request choice that
-reads a queue of messages at one packet per cycle, and the ack coalescer that
-takes a delivery from each stream per cycle. A drain figure is the beats per
-cycle of the drain window of stream 0 and stream 1. The streaming tests give
-the beats per cycle each stream took in the window, which has no target,
-because A offers less than the two streams can take (one-beat packets) or
-exactly what they take (two-beat packets). Misses are counted over the whole
-run.
+The figures below are from ``make test`` at the seeds given. A drain figure
+is the beats per cycle of the drain window of stream 0 and stream 1. The
+streaming tests give the beats per cycle each stream took in the window,
+which has no target, because A offers less than the two streams can take
+(one-beat packets) or exactly what they take (two-beat packets). Misses are
+counted over the whole run.
 
-=====================  ====  ================  ======  ======
+=====================  ====  ================  ======  ============
 Test                   Seed  Figure            Misses  Result
-=====================  ====  ================  ======  ======
+=====================  ====  ================  ======  ============
 eject_drain_one_port   1     1.0000, 1.0000    0       pass
 eject_drain_one_all    1     1.0000, 1.0000    0       pass
 eject_drain_two_port   1     1.0000, 1.0000    0       pass
@@ -1694,37 +1778,20 @@ eject_stream_two       1     0.9719, 1.0000    0       pass
 eject_stream_two       2     0.9993, 0.9786    0       pass
 eject_acks             1     1.0000, 1.0000    0       pass
 eject_acks             2     1.0000, 1.0000    0       pass
-=====================  ====  ================  ======  ======
+eject_drain_senders    1     1.0000, 1.0000    0       pass
+eject_drain_spread     1     1.0000, 1.0000    0       pass
+eject_drain_sixteen    1     0.9344, 0.9403    8       known failure
+=====================  ====  ================  ======  ============
 
-``eject_tready`` is not part of that run. With ``make
-build/sim/top/eject_tready.<seed>.result`` it passed at seeds 1 to 4 with no
-miss. At seed 1 the patterns were 00FF and 5555, then B5C3 and 5555, and at
-seed 2 00FF and 1111, then B5C3 and 5555. The beats per cycle that its log
-gives for a window are the share of cycles with tready high, not the target.
+``eject_tready`` passed at seeds 1 to 4 with no miss. At seed 1 the patterns
+were 00FF and 5555, then B5C3 and 5555, and at seed 2 00FF and 1111, then
+B5C3 and 5555. The beats per cycle that its log gives for a window are the
+share of cycles with tready high, not the target.
 
-Before the coalescer took two deliveries per cycle, each stream took a beat
-in about every other cycle with one-beat packets (0.49 to 0.55 beats per
-cycle in the four one-beat tests), because brg_e2e took one delivery record
-per cycle for both streams, and ``eject_acks`` at seed 2 showed three idle
-cycles while a started response waited for its next flit (Known issues).
-
-On the design of release 1.0 with the 256-bit receive command, before those
-two changes, the drain tests gave the same one-beat figures,
-``eject_drain_two_port`` drained at 0.9500 and 0.9610 with every idle cycle
-beside a matched message at a queue head, and ``eject_acks`` at 0.9744 and
-0.9592 with 43 idle cycles, some inside packets whose next flit was present.
-``eject_drain_two_all`` and ``eject_stream_two`` at seed 1 passed. The
-streaming tests then counted a message as waiting from 16 cycles after its
-last flit plus 4 for every earlier message not yet started. That rule found
-one idle cycle in ``eject_stream_two`` at seed 2 on that design, and four at
-each seed with only the ack record queue added, every one beside a message
-and none beside a DATA packet, so the streaming tests now treat their
-messages as slow.
-
-A trace of ``eject_drain_one_port`` at seed 1 shows that in every idle cycle
-of the drain window the stream held a last beat whose delivery record found
-the record queue full, because brg_e2e takes one delivery per cycle for both
-streams together.
+With sixteen senders and eight coalescer slots, nearly every delivery of
+``eject_drain_sixteen`` flushes a record on a victim slot, so the ack
+coalescer writes up to two records per cycle while one leaves, and a
+delivery waits for its record queue (Known issues).
 
 The monitor also fails a packet whose header beat is taken before the last
 beat of the packet ahead of it from the same port, VC and stream.
@@ -2284,7 +2351,7 @@ The figures are from the last run of ``.ci/run``, whose ``make test coverage``
 ran in a clean clone. Of the 336 test runs of the two lists, 334 passed and wrote their
 data, and the two known failures (``mask_overflow`` of the matching unit and
 of the top) wrote none. A line point is a source line of a block that
-Verilator counts. Nine points are excluded, on the six lines listed below.
+Verilator counts. Nine points are excluded, on the five lines listed below.
 
 Three of those lines hold an ``if`` whose body returns from a function: the
 round-robin pick of the ejection engine (line 55 of
@@ -2318,8 +2385,7 @@ unit/host_tx event_stall     A length error while the previous event of the
                              cycles, 20% bad commands, 50% length
                              mismatches)
 unit/host_tx pad_stall       Early tlast on 4 KiB packets while the egress
-                             drains at 4%. It reaches no point of its own and
-                             backs the first exclusion below.
+                             drains at 4%. It reaches no point of its own.
 unit/ingress restart_wrap    Seventeen peer restarts. The fresh INIT sequence
                              must run from 1 to 15 and wrap to 1.
 unit/ingress ack_checks      An ack flit that claims the exhausted shared pool
@@ -2346,10 +2412,6 @@ Points that no legal stimulus reaches are excluded in
 ===================  ==========================================================
 Unit                 Point and reason
 ===================  ==========================================================
-brg_host_tx_front    The padding after an early tlast never waits for a slot,
-                     because the whole packet's space is reserved when its
-                     first beat is admitted. The assertion that a reserved
-                     flit always has a free slot held in every test.
 brg_mctl_purge       The default arm of the state case. The case lists all 13
                      states, and the state register is reset and only takes
                      enum values.
@@ -2565,6 +2627,11 @@ Row   Fault                            How it left                          Now
 110   complete-request guess of the    killed by ``tier_order``, its        not restored
       ejection engine with ``&&``      catching test, then its line left
       for ``||``                       with the late request select
+178   port event take of brg_csr       killed by the class map tests, then  row 193, the same
+      with ``&&`` for ``||``           its line left when the port event    fault on the
+                                       got its own round-robin pick         ``port_pick_take``
+                                                                            line, caught by
+                                                                            ``csr_port_fair``
 ====  ===============================  ===================================  ====================
 
 Row 56 now names a fault of the ejection engine, written later. The statement

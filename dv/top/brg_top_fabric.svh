@@ -36,6 +36,9 @@ class brg_fab_link;
   // the egress is held (tx_ready low) while the fabric end still sends toward Bergamo
   bit tx_hold;
 
+  // the MAC keeps i_tx_ready high while the link is down
+  bit ready_while_down;
+
   // receive side: credits given to the Bergamo egress
   bit in_wait_ack;
   bit in_init_due;
@@ -1046,6 +1049,7 @@ class brg_top_fabric;
       sb.fail($sformatf("fabric: packet to unknown node %h", dst));
       return;
     end
+    if (pkt.is_ack && pkt.to_side >= 2 && sb.remote_senders) return;
     if (pkt.ordered && !pkt.is_ack) begin
       pkt.to_port = pkt.from_port;
       pkt.t_ready = cycle + longint'(ord_delay);
@@ -1107,6 +1111,7 @@ class brg_top_fabric;
       sent = 0;
       l.tx_ready = 0;
       if (l.down_next) l.link_down();
+      if (!l.up && l.ready_while_down) l.tx_ready = 1;
       if (l.up) begin
         if (hint_pct > 0 && $urandom_range(999) < hint_pct) l.hint = 8'($urandom);
         l.tx_acc += l.duty;

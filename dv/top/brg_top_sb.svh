@@ -92,6 +92,10 @@ class brg_top_sb;
   int lost_in_fabric;
   int acks_lost;
 
+  // packets that a test forges from remote nodes toward an instance, whose deliveries and ack
+  // flits the test checks itself
+  bit remote_senders;
+
   // results
   int fails;
   longint checks;
@@ -443,7 +447,8 @@ class brg_top_sb;
       fail($sformatf("inst %0d port %0d: ack count %0d", inst, port, a.count));
     src = side_of(a.dst_nid);
     if (src < 0 || src > 1) begin
-      fail($sformatf("inst %0d port %0d: ack for unknown node %h", inst, port, a.dst_nid));
+      if (!remote_senders)
+        fail($sformatf("inst %0d port %0d: ack for unknown node %h", inst, port, a.dst_nid));
       return;
     end
     if (ack_trace)
@@ -600,7 +605,8 @@ class brg_top_sb;
     if (beats[0][255:148] != '0) fail($sformatf("%s: header fields reserved bits set", who));
     src = side_of(h.src_nid);
     if (src < 0 || src > 1) begin
-      fail($sformatf("%s: delivered packet from unknown node %h", who, h.src_nid));
+      if (!remote_senders)
+        fail($sformatf("%s: delivered packet from unknown node %h", who, h.src_nid));
       return;
     end
     p = find_inflight(src, h);

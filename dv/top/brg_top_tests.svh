@@ -9,6 +9,10 @@ class brg_top_tests;
   };
   bit [15:0] port_err_counters[4] = '{PC_CRC_ERR, PC_NID_ERR, PC_OVERRUN, PC_FRAMING};
 
+  // link changes whose PORT_DOWN (0) or PORT_UP (1) the Events rule lets a port lose, counted
+  // in its EVT_LOST, as a test computes them
+  int changes_lost[2][M_PORTS][2];
+
   function new(brg_top_env top_env);
     env = top_env;
     this.sb = env.sb;
@@ -110,7 +114,7 @@ class brg_top_tests;
           counted[i] += int'(data);
         end
         env.read_ok(i, port_reg(p, int'(PC_EVT_LOST)), data);
-        lost[i] += int'(data);
+        lost[i] += int'(data) - changes_lost[i][p][0] - changes_lost[i][p][1];
       end
     end
     env.wait_cycles(300);
@@ -118,14 +122,16 @@ class brg_top_tests;
       for (int p = 0; p < M_PORTS; p++) begin
         if (sb.event_masked[i][EV_PORT_UP] || sb.event_masked[i][EV_PORT_DOWN]) continue;
         need(
-            sb.port_up_events[i][p] == sb.link_rises[i][p] &&
-                 sb.port_down_events[i][p] == sb.link_falls[i][p],
+            sb.port_up_events[i][p] + changes_lost[i][p][1] == sb.link_rises[i][p] &&
+                 sb.port_down_events[i][p] + changes_lost[i][p][0] == sb.link_falls[i][p],
             $sformatf(
-            "inst %0d port %0d: %0d PORT_UP and %0d PORT_DOWN events for %0d rises and %0d falls",
+            "inst %0d port %0d: %0d PORT_UP and %0d PORT_DOWN events (%0d and %0d lost) for %0d rises and %0d falls",
             i,
             p,
             sb.port_up_events[i][p],
             sb.port_down_events[i][p],
+            changes_lost[i][p][1],
+            changes_lost[i][p][0],
             sb.link_rises[i][p],
             sb.link_falls[i][p]
             ));
@@ -247,6 +253,18 @@ class brg_top_tests;
       "classvc_random": classvc_random();
       "classvc_full_count": classvc_full_count();
       "classvc_reset": classvc_reset();
+      "eject_drain_senders": eject_drain_senders(8, 1);
+      "eject_drain_sixteen": eject_drain_senders(16, 1);
+      "eject_drain_spread": eject_drain_senders(8, 4);
+      "ack_flit_detail": ack_flit_detail();
+      "ctx_seq_reset": ctx_seq_reset();
+      "dispatch_starve_s1": dispatch_starve(1);
+      "dispatch_starve_s0": dispatch_starve(0);
+      "dispatch_ordered": dispatch_ordered_flows(0);
+      "dispatch_ord_split": dispatch_ordered_flows(1);
+      "port_flap_held": port_flap_held();
+      "port_enable_events": port_enable_events();
+      "link_drop_tx": link_drop_tx();
       default: begin
         $display("FAIL unknown test %s", test);
         $fatal(1, "unknown test");
@@ -1161,4 +1179,7 @@ class brg_top_tests;
 `include "brg_top_tests_race.svh"
 `include "brg_top_tests_eject.svh"
 `include "brg_top_tests_classvc.svh"
+`include "brg_top_tests_repair.svh"
+`include "brg_top_tests_dispatch.svh"
+`include "brg_top_tests_link.svh"
 endclass
