@@ -219,7 +219,10 @@ the flit. Credits are conserved per port, VC and pool, and never go negative.
 
 Bergamo's ingress has 16 reserved flits per VC and 208 shared flits. It sends
 a control flit when 16 returns are pending, or 8 cycles after the first pending
-return, whichever comes first.
+return, whichever comes first. One VC can use at most 224 flits, its reserve
+and the shared flits, so it keeps a 200 Gb/s link busy only while the round
+trip, with the credit return delay, stays below 573 ns. Flits that wait for
+their host stream also hold credits.
 
 Packets of one VC never interleave on a link. Flits of different VCs may
 interleave, and a control flit may appear between any two flits. Bergamo sends
@@ -246,12 +249,15 @@ It sets (does not add) its counters from an INIT, except from a repeat of the
 INIT it last applied (same sequence number other than 0), which changes
 nothing. Applying an INIT abandons the packet the egress was sending (the rest
 of that packet is discarded and its ID later times out), and the egress starts
-again at a head flit. A data flit already presented on ``o_tx_valid`` is still
-transferred, and the peer drops it. It sends data only after it has seen, since the INIT it applied, a
-control flit from the peer without init set, which confirms that the INIT_ACK
-has arrived. Until then, and while it has had no INIT since reset or since its
-link went down, it has no credits and sends only control flits. Returns that
-reach an egress with no INIT applied are ignored.
+again at a head flit. Data flits selected up to the cycle in which the INIT is
+applied still leave from the read and CRC stages and the output queue before
+the INIT_ACK, at most five after the cycle in which the INIT is on
+``i_rx_valid``, and the peer drops them. It sends data only after it has seen,
+since the INIT it applied, a control flit from the peer without init set,
+which confirms that the INIT_ACK has arrived. Until then, and while it has
+had no INIT since reset or since its link went down, it has no credits and
+sends only control flits. Returns that reach an egress with no INIT applied
+are ignored.
 
 An INIT with sequence 0 that reaches an egress means the peer has reset or
 its link came up. Whatever the egress state, its own ingress then closes any
@@ -316,10 +322,12 @@ Host room
 maximum-size packet (65 flits) in full. A host that offers the first beat of a
 packet only while its class's room bit is high never sees tready fall inside
 that packet for lack of space, so a stalled class never blocks another class
-of the same stream. Each stream reserves room for one maximum-size packet of
-the response classes, so a response class with nothing queued always shows
-room, whatever the request classes hold. A host that ignores the room bit may
-see tready fall inside a packet; this stalls only that stream.
+of the same stream. tready also falls for one cycle in every packet, and while
+a packet cut short by its tlast is padded. Each stream reserves room for one
+maximum-size packet of the response classes, so a response class with
+nothing queued always shows room, whatever the request classes hold. A host
+that ignores the room bit may see tready fall inside a packet; this stalls
+only that stream.
 
 Ordering and dispatch
 ~~~~~~~~~~~~~~~~~~~~~
@@ -329,6 +337,11 @@ to the destination host in the order in which their first beats were accepted,
 across both streams; when both streams accept a first beat in one cycle,
 stream 0 is first. Unordered packets may be delivered in any order, each
 exactly once.
+
+A host packet that finds the egress port it needs held by a packet of the
+other stream with more than two flits left to send, or held by that stream a
+second time, is dispatched before that stream starts another packet on the
+port.
 
 Each ordered flow maps to one entry of the flow table by
 ``brg_pkg::flow_hash``: ``nid[11:0] ^ {4'b0, nid[19:12]} ^ {cls, 9'b0}``. Flows
@@ -457,7 +470,9 @@ Host stream
 A packet is delivered on host stream ``brg_pkg::stream_hash(src_nid, cls)``,
 the parity of {src_nid, cls}, so an ordered flow always uses one stream.
 Responses and acks never wait behind requests stalled on host ejection. A
-stalled stream holds only its own requests. A request starts before its tail
+stalled stream holds only its own requests. On the link, its requests can hold
+a port's request reserve and shared credits, so requests for the other stream
+on that port wait until it drains. A request starts before its tail
 has arrived only if its port and VC hold no flits for the other stream. A
 response starts before its tail has arrived while the other stream holds
 fewer flits in the port's response queue than the VC reserve (16), because
@@ -514,9 +529,11 @@ handle. A post takes the oldest eligible unexpected header of its context,
 which is removed, and a MATCH event carries the post's cookie and the header's
 stamp; with no match the post is stored silently. Each entry is consumed at
 most once. Operations of one context take effect in the order in which the
-block takes them; messages of one context that arrive on different ports, and
-a post and a message of one context that arrive at the same time, may be taken
-in either order.
+block takes them. A message is taken between the arrival of its header and its
+header beat, and a receive command at or after its handshake. Operations of
+one context whose windows overlap may be taken in either order, except that
+messages that arrive on one port are taken in their order of arrival, and
+receive commands in the order of their handshakes.
 
 Each posted receive sits on one chain of one of four hashed indexes, and each
 unexpected header on three chains and on its context's age list. The bin of
@@ -582,9 +599,9 @@ A context hands off to software when an append would make a chain longer than
 its limit as described above. The triggering operation is not
 applied: a message is delivered HANDED_OFF and a post is reported
 POST_REJECTED, and a HANDOFF event (before the POST_REJECTED) marks the cut.
-While a context is handed off, its messages are delivered HANDED_OFF and its
-posts are rejected. When both a full store and a full chain apply, either
-reason may be given.
+From the cut until RESUME_DONE or CTX_DISABLE, the context's messages are
+delivered HANDED_OFF and its posts are rejected. When both a full store and a
+full chain apply, either reason may be given.
 
 Receive commands
 ~~~~~~~~~~~~~~~~
@@ -614,7 +631,7 @@ field is ignored by every command but POST and CANCEL.
 CTX_ENABLE is accepted only for a DISABLED context. CTX_DISABLE takes the
 context through PURGING to DISABLED, and DISABLE_DONE is raised once the
 context holds no entry and every result produced for it has been delivered to
-the host. A post to a context that is disabled, out of range, or handed off is
+the host. A post to a context that is not ACTIVE, or is out of range, is
 reported POST_REJECTED. Arrival stamps count from zero after reset, one for
 each header stored as unexpected.
 
@@ -637,24 +654,25 @@ leaves clear. The cancel removes the oldest post so named and raises
 CANCEL_DONE, or raises CANCEL_MISS when there is none. A cancel with any_tag
 set names an ANY_TAG post, or a post with a mask field of all ones, whatever
 its mask field; a cancel whose effective mask differs from the post's misses
-it. A cancel for a
-disabled, out-of-range or handed-off context raises CANCEL_MISS.
+it. A cancel for a context that is not ACTIVE, or is out of range, raises
+CANCEL_MISS.
 
 At a hand-off the context's entries stay in the stores. HANDOFF_DONE is raised
 once every result produced for the context before the cut has been delivered to
-the host, and the context is then handed off to software. RESUME_CTX of a
-handed-off context removes its entries (the purge), returns it to hardware and
-raises RESUME_DONE once the purge has ended and every HANDED_OFF result has
-been delivered. Until RESUME_DONE the context stays handed off: its messages
-are delivered HANDED_OFF and its posts are reported POST_REJECTED.
+the host. From the cut until HANDOFF_DONE the context is PURGING (CTX_STATE 2),
+and CTX_DISABLE and RESUME_CTX raise ERROR CTX_STATE. It reads SOFTWARE from
+HANDOFF_DONE. RESUME_CTX of a context in SOFTWARE removes its entries (the
+purge), returns it to hardware and raises RESUME_DONE once the purge has ended
+and every HANDED_OFF result has been delivered. Until RESUME_DONE the context
+is PURGING (CTX_STATE 2). Its messages are delivered HANDED_OFF, its posts are
+reported POST_REJECTED, and CTX_DISABLE and RESUME_CTX raise ERROR CTX_STATE.
 
 A receive command with an op code above 5 is consumed and raises ERROR
 BAD_COMMAND. RESUME_FLOW has no completion event; it takes effect within 16
 cycles of being accepted, and a packet of the flow dispatched later sees it.
 CTX_ENABLE of a context that is not DISABLED, CTX_DISABLE of a context that is
-neither ACTIVE nor handed off (so also while it is PURGING), and RESUME_CTX of
-a context that is not handed off raise ERROR CTX_STATE, as does any of the
-three for a context out of range.
+neither ACTIVE nor SOFTWARE, and RESUME_CTX of a context that is not SOFTWARE
+raise ERROR CTX_STATE, as does any of the three for a context out of range.
 
 Events
 ------
@@ -664,7 +682,13 @@ The event stream carries one 128-bit record per beat, with the type in bits
 between sources is free. No event is lost: a source stalls while the event
 queue is full. The one exception is a fabric port, which cannot stall its
 link: each port queues four ERROR events, and while that queue is full a
-further error of the port is counted in its counters but raises no event. An event type whose bit in EVENT_ENABLE is clear is discarded.
+further error of the port is counted in its counters but raises no event.
+Each port also holds up to fifteen changes of its link whose PORT_DOWN and
+PORT_UP events wait for the queue, and their events leave in the order of the
+changes. The ports with changes waiting share one input of the event merge in
+turn. A further change while fifteen wait cancels the last waiting one, so the
+events of both changes are not raised and the port's EVT_LOST counts two. An
+event type whose bit in EVENT_ENABLE is clear is discarded.
 
 =======  ==============  ======================================================
 Type     Name            Body fields (bits of the record)
@@ -689,13 +713,13 @@ In the events of the matching engine (types 2 to 9), every body bit that the
 table does not name is zero.
 
 The detail field of an ERROR event holds, for the fabric port errors, the VC
-in bits 1:0 and, for HDR_CRC and DST_NID, the source NID of the header in
-bits 21:2; for host
-stream errors, the opcode in bits 15:13 and the length in bits 12:0 of the
-command, or the destination NID for the two dispatch drops; for receive
-command errors, the context in bits 15:0 and the command op in bits 18:16; and
-for CLASS_VC_BUSY, the refused classes in bits 7:0. The cookie of a
-CLASS_VC_BUSY event is zero.
+in bits 1:0 and, for HDR_CRC, DST_NID and the FRAMING of a dropped head, the
+source NID of the flit in bits 21:2, which are not defined for the other port
+errors; for host stream errors, the opcode in bits 15:13 and the length in
+bits 12:0 of the command, or the destination NID for the two dispatch drops;
+for receive command errors, the context in bits 15:0 and the command op in
+bits 18:16; and for CLASS_VC_BUSY, the refused classes in bits 7:0. The
+cookie of a CLASS_VC_BUSY event is zero.
 
 Error codes:
 
@@ -753,9 +777,10 @@ Offset   Name            Access  Reset       Fields
 0x0080   ORD_COUNT0..7   RO      0           12:0 ordered packets outstanding of
                                              class c, at 0x0080 + 4 c
 0x0100   port counters   RO      0           port p at 0x0100 + 0x40 p, below
-0x0200   ERR_COUNT       RO      0           ERROR events raised
-0x0210   ERR_LAST0..3    RO      0           last ERROR record, bits 31:0 at 0x0210
-                                             up to 127:96 at 0x021C
+0x0200   ERR_COUNT       RO      0           ERROR events queued (those that
+                                             EVENT_ENABLE passes)
+0x0210   ERR_LAST0..3    RO      0           last ERROR record queued, bits 31:0
+                                             at 0x0210 up to 127:96 at 0x021C
 0x0300   CTX_SELECT      RW      0           7:0 context of the window, 31: CLEAR
                                              (write only, reads as zero)
 0x0304   CTX_STATE       RO      0           1:0 state of the selected context
@@ -780,14 +805,17 @@ Offset   Name        Counts
 0x1C     TX_ACK      ack flits sent
 0x20     TX_CTRL     control flits sent
 0x24     DISCARD     packets discarded on link down or peer restart
-0x28     EVT_LOST    ERROR events not raised because the port's event queue
-                     was full
+0x28     EVT_LOST    events of the port not raised because its ERROR queue
+                     or its fifteen waiting link changes were full (Events)
 =======  ==========  =========================================================
 
 CONTROL.ENABLE gates the host injection streams and the ports: while it is 0,
 the injection streams accept nothing and every port is held as if its link
-were down. The receive command channel, the ejection streams and the registers
-work regardless. LOCAL_NID must be set before ENABLE.
+were down. PORT_DOWN and PORT_UP follow the link as gated by ENABLE. Clearing
+ENABLE raises PORT_DOWN for every port whose link is up, and setting it raises
+PORT_UP for every such port. Link changes while ENABLE is 0 raise none. The
+receive command channel, the ejection streams and the registers work
+regardless. LOCAL_NID must be set before ENABLE.
 
 IRQ_CAUSE bit t is set when an event of type t is queued for the event stream.
 Bit 15 (EVT_LOST) is set when any port counts an EVT_LOST, and does not depend
@@ -908,7 +936,8 @@ The counters are zeroed by the init sweep after reset, and the counters of one
 context by a write to CTX_SELECT with CLEAR set, which also selects that
 context. A clear whose write handshake is in cycle w removes the counts of the
 operations counted before cycle w, and operations counted in cycle w or later
-count from zero. CLEAR is honoured only when byte 3 is written.
+count from zero. CLEAR is honoured only when byte 3 is written. A write without
+byte 0 clears the context already selected.
 
 Reset
 -----
@@ -919,7 +948,8 @@ every tready of the host injection and command channels, the AXI4-Lite ready
 signals and the event and ejection valids stay low, received flits are ignored
 and no flit is sent. An access presented in the first cycle after reset ends
 is held by its ready signal and completes after the sweep. All control state is
-reset or swept; RAM contents are not. After the sweep the ports come up through
+reset or swept, the per-context counters and post sequences included. Other
+RAM contents are not. After the sweep the ports come up through
 the INIT handshake once ENABLE is set, and dispatch waits for the quiet time.
 
 The block has one clock domain, so there is no reset of part of the block. A
@@ -941,7 +971,10 @@ match rate                               one decision per 4 cycles over 64
                                          contexts with chains of at most 2
 ejection stream                          a beat in every cycle in which tready
                                          is high and a complete packet for the
-                                         stream waits
+                                         stream waits, outside a packet
+                                         started before its tail, which the
+                                         stream follows at the pace of its
+                                         flits
 adaptive injection                       at least 95% of 588.8 Gb/s offered
                                          (uniform, unordered) delivered over
                                          20,000 cycles with one port's credit

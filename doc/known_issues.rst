@@ -29,10 +29,7 @@ Features not yet built
 - The synthesis figures have ideal clocks and no wires, so wire delay is not
   in them until the top is laid out. A layout of brg_ord_tbl before its write
   ports were registered showed that wires can decide a path (brg_ord_tbl:
-  ordered-flow table, Timing). Paths from ``i_rst_n`` are timed apart
-  (+46.91 ps in ``make synth`` of the full design), because the reset net
-  reaches every reset gate unbuffered until placement builds its tree
-  (Synthesis and layout, Synthesis).
+  ordered-flow table, Timing).
 
 Missed targets
 --------------
@@ -159,16 +156,15 @@ Weaknesses
   the delivery record queue, and a stall at link pace on the port at the
   head of the packet order. The second exemption is matched by port, so a
   stall of a later packet of the same port is exempt as well. The ack
-  coalescer takes a delivery from each stream per cycle, but makes the second
-  wait a cycle when both would push a record, both need a new slot, or one
-  would take the slot the other uses (brg_e2e: end-to-end tracking, Ack
-  coalescing). The top rate tests saw no such wait with one-beat packets.
-- A packet that an ejection engine starts before its tail keeps the stream
-  until its tail, so a complete packet of another port waits behind it while
-  the started one waits for its next flit. In an earlier integration, top
-  ``eject_acks`` at seed 2 showed three idle cycles of this kind after the
-  backlogs had drained. It passes on the current design, which does not
-  remove the cause.
+  coalescer takes a delivery from each stream in every cycle and holds one
+  only while its record queue lacks room. With more sources than its eight
+  slots, the deliveries can flush two records per cycle on victims while one
+  leaves, and the streams then wait for the queue (brg_e2e: end-to-end
+  tracking, Ack coalescing). In top ``eject_drain_sixteen`` (120 one-beat
+  packets from sixteen nodes on one port, both streams released together)
+  each stream idled 4 to 6 cycles in drains of 56 to 64 beats at seeds 1 to
+  3, 0.906 to 0.940 beats per cycle against the target of 1. With eight
+  senders no cycle was idle.
 - A response starts before its tail only while the other stream holds fewer
   flits than the VC reserve (16) in its port's response queue. When a held
   stream's queued responses fill that reserve and its stalled requests hold
@@ -183,18 +179,23 @@ Weaknesses
   engine's wait count lets requests go first can be passed by a request of
   another port. With requests on several ports, its wait is bounded only
   while it has them at each request start.
-- Dispatch loses a few cycles in a thousand with ordered packets at full host
-  rate. Two ordered packets of one flow, or of two flows predicted to be
-  pinned to one port, that come from the two streams one after the other
-  cannot be decided in consecutive cycles while the engines copy back to
-  back. The flow lookup gives a busy bit and not a count, so an ack in the two
-  cycles that it leaves out does not reach the decision, and the pin
-  prediction counts only the sends and acks seen while dispatch holds a flow.
-  Over seeds 1 to 12, ``unit/host_tx throughput_ordered``,
-  ``throughput_ordered_ack4`` and ``throughput_ordered_ack16`` dispatch 997 to
-  1,000, 995 to 1,000 and 996 to 1,000 of 1,000 packets, and
-  ``throughput_ordered_ack4`` at seed 7 dispatches 995, below the 996 that
-  the window needs. CI runs only the seeds in the test list.
+- Dispatch misses the target of one packet per cycle when most packets are
+  ordered and their flows are spread over the ports. While the engines copy
+  back to back, two packets decided in consecutive cycles, which are of the
+  two streams, cannot take one port, and an ordered packet of a busy flow must
+  take its pinned port. Each stream takes its oldest head that its order tag
+  allows and that is not predicted to meet the other stream's choice on one
+  port, but with 32 flows shared by both streams a stream often has no such
+  head. ``unit/host_tx ordered_flows`` dispatches 2,884 to 2,959 of 3,000
+  packets over seeds 1 to 12, against the 2,988 that the target needs, and is
+  listed as known failing. A choice also fails when the pin prediction is
+  wrong. The prediction does not see the sends of the last few cycles, and it
+  counts only the sends and acks seen while dispatch holds a flow. The flow
+  lookup gives a busy bit and not a count, so an ack in the two cycles that
+  it leaves out does not reach the decision. With half the packets ordered,
+  ``unit/host_tx throughput_ordered``, ``throughput_ordered_ack4`` and
+  ``throughput_ordered_ack16`` dispatch 997 to 1,000, 997 to 1,000 and 996 to
+  999 of 1,000 packets over seeds 1 to 12.
 - No simulation test fills the ingress buffer's ack output queue while the
   packet tracker holds off its ready. A test bug in the queue's room count
   that ignores that ready survived top ``data_random`` and ``ack_burst``, and
@@ -369,10 +370,10 @@ Weaknesses
   covergroups sample only the cycles in which the result is used.
 - The fabric model of the top-level testbench takes every head or ack flit
   that an instance sends between the fabric's INIT and its INIT_ACK as lost,
-  however long after the INIT it arrives, because the specification bounds
-  only the flits already in the egress pipeline and gives no number of
-  cycles. In the seed sweep such flits arrived at most 6 cycles after the
-  INIT (Top-level verification, Seed sweep).
+  however long after the INIT it arrives, and does not check the limit of
+  five such flits that the specification sets. In the seed sweep such flits
+  arrived at most 6 cycles after the INIT (Top-level verification, Seed
+  sweep).
 - ``unit/match_smoke purge`` accepts a chain hand-off of a context other than
   the held one of each round without checking that a chain of that context
   was full, because the test keeps no model of the stores. The two such

@@ -129,11 +129,12 @@ netlist again. This second figure, with its start and end points, decides the
 result. The flow's report and the second timing read the same netlist and run
 side by side.
 
-The reset net reaches nearly every flop, and it gets a buffer tree only once
-the flops are placed. The second timing therefore reports the paths from
-``i_rst_n`` on a line of their own (``reset slack``) and leaves them out of
-the slack after repair, the table per instance and the list of failing
-endpoints. Layout times them with every other path.
+The paths from ``i_rst_n`` are single-cycle paths (the synchronous reset of
+every flop and the direct reset terms of some outputs). The repair buffers
+the reset net with every other net, and the second timing counts these paths
+in the slack after repair, the table per instance and the list of failing
+endpoints. Their worst slack is also given on a line of its own
+(``reset slack``).
 
 After repair, ``syn/synth_timing.tcl`` times each instance of the top. A cell
 belongs to the first instance on its path, which is the first name that

@@ -152,8 +152,8 @@ o_ctx_peek             out    34      state 2, next post sequence 32
 
 The model is called at the handshake of each request and command, in the
 cycle in which it is taken. The specification lets the engine take messages
-of one context on different ports, and a post and a message of one context
-that arrive together, in either order. The driver removes that freedom from
+of one context on different ports, and a command and a message of one context
+whose windows overlap, in either order. The driver removes that freedom from
 the stimulus so that the expected values are exact: all messages of a context
 that are in flight use one port, and a command is never offered in the same
 cycle as a message of its context. Operations of different contexts are free
@@ -242,6 +242,9 @@ ctx_read            state and next post sequence read back through the context
                     read against the model after enables (one near the wrap),
                     stored posts and posts that take a header, reads under
                     traffic answered within 8 cycles, disabled contexts
+ctx_read_reset      every context read back as DISABLED with next post
+                    sequence 0 after the init sweep, at power-up and after a
+                    reset that follows enables and stored posts
 purge_bound         a disable of a context with 8 headers and 8 posts on one
                     exact bin while traffic of three other contexts keeps its
                     exact, (context, tag) and (context, rank) bins held in

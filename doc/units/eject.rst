@@ -417,6 +417,10 @@ close_wait      the same on the request VC with three heads lost behind the
                 close and per lost head, bodies dropped quietly
 close_order     link down with both data VCs in mid-packet: the request VC's
                 close event leaves first
+ack_err_detail  ERROR DST_NID, HDR_CRC, FRAMING and OVERRUN of ack flits whose
+                bits 127:108 differ from their src_nid: detail bits 21:2
+                hold the ack flit's src_nid, and those of a head with a wrong
+                dst_nid on either data VC the header's src_nid
 evt_storm       ERROR events of every kind against a stopped event queue, then
                 closes only: ``evt_lost`` pulses equal the events caused less
                 those that left, two of three closes of one VC are lost

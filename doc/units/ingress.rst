@@ -319,7 +319,9 @@ control flit without init, which carries the returns pending (possibly none)
 and confirms the port at the peer. Every data and ack flit that arrives while
 INIT is pending is dropped with no return and no event, and the next flit of
 each VC must be a head. Link down leaves INIT pending without sending, and the
-link starts again with sequence 0 when it comes up.
+link starts again with sequence 0 when it comes up. No control flit is due
+until a change of ``i_link_up`` has reached stage 2, so after a drop of one
+or two cycles the first control flit is still the INIT with sequence 0.
 
 A peer restart is taken only when INIT was not pending in the cycle the
 peer's INIT reached stage 1, nor when the restart reaches stage 2. The first
@@ -356,7 +358,9 @@ Events and counters
 -------------------
 
 ERROR events carry code, ``source`` = PORT and ``detail`` = {src_nid, VC} for
-flit errors, or the VC for a synthetic tail. They go through a 4-entry queue.
+flit errors, or the VC for a synthetic tail. The src_nid is read from the ack
+layout for an ack flit (bits 151:132) and from the header layout for every
+other flit (bits 127:108). The events go through a 4-entry queue.
 The flit's own event has priority in a cycle, and synthetic-tail events wait
 per VC, up to eight of one VC (a pending bit and a 3-bit count), for a cycle
 in which the queue has room and no flit event is raised. ``o_cnt`` pulses rx_pkt (data head stored), rx_ack,

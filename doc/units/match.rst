@@ -400,11 +400,11 @@ Init and reset
 
 After reset the bin tables and age list heads are cleared by a sweep of 2,048
 cycles, and ``o_init_done`` rises two cycles later. The context count table
-is cleared by a sweep of 256 cycles at the same time, which ends first at the
-full size. Until then, and while
+and the post sequence table are cleared by one sweep of 256 cycles at the same
+time, which ends first at the full size. Until then, and while
 ``i_run`` is low, no request or command is taken. Control state, including the
-free lists (which count fresh entries instead of sweeping), is reset; RAM
-contents are not.
+free lists (which count fresh entries instead of sweeping), is reset; the
+contents of the other RAMs are not.
 
 Latency and rate
 ----------------
