@@ -13,6 +13,8 @@ module brg_ingress
     /* verilator lint_off UNUSEDSIGNAL */
     input  cfg_t                                         i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
+    // link state of this cycle, and the registered copy of brg_csr
+    input  logic                                         i_link_now,
     input  logic                                         i_link_up,
     // link
     input  logic                                         i_rx_valid,
@@ -38,7 +40,7 @@ module brg_ingress
     output logic     [NUM_DATA_VCS-1:0][NUM_STREAMS-1:0] o_ej_q_done,
     output rx_meta_t [NUM_DATA_VCS-1:0][NUM_STREAMS-1:0] o_ej_q_meta,
     output logic     [ NUM_STREAMS-1:0]                  o_ej_q_below_reserve,
-    output logic     [ NUM_STREAMS-1:0][    TICKET_W-1:0] o_ej_q_succ_ticket,
+    output logic     [ NUM_STREAMS-1:0][   TICKET_W-1:0] o_ej_q_succ_ticket,
     output logic     [ NUM_STREAMS-1:0]                  o_ej_q_head_succ,
     output logic     [ NUM_STREAMS-1:0]                  o_ej_q_head_app,
     input  logic     [ NUM_STREAMS-1:0]                  i_ej_rd_req,
@@ -58,7 +60,7 @@ module brg_ingress
   localparam int QUEUE_W = $clog2(NUM_QUEUES);
 
   // stage 1
-  logic link_now;
+  logic link_on;
   logic init_seen;
   logic s1_valid;
   side_t s1_side;
@@ -104,6 +106,7 @@ module brg_ingress
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_run          (i_run),
+      .i_link_now     (i_link_now),
       .i_link_up      (i_link_up),
       .i_local_nid    (i_cfg.local_nid),
       .i_peer_restart (i_peer_restart),
@@ -111,7 +114,7 @@ module brg_ingress
       .i_rx_valid     (i_rx_valid),
       .i_rx_data      (i_rx_data),
       .i_rx_side      (i_rx_side),
-      .o_link_now     (link_now),
+      .o_link_on      (link_on),
       .o_rx_ctrl_valid(o_rx_ctrl_valid),
       .o_rx_ctrl      (o_rx_ctrl),
       .o_s1_valid     (s1_valid),
@@ -170,7 +173,7 @@ module brg_ingress
   ) u_link (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_link_now     (link_now),
+      .i_link_now     (link_on),
       .i_rx_ctrl_valid(o_rx_ctrl_valid),
       .i_rx_ctrl      (o_rx_ctrl),
       .i_s2_fall      (s2_fall),

@@ -5,6 +5,8 @@ module brg_ingress_parse
     input  logic                    i_clk,
     input  logic                    i_rst_n,
     input  logic                    i_run,
+    // link state of this cycle, and the registered copy of brg_csr
+    input  logic                    i_link_now,
     input  logic                    i_link_up,
     input  logic     [   NID_W-1:0] i_local_nid,
     // peer restart from the own egress, and INIT pending when its INIT was at stage 1
@@ -14,7 +16,7 @@ module brg_ingress_parse
     input  logic                    i_rx_valid,
     input  logic     [  FLIT_W-1:0] i_rx_data,
     input  side_t                   i_rx_side,
-    output logic                    o_link_now,
+    output logic                    o_link_on,
     // control flits, stage 1
     output logic                    o_rx_ctrl_valid,
     output ctrl_t                   o_rx_ctrl,
@@ -31,7 +33,7 @@ module brg_ingress_parse
 
   // input register
   logic link_up_r;
-  logic link_now;
+  logic link_on;
   rx_mark_t mark0;
   logic s1_valid_r;
   side_t s1_side_r;
@@ -47,21 +49,23 @@ module brg_ingress_parse
   logic s1_nid_ok;
 
   // input register
-  assign link_now = i_run && i_link_up;
-  assign mark0.fall = link_up_r && !link_now;
-  assign mark0.rise = link_now && !link_up_r;
+  assign link_on = i_run && i_link_up;
+  assign mark0.fall = link_up_r && !link_on;
+  assign mark0.rise = link_on && !link_up_r;
   // a restart whose INIT reached stage 1 while INIT was pending is not
   // answered, even when the same flit carried the matching INIT_ACK
-  assign mark0.restart = link_now && i_peer_restart && !i_init_seen;
+  assign mark0.restart = link_on && i_peer_restart && !i_init_seen;
 
+  // The live state drops the flit of the cycle in which the link falls, which
+  // the registered state would still take. Only the valid is gated.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       link_up_r  <= 1'b0;
       s1_valid_r <= 1'b0;
       s1_mark_r  <= '0;
     end else begin
-      link_up_r  <= link_now;
-      s1_valid_r <= i_rx_valid && link_now;
+      link_up_r  <= link_on;
+      s1_valid_r <= i_rx_valid && link_on && i_link_now;
       s1_mark_r  <= mark0;
     end
   end
@@ -82,7 +86,7 @@ module brg_ingress_parse
   assign s1_nid_ok = (s1_side_r.vc == VC_ACK) ? (s1_ackf.dst_nid == i_local_nid) :
       (s1_hdr.dst_nid == i_local_nid);
 
-  assign o_link_now = link_now;
+  assign o_link_on = link_on;
   assign o_s1_valid = s1_valid_r && !s1_side_r.ctrl;
   assign o_s1_side = s1_side_r;
   assign o_s1_data = s1_data_r;
@@ -95,5 +99,8 @@ module brg_ingress_parse
   // assertions
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rx_ctrl_valid |-> link_up_r)
   else $error("brg_ingress_parse: control flit passed while the link is down");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_link_now |=> !s1_valid_r)
+  else $error("brg_ingress_parse: flit taken in a cycle in which the link was down");
 
 endmodule

@@ -371,6 +371,7 @@ module brg_top
         .i_rst_n        (i_rst_n),
         .i_run          (run),
         .i_cfg          (cfg),
+        .i_link_now     (port_now[p]),
         .i_link_up      (port_live[p]),
         .i_rx_valid     (i_rx_valid[p]),
         .i_rx_data      (i_rx_data[p]),
