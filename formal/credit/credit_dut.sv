@@ -55,6 +55,7 @@ module credit_dut
       .i_rst_n        (i_rst_n),
       .i_run          (1'b1),
       .i_cfg          (cfg),
+      .i_link_now     (i_link_up),
       .i_link_up      (i_link_up),
       .i_rx_valid     (i_rx_valid),
       .i_rx_data      (i_rx_data),

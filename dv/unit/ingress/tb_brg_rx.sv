@@ -26,6 +26,8 @@ module tb_brg_rx;
   logic [P-1:0][FLIT_W-1:0] rx_data;
   side_t [P-1:0] rx_side;
   logic [P-1:0] link_up;
+  logic [P-1:0] port_now;
+  logic [P-1:0] port_live;
   logic [P-1:0] peer_restart;
   logic [P-1:0] cr_sent;
   logic [P-1:0] cr_gate;
@@ -81,6 +83,11 @@ module tb_brg_rx;
   assign ctrl_issue = (cr_due | ack_owed) & cr_gate & link_up;
   assign cr_sent = ctrl_issue & cr_due;
 
+  // link state as brg_csr gives it: in this cycle, and registered once
+  assign port_now = link_up & {P{run}};
+
+  always @(posedge clk) port_live <= rst_n ? port_now : '0;
+
   for (genvar p = 0; p < P; p++) begin : g_ingress
     brg_ingress #(
         .PORT(PORT_W'(p))
@@ -89,7 +96,8 @@ module tb_brg_rx;
         .i_rst_n             (rst_n),
         .i_run               (run),
         .i_cfg               (cfg),
-        .i_link_up           (link_up[p]),
+        .i_link_now          (port_now[p]),
+        .i_link_up           (port_live[p]),
         .i_rx_valid          (rx_valid[p]),
         .i_rx_data           (rx_data[p]),
         .i_rx_side           (rx_side[p]),
@@ -246,6 +254,9 @@ module tb_brg_rx;
     bit dropping[P][NUM_VCS];
     bit link_cmd[P];
     bit restart_cmd[P];
+    // a flit sent in the edge in which the link falls
+    bit fall_valid[P];
+    tx_flit_t fall_flit[P];
 
     // expectations
     int exp_order[P][NUM_DATA_VCS][S][$];
@@ -841,6 +852,12 @@ module tb_brg_rx;
         link_up[p] <= m.link_cmd[p];
       end else if (m.link_cmd[p] != link_up[p]) begin
         if (!m.link_cmd[p]) begin
+          if (m.fall_valid[p]) begin
+            rx_valid[p] <= 1'b1;
+            rx_data[p] <= m.fall_flit[p].data;
+            rx_side[p] <= m.fall_flit[p].side;
+            m.fall_valid[p] = 1'b0;
+          end
           m.peer_flush(p);
           m.close_open(p);
           m.peer_live[p] = 1'b0;
@@ -1225,6 +1242,7 @@ module tb_brg_rx;
   `include "tests_ack.svh"
   `include "tests_mutants.svh"
   `include "tests_err_detail.svh"
+  `include "tests_rx_fall.svh"
 
   initial begin
     string test;
@@ -1241,6 +1259,7 @@ module tb_brg_rx;
     for (int p = 0; p < P; p++) begin
       m.link_cmd[p] = 1'b0;
       m.restart_cmd[p] = 1'b0;
+      m.fall_valid[p] = 1'b0;
       m.send_pct[p] = 100;
       m.ignore_init[p] = 1'b0;
       m.peer_init[p] = 1'b0;

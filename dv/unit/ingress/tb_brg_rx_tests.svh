@@ -1138,6 +1138,7 @@ task automatic run_test(string name);
     "ack_link_down": test_ack_link_down();
     "ack_reset": test_ack_reset();
     "ack_err_detail": test_ack_err_detail();
+    "link_fall_rx": test_link_fall_rx();
     "result_wait": test_result_wait();
     "result_hold": test_result_hold();
     default: begin
