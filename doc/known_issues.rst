@@ -71,6 +71,36 @@ Missed targets
   the last header beat at B (0.248 decisions per cycle, with a message
   waiting at B in every cycle), and the other two took 508. Its single
   messages met the latency target (worst 16 cycles against 16).
+- Dispatch misses the target of one packet per cycle when most packets are
+  ordered and their flows are spread over the ports. While the engines copy
+  back to back, two packets decided in consecutive cycles, which are of the
+  two streams, cannot take one port, and an ordered packet of a busy flow
+  must take its pinned port. Each stream takes its oldest head that its
+  order tag allows and that is not predicted to meet the other stream's
+  choice on one port, but with 32 flows shared by both streams a stream
+  often has no such head, and a choice also fails when the pin prediction
+  is wrong (it does not see the sends of the last few cycles). Top
+  ``dispatch_ordered`` (32 flows shared by the streams) dispatches 0.954
+  packets per cycle at seed 1 and ``dispatch_ord_split`` (16 flows of each
+  stream) 0.978, against 0.996. ``unit/host_tx ordered_flows`` dispatches
+  2,884 to 2,959 of 3,000 packets over seeds 1 to 12, against 2,988. The
+  three are listed as known failing. A select that looks one step ahead, so
+  that a stream leaves the other a usable choice, reached 0.996 to 0.999 in
+  a behavioral model of dispatch and has not been built. With half the
+  packets ordered, ``unit/host_tx throughput_ordered``,
+  ``throughput_ordered_ack4`` and ``throughput_ordered_ack16`` dispatch 997
+  to 1,000, 997 to 1,000 and 996 to 999 of 1,000 packets over seeds 1 to 12.
+- The ejection streams idle while complete packets wait when more remote
+  nodes send than the ack coalescer has slots (eight). Nearly every delivery
+  then flushes a record on a victim slot, so the coalescer writes up to two
+  records per cycle while one leaves for the egress, and a delivery waits
+  for room in its record queue (brg_e2e: end-to-end tracking, Ack
+  coalescing). In top ``eject_drain_sixteen`` (120 one-beat packets from
+  sixteen nodes on one port, both streams released together) each stream
+  idled 4 to 6 cycles in drains of 56 to 67 beats at seeds 1 to 3, 0.906 to
+  0.940 beats per cycle against 1. It is listed as known failing. A second
+  record lane through ack port choice and the egress would remove the cause.
+  With eight senders no cycle was idle.
 
 Formal proofs
 -------------
@@ -133,6 +163,27 @@ ejection proofs have no strengthening invariants.
 Weaknesses
 ----------
 
+- The gate-level check (``make gate``) was last run on the netlist of the
+  RTL before the repairs of link-down transmission, port events, dispatch
+  claims and the ack coalescer, and not on the current one.
+- A packet that fails at dispatch because the other stream's engine holds
+  its port claims that port, but a packet that fails for want of egress room
+  claims nothing. Where one port is usable and the other stream fills its
+  egress buffer with short packets as fast as it drains, a 4 KiB packet may
+  not see 65 free flits for as long as that lasts. No test drives this
+  case, and the claim after a second failure on a short hold has no test of
+  its own either.
+- A port whose link changes more often than its share of the event merge
+  (one input for the four ports, served in turn with the other sources) can
+  fill its fifteen held changes and lose events in pairs, counted in its
+  EVT_LOST, while the event queue still has room. ``csr/unit
+  csr_port_fair`` checks only that such a port's events and EVT_LOST add up.
+- The top-level ``match_race`` and ``done_order`` scoreboards place first a
+  receive command taken more than 16 cycles before the message's header
+  arrives, although the Matching section lets the two be taken in either
+  order while their windows overlap, so a design that meets the
+  specification could fail them. They also accept either order up to 256
+  cycles after the arrival, after the header beat as well.
 - At a hand-off the context's entries stay in the stores until RESUME_CTX
   purges them, so chains shared with other contexts stay long meanwhile.
 - A purge that keeps meeting operations on a header's bins holds back every
@@ -155,16 +206,7 @@ Weaknesses
 - The ejection idle assertion exempts a last beat held for want of room in
   the delivery record queue, and a stall at link pace on the port at the
   head of the packet order. The second exemption is matched by port, so a
-  stall of a later packet of the same port is exempt as well. The ack
-  coalescer takes a delivery from each stream in every cycle and holds one
-  only while its record queue lacks room. With more sources than its eight
-  slots, the deliveries can flush two records per cycle on victims while one
-  leaves, and the streams then wait for the queue (brg_e2e: end-to-end
-  tracking, Ack coalescing). In top ``eject_drain_sixteen`` (120 one-beat
-  packets from sixteen nodes on one port, both streams released together)
-  each stream idled 4 to 6 cycles in drains of 56 to 64 beats at seeds 1 to
-  3, 0.906 to 0.940 beats per cycle against the target of 1. With eight
-  senders no cycle was idle.
+  stall of a later packet of the same port is exempt as well.
 - A response starts before its tail only while the other stream holds fewer
   flits than the VC reserve (16) in its port's response queue. When a held
   stream's queued responses fill that reserve and its stalled requests hold
@@ -179,23 +221,6 @@ Weaknesses
   engine's wait count lets requests go first can be passed by a request of
   another port. With requests on several ports, its wait is bounded only
   while it has them at each request start.
-- Dispatch misses the target of one packet per cycle when most packets are
-  ordered and their flows are spread over the ports. While the engines copy
-  back to back, two packets decided in consecutive cycles, which are of the
-  two streams, cannot take one port, and an ordered packet of a busy flow must
-  take its pinned port. Each stream takes its oldest head that its order tag
-  allows and that is not predicted to meet the other stream's choice on one
-  port, but with 32 flows shared by both streams a stream often has no such
-  head. ``unit/host_tx ordered_flows`` dispatches 2,884 to 2,959 of 3,000
-  packets over seeds 1 to 12, against the 2,988 that the target needs, and is
-  listed as known failing. A choice also fails when the pin prediction is
-  wrong. The prediction does not see the sends of the last few cycles, and it
-  counts only the sends and acks seen while dispatch holds a flow. The flow
-  lookup gives a busy bit and not a count, so an ack in the two cycles that
-  it leaves out does not reach the decision. With half the packets ordered,
-  ``unit/host_tx throughput_ordered``, ``throughput_ordered_ack4`` and
-  ``throughput_ordered_ack16`` dispatch 997 to 1,000, 997 to 1,000 and 996 to
-  999 of 1,000 packets over seeds 1 to 12.
 - No simulation test fills the ingress buffer's ack output queue while the
   packet tracker holds off its ready. A test bug in the queue's room count
   that ignores that ready survived top ``data_random`` and ``ack_burst``, and

@@ -953,46 +953,46 @@ Full design
 
    * - Figure
      - Value
-   * - worst setup slack after fanout repair
-     - +107.28 ps
+   * - worst setup slack after fanout repair, reset paths included
+     - +105.64 ps
    * - worst setup slack before repair
-     - -95.89 ps
+     - -79.31 ps
    * - failing endpoints
      - none
    * - worst path
-     - the S1 register of the host dispatch to the view register of a class
-       queue of stream 1
-   * - paths from ``i_rst_n``, not counted
-     - +46.91 ps
+     - the adapt request register of the host dispatch to the head
+       descriptor register of a class queue of stream 0
+   * - worst path from ``i_rst_n``
+     - +122.40 ps
    * - cells
-     - 1,055,107
+     - 1,076,200
    * - area
-     - 560,562 um2
+     - 563,257 um2
    * - macros
      - 769 (68 fakeram7_2048x39, 1 fakeram7_256x32, 700 fakeregfile_128x64)
    * - run time and memory
-     - 40 minutes of Yosys on one core at 2.4 GB, then the flow's report and
-       the timing after repair side by side, at up to 5.7 GB each
+     - about 50 minutes of Yosys on one core, then the flow's report and
+       the timing after repair side by side
 
 The worst register-to-register slack per instance was:
 
 ================================  ==========  ======  =====================
 Instance                          Cells       Macros  Slack (ps)
 ================================  ==========  ======  =====================
-``u_host_tx``                     152,976     40      107.28
-``u_match``                       103,678     313     256.91
-``u_match/u_mctl``                72,260      3       256.91
-``u_match/u_mpost``               19,302      152     327.44
-``u_match/u_munexp``              12,116      158     510.06
-``u_eject``                       86,209      16      359.44
-``g_port[0..3].u_ingress``        102,241 to  42      167 to 178
-                                  102,402
-``g_port[0..3].u_egress``         53,443 to   16      174 to 184
-                                  53,506
-``u_e2e``                         32,955      100     234.16
-``u_csr``                         39,757      24      207.64
-``u_ord_tbl``                     11,884      44      644.32
-``u_adapt``                       4,134       0       727
+``u_host_tx``                     166,795     40      106
+``u_match``                       104,231     313     241
+``u_match/u_mctl``                72,757      3       241
+``u_match/u_mpost``               19,235      152     328
+``u_match/u_munexp``              12,239      158     514
+``u_eject``                       86,080      16      345
+``g_port[0..3].u_ingress``        102,169 to  42      161 to 221
+                                  102,455
+``g_port[0..3].u_egress``         53,563 to   16      161 to 265
+                                  53,647
+``u_e2e``                         39,412      100     148
+``u_csr``                         39,900      24      246
+``u_ord_tbl``                     11,526      44      610
+``u_adapt``                       4,134       0       703
 ================================  ==========  ======  =====================
 
 The worst path of ``u_csr`` runs from its run flag to the room register of an
@@ -1429,14 +1429,14 @@ nets.
      - ``make pnr UNIT=brg_adapt NUM_CORES=2``
    * - brg_csr
      - full
-     - 38,536
+     - 39,021
      - 24
-     - 44,104 of 44,104
+     - 46,026 of 46,026
      - 0
-     - 86.90
-     - 50.33
-     - 697.87
-     - 27.03
+     - 6.40
+     - 52.02
+     - 670.65
+     - 28.15
      - ``make pnr UNIT=brg_csr NUM_CORES=3``
    * - brg_e2e
      - full
@@ -1539,15 +1539,15 @@ nets.
      -
    * - brg_host_tx_front
      - full
-     - 11,536
+     - 11,811
      - none
-     - 13,098 of 13,098
+     - 13,350 of 13,350
      - 0
-     - 106.58
-     - 48.04
-     - 814.45
-     - 29.61
-     - ``make pnr UNIT=brg_host_tx_front NUM_CORES=3``
+     - 68.12
+     - 39.34
+     - 815.69
+     - 27.49
+     - ``make pnr UNIT=brg_host_tx_front NUM_CORES=2``
    * - brg_free_list
      - ``DEPTH 256``
      -
@@ -1594,15 +1594,15 @@ nets.
      - ``make pnr UNIT=brg_host_tx_engine NUM_CORES=4``
    * - brg_ingress_parse
      - full
-     - 2,866
+     - 2,837
      - none
-     - 5,439 of 5,439
+     - 5,604 of 5,604
      - 0
-     - 582.23
-     - 35.06
-     - 927.00
-     - 28.41
-     - ``make pnr UNIT=brg_ingress_parse NUM_CORES=3``
+     - 601.64
+     - 43.72
+     - 922.05
+     - 29.74
+     - ``make pnr UNIT=brg_ingress_parse NUM_CORES=2``
    * - brg_ingress_pkt
      - full
      -
@@ -1616,15 +1616,15 @@ nets.
      -
    * - brg_ingress_link
      - full
-     - 1,489
+     - 1,528
      - none
-     - 1,516 of 1,516
+     - 1,564 of 1,564
      - 0
-     - 679.18
-     - 47.90
-     - 930.03
-     - 34.22
-     - ``make pnr UNIT=brg_ingress_link NUM_CORES=3``
+     - 661.76
+     - 56.38
+     - 937.13
+     - 36.96
+     - ``make pnr UNIT=brg_ingress_link NUM_CORES=2``
    * - brg_ingress_evt
      - full
      - 891
@@ -1741,7 +1741,10 @@ and brg_host_tx_front, brg_host_tx_events, brg_host_tx_engine,
 brg_ingress_parse, brg_ingress_link, brg_ingress_evt, brg_mctl_decide and
 brg_mctl_purge of the units laid out by sub-modules. The layout of
 brg_eject_engine was stopped in the floorplan, because a top of that size is
-not laid out beside another layout on a shared machine. Detailed routing took
+not laid out beside another layout on a shared machine. brg_csr,
+brg_host_tx_front, brg_ingress_link and brg_ingress_parse, whose RTL changed
+last, were laid out again on the current RTL and pass. The RTL of the other six
+has not changed since their layouts. Detailed routing took
 63 minutes with three threads at up to 15.9 GB for brg_csr, 54 minutes at up
 to 3.2 GB for brg_mctl_decide, 17 minutes at up to 4.7 GB for
 brg_host_tx_front and 8.5 minutes at up to 6.1 GB for brg_mctl_purge.

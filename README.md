@@ -17,7 +17,10 @@ sub-modules of the larger units (Layout). Every unit is
 instantiated in `brg_top` and has its own unit tests, and the two-instance
 top-level testbench carries traffic end to end through a fabric model with
 sixteen remote nodes, with acks back to the sender. No data corruption or
-hang is known. The open points are under Known issues.
+hang is known to a test. One wait without a proven bound is known from
+reasoning: a 4 KiB packet that dispatch keeps failing for want of egress
+room while the other stream fills that port with short packets. The open
+points are under Known issues.
 
 ## Block diagram
 
@@ -96,7 +99,10 @@ the synthesis document, which are not part of CI.
 | matching engine share at chains of 16 | 29 of the 36 cycles | 19 from the handshake, 23 from the offer | `make test` (unit/match latency_long, unit/match_smoke latency) |
 | match rate over 64 contexts, chains of at most 2 | one decision per 4 cycles | one per 4.0 cycles | `make test` (unit/match match_rate) |
 | dispatch, two-flit packets at full host rate | one packet per cycle | 6,000 packets in 6,000 cycles | `make test` (top dispatch_rate) |
-| ordered dispatch at full host rate, unit rate tests | 996 of 1,000 packets | 996 to 999 over the five seeded tests | `make test` (unit/host_tx throughput_ordered, throughput_ordered_ack4, throughput_ordered_ack16) |
+| ordered dispatch at full host rate, half the packets ordered, unit rate tests | 996 of 1,000 packets | 996 to 1,000 over seeds 1 to 12 | `make test` (unit/host_tx throughput_ordered, throughput_ordered_ack4, throughput_ordered_ack16) |
+| ordered dispatch, every packet ordered, 32 flows shared by both streams | one packet per cycle (0.996 in the window) | 0.954 at the top, 0.961 to 0.986 in the unit over seeds 1 to 12 (missed) | `make test` (top dispatch_ordered, unit/host_tx ordered_flows) |
+| ordered dispatch, every packet ordered, 16 flows of each stream | one packet per cycle (0.996 in the window) | 0.978 (missed) | `make test` (top dispatch_ord_split) |
+| dispatch of a lone packet while the other stream keeps its only port busy | bounded | at most 1 packet of the busy stream ahead | `make test` (top dispatch_starve_s0, dispatch_starve_s1, unit/host_tx starve_port) |
 | match rate with masked posts and masked ANY_SOURCE posts over age lists of at most 2 | one decision per 4 cycles | one per 4.0 cycles | `make test` (unit/match mask_rate, top mask_rate) |
 | match rate with the ANY_TAG bank overflowed by masked posts | one decision per 4 cycles | 0.2493 per cycle in the unit, 0.248 at the top (missed) | `make test` (unit/match mask_overflow, top mask_overflow) |
 | matched ejection latency with masked ANY_SOURCE posts, chains and age lists of 2 | 16 cycles | 16 | `make test` (top mask_lat) |
@@ -104,16 +110,18 @@ the synthesis document, which are not part of CI.
 | matched ejection latency at chains of 16 | 36 cycles | 30 | `make test` (top lat_match_long) |
 | adaptive injection, uniform destinations, one port's credit return at a quarter | 95% of 588.8 Gb/s | 100.0%, 40,011 flits delivered against 40,000 offered (ports 30.4, 8.5, 30.4 and 30.7% of flits, port 1 slow) | `make test` (top adaptive) |
 | ejection efficiency, all traffic of both host streams to one node | none | 97.2% | `make test` (top eject_rate) |
-| ejection stream, backlog of one-beat packets from one port and from four, and with slow matches pending | a beat in every cycle with a complete packet waiting | 1.0000 beats per cycle on each stream, no idle cycle | `make test` (top eject_drain_one_port, eject_drain_one_all, eject_drain_pending) |
-| ejection stream, two-beat packets, and with ack flits on every port | a beat in every cycle with a complete packet waiting | 1.0000 beats per cycle on each stream, no idle cycle | `make test` (top eject_drain_two_port, eject_drain_two_all, eject_acks) |
-| ejection stream, backlog of one-beat MPI messages with their results present, from one port and from four | a beat in every cycle with a complete packet waiting | 1.0000 beats per cycle on each stream | `make test` (top eject_msg_rate_port, eject_msg_rate_all) |
+| ejection stream, backlog of one-beat packets from one port and from four, and with slow matches pending | a beat in every cycle with a complete packet waiting, outside a started packet | 1.0000 beats per cycle on each stream, no idle cycle | `make test` (top eject_drain_one_port, eject_drain_one_all, eject_drain_pending) |
+| ejection stream, two-beat packets, and with ack flits on every port | a beat in every cycle with a complete packet waiting, outside a started packet | 1.0000 beats per cycle on each stream, no idle cycle | `make test` (top eject_drain_two_port, eject_drain_two_all, eject_acks) |
+| ejection stream, backlog of one-beat MPI messages with their results present, from one port and from four | a beat in every cycle with a complete packet waiting, outside a started packet | 1.0000 beats per cycle on each stream | `make test` (top eject_msg_rate_port, eject_msg_rate_all) |
+| ejection stream, backlog of one-beat packets from eight remote nodes, on one port and on four | a beat in every cycle with a complete packet waiting, outside a started packet | 1.0000 beats per cycle on each stream, no idle cycle | `make test` (top eject_drain_senders, eject_drain_spread) |
+| ejection stream, backlog of one-beat packets from sixteen remote nodes | a beat in every cycle with a complete packet waiting, outside a started packet | 0.9344 and 0.9403 beats per cycle, 4 idle cycles on each stream (missed) | `make test` (top eject_drain_sixteen) |
 | line coverage of the RTL (source lines of procedural blocks) | 90% | 100% of 2,189 | `make coverage` |
 | branch coverage of the RTL | 90% | 100%, 1,432 of 1,432, with 9 points excluded with reasons (6 of them on the three lines whose `if` arm returns from a function, which Verilator 5.052 does not count and covergroups count instead) | `make coverage` |
 | cover points of the test plan | all hit | 118 of 118 | `make coverage` |
 | mutants, deliberate one-line test bugs | every row killed, at most two waived | 184 rows: 160 killed, 20 proved equivalent, 2 waived, 2 known survivors without a killing test or proof (missed) | `make mutants` |
-| worst setup slack of the full design at 575 MHz, slow corner, after synthesis | 0 ps or more | +107.28 ps after fanout repair, no failing endpoint, with ideal clocks and no wires | `make synth` |
-| layout, routed, no DRC violation, setup and hold met at both corners | each unit | brg_adapt and brg_csr pass; brg_ord_tbl has no routed layout in three attempts, the furthest meeting setup after global routing (112 ps, estimated parasitics) before its detailed routing ran out of memory; of the sub-modules of the large units, brg_mctl_decide, brg_mctl_purge, brg_ingress_parse, brg_ingress_link, brg_ingress_evt, brg_host_tx_front, brg_host_tx_events and brg_host_tx_engine pass; the others not laid out (missed) | `make pnr UNIT=<unit>` |
-| gate-level check of the synthesized top | passes | on the netlist of the current RTL, `smoke` and `data_random` passed against an RTL peer, and from X every control output was known from reset through 6,000 idle cycles (`make gate_top` and `make gate_xcheck`, run apart after the X check's command width was corrected) | `make gate` |
+| worst setup slack of the full design at 575 MHz, slow corner, after synthesis | 0 ps or more | +105.64 ps after fanout repair, reset paths included (+122.40 ps from `i_rst_n`), no failing endpoint, with ideal clocks and no wires | `make synth` |
+| layout, routed, no DRC violation, setup and hold met at both corners | each unit | brg_adapt and brg_csr pass; brg_ord_tbl has no routed layout in three attempts, the furthest meeting setup after global routing (112 ps, estimated parasitics) before its detailed routing ran out of memory; of the sub-modules of the large units, brg_mctl_decide, brg_mctl_purge, brg_ingress_parse, brg_ingress_link, brg_ingress_evt, brg_host_tx_front, brg_host_tx_events and brg_host_tx_engine pass (brg_csr, brg_ingress_parse, brg_ingress_link and brg_host_tx_front laid out again on the current RTL; brg_csr at +6.40 ps of setup slack at the slow corner); the others not laid out (missed) | `make pnr UNIT=<unit>` |
+| gate-level check of the synthesized top | passes | not run on the netlist of the current RTL; on the netlist of the RTL before the repairs of link-down transmission, port events, dispatch claims and the ack coalescer, `smoke` and `data_random` passed against an RTL peer, and from X every control output was known from reset through 6,000 idle cycles (`make gate_top` and `make gate_xcheck`, run apart after the X check's command width was corrected) | `make gate` |
 | proofs at the formal configuration | each passes at its stated depth | 6 of 6 pass, the ingress buffer by induction (unbounded) and the others bounded (depths in the verification document) | `make formal` |
 
 ## Layout
@@ -178,6 +186,20 @@ in [Known issues](doc/known_issues.rst).
   proved by induction. `make formal_long`, outside CI, proves the age walk
   hand-off of masked posts (bounded) and the ingress buffer at 8 slots by
   induction, in 644 and 815 seconds of its 1,800-second limit.
+- Ordered dispatch misses one packet per cycle when every packet is ordered
+  and 16 or 32 flows are spread over the ports: 0.954 and 0.978 packets per
+  cycle at the top (`dispatch_ordered`, `dispatch_ord_split`) and 0.961 to
+  0.986 in the unit (`ordered_flows`), all three listed as known failures.
+  Two packets of the two streams decided in consecutive cycles cannot take
+  one port.
+- The ejection streams idle 4 to 6 cycles per drain when sixteen remote
+  nodes send (`eject_drain_sixteen`, a known failure), because the ack
+  coalescer then flushes two records per cycle against one leaving.
+- A packet that dispatch fails for want of egress room claims no port, so
+  it has no proven bound on its wait while the other stream fills that port
+  with short packets. No test drives this.
+- The gate-level check (`make gate`) has not been run on the netlist of the
+  current RTL.
 - Mutant rows 87 and 189 survive with neither a killing test nor a proof,
   and rows 86 and 123 are waived, because they differ from the design only
   on stimulus that its own rules forbid.
