@@ -259,12 +259,13 @@ loaded machine, the ingress and matching proofs ran past their limit, which
 was then 300 s.
 
 The last run of ``.ci/run`` on a clean clone with an empty home folder, on 8
-cores with 8 jobs and no other heavy job on the machine, gave the times below.
-It ran 336 test lines, 184 mutant rows and 6 proofs, and passed. The aim is
-about half an hour on two cores. Its processor time of about 3,570 s suggests
-at least 30 minutes there (known issues). The run before it, with 314 test
-lines and 162 rows on 4 jobs beside a layout, took 1,042 s with 4,144 s of
-processor time. The 8-core run before the changes to the mutant step and to the
+cores with 8 jobs, beside a full-design synthesis, gave the times below.
+It ran 362 test lines, 184 mutant rows and 6 proofs, and passed. The aim is
+about half an hour on two cores. Its processor time of about 4,310 s suggests
+at least 36 minutes there (known issues). The run before it, with 336 test
+lines and 184 rows on an idle machine, took 651 s with 3,571 s of processor
+time. The run before that, with 314 test lines and 162 rows on 4 jobs beside
+a layout, took 1,042 s with 4,144 s of processor time. The 8-core run before the changes to the mutant step and to the
 equivalence proofs described below, with 284 test lines and 153 rows, took
 1,300 s with 6,041 s of processor time (2,388 s for test and coverage, 2,196 s
 for mutants and 1,425 s for formal). Release 1.0 took 1,033 s on two cores,
@@ -274,11 +275,11 @@ with 2,018 s of processor time.
 Step               Wall time  Processor time
 =================  =========  ==============
 lint               5 s        5 s
-test and coverage  198 s      1,417 s
-elab               8 s        9 s
-mutants            257 s      1,531 s
-formal             183 s      609 s
-whole script       651 s      3,571 s
+test and coverage  236 s      1,739 s
+elab               9 s        9 s
+mutants            348 s      1,998 s
+formal             163 s      556 s
+whole script       761 s      4,307 s
 =================  =========  ==============
 
 Two-core figures
@@ -465,7 +466,7 @@ cores. The six proofs with Bitwuzla in the table above took 994 s together
 when run one or two at a time, as ``make -j 2 formal`` runs them. The last run
 of ``.ci/run`` (Continuous integration), with the 314 test lines of the
 present list, took 4,144 s of processor time, at least 35 minutes on two
-cores. The last run, with 336 test lines and 184 rows on an otherwise idle
-machine, took 3,571 s, at least 30 minutes on two cores. The aim of half an hour is not met. Most of what remains is the
+cores. The last run, with 362 test lines and 184 rows, took 4,307 s, at least
+36 minutes on two cores. The aim of half an hour is not met. Most of what remains is the
 test step, whose builds took 1,039 s of processor time in its two-core run,
 and the proofs, of which match, ingress and credit take the most.

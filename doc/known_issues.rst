@@ -35,11 +35,11 @@ Missed targets
 --------------
 
 - ``.ci/run`` aims at about half an hour on two cores, and the whole script
-  has not been run on two cores. Its last run took 651 s on 8 cores with 8
-  jobs, with 3,571 s of processor time, which suggests at least 30 minutes
+  has not been run on two cores. Its last run took 761 s on 8 cores with 8
+  jobs, with 4,307 s of processor time, which suggests at least 36 minutes
   on two cores (Build and test flow, Continuous integration). The tests
-  (1,417 s of processor time for 336 runs), the mutants (1,531 s for 184
-  rows) and the proofs (609 s) take
+  (1,739 s of processor time for 366 runs), the mutants (1,998 s for 184
+  rows) and the proofs (556 s) take
   nearly all of it, and the testbench builds, made once for the tests and
   once for the mutants, take more than half of the first two.
 - ``make pnr UNIT=brg_ord_tbl NUM_CORES=2`` has no routed result after three
@@ -170,9 +170,11 @@ Weaknesses
   its port claims that port, but a packet that fails for want of egress room
   claims nothing. Where one port is usable and the other stream fills its
   egress buffer with short packets as fast as it drains, a 4 KiB packet may
-  not see 65 free flits for as long as that lasts. No test drives this
-  case, and the claim after a second failure on a short hold has no test of
-  its own either.
+  not see 65 free flits for as long as that lasts. Because a head without
+  room is not selected at all, it never fails in the decision stage, so a
+  claim made at a failure could not bound this wait; a reservation of room
+  made at select would. No test drives this case, and the claim after a
+  second failure on a short hold has no test of its own either.
 - A port whose link changes more often than its share of the event merge
   (one input for the four ports, served in turn with the other sources) can
   fill its fifteen held changes and lose events in pairs, counted in its
