@@ -260,7 +260,7 @@ was then 300 s.
 
 The last run of ``.ci/run`` on a clean clone with an empty home folder, on 8
 cores with 8 jobs, beside a full-design synthesis, gave the times below.
-It ran 362 test lines, 184 mutant rows and 6 proofs, and passed. The aim is
+It ran 366 test lines, 184 mutant rows and 6 proofs, and passed. The aim is
 about half an hour on two cores. Its processor time of about 4,310 s suggests
 at least 36 minutes there (known issues). The run before it, with 336 test
 lines and 184 rows on an idle machine, took 651 s with 3,571 s of processor
@@ -466,7 +466,7 @@ cores. The six proofs with Bitwuzla in the table above took 994 s together
 when run one or two at a time, as ``make -j 2 formal`` runs them. The last run
 of ``.ci/run`` (Continuous integration), with the 314 test lines of the
 present list, took 4,144 s of processor time, at least 35 minutes on two
-cores. The last run, with 362 test lines and 184 rows, took 4,307 s, at least
+cores. The last run, with 366 test lines and 184 rows, took 4,307 s, at least
 36 minutes on two cores. The aim of half an hour is not met. Most of what remains is the
 test step, whose builds took 1,039 s of processor time in its two-core run,
 and the proofs, of which match, ingress and credit take the most.
