@@ -343,6 +343,12 @@ other stream with more than two flits left to send, or held by that stream a
 second time, is dispatched before that stream starts another packet on the
 port.
 
+A host packet that finds no egress port with room for it waits for at most
+14 packets of other classes or of the other stream on its VC to be
+dispatched. Its class then holds the room of one port for its VC, and no other
+packet is started on that port with that VC until the packet is dispatched,
+which happens once the port's egress buffer has room for it.
+
 Each ordered flow maps to one entry of the flow table by
 ``brg_pkg::flow_hash``: ``nid[11:0] ^ {4'b0, nid[19:12]} ^ {cls, 9'b0}``. Flows
 that hash to one entry (aliases) share its state. An entry holds a pinned

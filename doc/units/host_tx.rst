@@ -222,10 +222,12 @@ S3       Decision on the flow lookup result, the ID and the engines: send,
 A head can proceed in S0 when its class queue shows it, no choice of its
 stream is in S1, its class did not fail in the previous cycle, its engine is
 predicted free at S3, it is not an ordered head behind the choice in S1 or
-predicted to be pinned to a port that the other stream claims (see below),
-and either it is ordered and holds the next speculative tag, or it is
-unordered, an ID was offered in the previous cycle and some port that is up
-showed room for it in the previous cycle. The engine prediction assumes that
+predicted to be pinned to a port that the other stream claims or to the port
+of a room claim on its VC that is not its own (see below), and either it is
+ordered and holds the next speculative tag, or it is unordered, an ID was
+offered in the previous cycle and some port that is up showed room for it in
+the previous cycle. An unordered head that is its stream's ready room waiter
+can proceed without room while no room claim stands (see Room claims). The engine prediction assumes that
 the choice of the same stream in S2 or S3, if any, is sent. Choices of one
 stream are at least two cycles apart, so the two streams alternate at full
 rate. When both streams have a head that can proceed, the stream that alone
@@ -270,7 +272,8 @@ cycle leaves behind. A port is usable when it is up, has room for the whole
 packet on the packet's VC once the flits that S3 allocates on it in this cycle
 are counted, and the other engine has at most one flit of it left to read in
 the next cycle, counting the packet that S3 starts on that engine, and the
-other stream holds no claim on it (see Port claims). The port is
+other stream holds no claim on it (see Port claims), and no other class holds
+a room claim on it for the packet's VC (see Room claims). The port is
 the one from brg_adapt, or, when that port is not usable, the next usable port
 after it in port order. The usable flags of all ports and this port are
 registered for S3. When the ordered choice in S1 has a predicted pin, the
@@ -280,7 +283,8 @@ the choice in S1 is decided.
 
 In S3 a packet is sent when its engine is free (idle, or reading its last flit
 this cycle), an ID is offered, and its port was found usable in S2, is still up
-and is not claimed by the other stream. The port is the flow's pinned port for
+and is not claimed by the other stream or, on the packet's VC, by the room
+claim of another class. The port is the flow's pinned port for
 an ordered packet whose flow is busy, otherwise the port found in S2. When the
 other engine reads its last flit of that port in this cycle, the packet starts
 with a delay and its header is read a cycle late. An ordered packet of a frozen
@@ -341,6 +345,69 @@ stands. Without the claim, the stream on the port could select its next packet
 ahead of its engine's last flit, decide it in the cycle in which the port
 frees, and keep the port for as long as it has packets. A claim never blocks
 its own stream, so two claims never wait on each other.
+
+Room claims
+-----------
+
+A head is selected only when a port can take its whole packet, so a long
+packet can wait behind short ones that take each few flits as the egress
+frees them. A packet of 65 flits never sees 65 free flits while two-flit
+packets of any class or stream on its VC keep the buffer full. Room waiters
+and a single room claim bound that wait.
+
+Each stream has at most one room waiter, a class with a count of the
+selections made for other heads. A stream without one takes as its waiter the
+class of a choice that fails in S3 for room alone, or else the class of its
+oldest unordered head that is valid but shows no room on its VC. A choice
+fails for room alone when its engine is free, an ID is offered, its flow is
+neither frozen nor pinned to a down port, and its target port is up, is not
+held by the other engine, is not claimed by the other stream, and lacked room
+for the packet in S2. The target port is the pinned port of a busy flow,
+otherwise the port found in S2, and when S2 found none, the port that is up
+with the most room on the packet's VC. The count rises by one for every
+selection in S0 of another head on the same VC, of either stream, and the
+waiter is ready at 8. The waiter is cleared when its class commits a packet.
+
+While no room claim stands, the unordered head of a ready waiter can proceed
+in S0 without room. Its choice, or the ordered choice of a ready waiter,
+claims the room of its target port for its VC when it fails for room alone,
+no room claim stands and the other stream holds no port claim on that port.
+When both streams have a ready waiter, the stream that did not hold the last
+room claim claims first.
+
+While the room claim stands on port P and VC V, no other class of either
+stream starts a packet on P with V. S2 does not find P usable for them, S3
+does not send there, the room flags of every other head leave P out for V,
+and S0 holds ordered heads of V that are predicted to be pinned to P. The
+claimant's class sees P as usual. The claim ends when the class commits a
+packet, or when P goes down. A later failure of the class then claims again.
+
+A port claim is not set on a port on which the other stream holds the room
+claim, and a room claim is not set on a port that the other stream claims,
+so the two kinds of claim never wait on each other.
+
+A packet that finds no room therefore waits for at most the selections of
+other heads on its VC shown in the table, and then for the egress of its
+target port to free its flits on its VC. The count and pipeline parts hold
+for one waiter. When both streams wait, the second waits in addition for the
+first claim to end.
+
+==========================================  ==================================
+Part of the wait                            Selections of other heads on V
+==========================================  ==================================
+until its head flags show it                at most 2
+count of the waiter                         8
+from its ready choice to its failure in S3  at most 4
+while its room claim stands                 none on its target port
+==========================================  ==================================
+
+A request claim waits for the request room of P, which the egress computes
+from the response occupancy as well, so response traffic on P can lengthen
+it. A response claim always gets its flits once the responses already
+allocated on P have left, because the egress keeps 65 flits for responses.
+The assertions check that no other class is started on P with V while the
+claim stands, and that the room of P on V does not fall in a cycle that
+follows no allocation on P.
 
 Class map
 ---------
@@ -838,6 +905,18 @@ ordered_flows             both streams at full rate in two-flit ordered
                           48 cycles after the take; at least 2,988
                           dispatches in a 3,000-cycle window (listed as
                           known failing)
+room_starve               one port drained at 0.68 flits per cycle, or four at
+                          0.05, one stream flooding two-flit unordered packets
+                          of class 0 and the other offering one 65-flit
+                          packet of class 0, for each stream; at most 14
+                          packets of other heads leave on its port between
+                          its first beat and its header
+room_ordered              the same with the long packet ordered and pinned to
+                          the only port by an unacked packet of its flow, the
+                          flood unordered on class 0 or ordered on class 1
+room_class                one stream flooding two-flit packets of response
+                          class 7 and offering one 65-flit packet of response
+                          class 6, same bound
 ========================  ====================================================
 
 The two resume tests and their checks are described in the Top-level

@@ -82,6 +82,9 @@ module brg_host_tx_dispatch
   localparam int NUM_RECENT = 32;
   localparam int OUT_W = 4;
   localparam logic [OUT_W-1:0] OUT_ONE = OUT_W'(1);
+  localparam int WAIT_GRANTS = 8;
+  localparam int WAIT_W = $clog2(WAIT_GRANTS + 1);
+  localparam logic [WAIT_W-1:0] WAIT_FULL = WAIT_W'(WAIT_GRANTS);
 
   // order tags
   logic [NUM_CLASSES-1:0][ORD_SEQ_W-1:0] seq_alloc_r;
@@ -111,6 +114,8 @@ module brg_host_tx_dispatch
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0][PORT_W-1:0] pin_port_r;
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] pin_valid_nxt;
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0][PORT_W-1:0] pin_port_nxt;
+  logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] room_pin_r;
+  logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] room_pin_nxt;
   logic s1_pin_valid_r;
   logic [PORT_W-1:0] s1_pin_port_r;
   logic [NUM_CLASSES-1:0] tag_adv_r;
@@ -167,6 +172,10 @@ module brg_host_tx_dispatch
   logic pick_valid;
   logic [PORT_W-1:0] pick_port;
   logic [NUM_PORTS-1:0] usable_r;
+  logic [NUM_PORTS-1:0] room_short;
+  logic [NUM_PORTS-1:0] room_short_r;
+  logic [PORT_W-1:0] room_pick;
+  logic [PORT_W-1:0] room_pick_r;
   logic pick_valid_r;
   logic [PORT_W-1:0] pick_port_r;
 
@@ -217,6 +226,32 @@ module brg_host_tx_dispatch
   logic held_again;
   logic claim_set;
   logic claim_done;
+
+  // room waiters and the room claim
+  logic [NUM_STREAMS-1:0] wait_r;
+  logic [NUM_STREAMS-1:0][CLASS_W-1:0] wait_cls_r;
+  logic [NUM_STREAMS-1:0][WAIT_W-1:0] wait_count_r;
+  logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] wait_force_r;
+  logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] wait_force_nxt;
+  logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] wait_cand;
+  logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] wait_head;
+  logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] wait_same_vc;
+  logic [NUM_STREAMS-1:0] wait_ready;
+  logic [NUM_STREAMS-1:0] wait_clear;
+  logic [NUM_STREAMS-1:0] wait_inc;
+  logic room_r;
+  logic [STREAM_W-1:0] room_stream_r;
+  logic [CLASS_W-1:0] room_cls_r;
+  logic room_rsp_r;
+  logic [PORT_W-1:0] room_port_r;
+  logic [STREAM_W-1:0] room_last_r;
+  logic [PORT_W-1:0] room_target;
+  logic room_fail;
+  logic room_set;
+  logic room_end;
+  logic room_nxt;
+  logic [NUM_PORTS-1:0] room_block;
+  logic [NUM_PORTS-1:0] room_block_s2;
 
   // a failure rewinds its class in the next cycle
   logic fail_r;
@@ -306,7 +341,9 @@ module brg_host_tx_dispatch
         room_ok_nxt[s][c]    = '0;
         for (int v = 0; v < NUM_DATA_VCS; v++) begin
           for (int p = 0; p < NUM_PORTS; p++) begin
-            if (!i_port_down[p] && i_egr_room[p][v] >= 8'(i_next_desc[s][c].flits)) begin
+            if (!i_port_down[p] && i_egr_room[p][v] >= 8'(i_next_desc[s][c].flits) &&
+                !(room_r && room_port_r == PORT_W'(p) && room_rsp_r == 1'(v) &&
+                !(room_stream_r == STREAM_W'(s) && room_cls_r == CLASS_W'(c)))) begin
               room_ok_nxt[s][c][v] = 1'b1;
             end
           end
@@ -324,6 +361,9 @@ module brg_host_tx_dispatch
             pin_port_nxt[s][c]  = recent_port_r[i];
           end
         end
+        room_pin_nxt[s][c] = head_ord_nxt[s][c] && pin_valid_nxt[s][c] && room_r &&
+            pin_port_nxt[s][c] == room_port_r && class_map_r[c] == room_rsp_r &&
+            !(room_stream_r == STREAM_W'(s) && room_cls_r == CLASS_W'(c));
       end
     end
   end
@@ -339,6 +379,7 @@ module brg_host_tx_dispatch
       older_r        <= '0;
       pin_valid_r    <= '0;
       pin_port_r     <= '0;
+      room_pin_r     <= '0;
       s1_pin_valid_r <= 1'b0;
       s1_pin_port_r  <= '0;
       tag_adv_r      <= '0;
@@ -353,6 +394,7 @@ module brg_host_tx_dispatch
       older_r        <= older_nxt;
       pin_valid_r    <= pin_valid_nxt;
       pin_port_r     <= pin_port_nxt;
+      room_pin_r     <= room_pin_nxt;
       s1_pin_valid_r <= s0.valid && s0.desc.ordered && pin_valid_r[s0.stream][s0.cls];
       s1_pin_port_r  <= pin_port_r[s0.stream][s0.cls];
       for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -386,14 +428,14 @@ module brg_host_tx_dispatch
       for (int c = 0; c < NUM_CLASSES; c++) begin
         logic path_ok;
         path_ok = head_ord_r[s][c] ? (tag_ok[s][c] && !ord_full[c]) :
-            (id_hint_r && room_ok_r[s][c][class_map_r[c]]);
+            (id_hint_r && (room_ok_r[s][c][class_map_r[c]] || wait_force_r[s][c]));
         head_wait[s][c] = i_head_valid[s][c] && head_ord_r[s][c] && !tag_ok[s][c];
         head_behind[s][c] = head_ord_r[s][c] && s1_long && (pair_flow_r[s][c][s1_r.cls] ||
             (pin_valid_r[s][c] && s1_pin_valid_r && pin_port_r[s][c] == s1_pin_port_r));
         head_claimed[s][c] = head_ord_r[s][c] && pin_valid_r[s][c] &&
             claim_r[NUM_STREAMS-1-s] && pin_port_r[s][c] == claim_port_r[NUM_STREAMS-1-s];
         head_req[s][c] = i_head_valid[s][c] && path_ok && !head_behind[s][c] &&
-            !head_claimed[s][c] &&
+            !head_claimed[s][c] && !room_pin_r[s][c] &&
             engine_ok_pred[s] && !(s1_r.valid && s1_r.stream == STREAM_W'(s)) &&
             !(fail_r && fail_cls_r == CLASS_W'(c));
       end
@@ -507,8 +549,27 @@ module brg_host_tx_dispatch
           !i_eng_drop[other] && (i_eng_port[other] == PORT_W'(p));
       other_busy[p] = held || (y_blocks && send_port == PORT_W'(p)) ||
           (claim_r[other] && claim_port_r[other] == PORT_W'(p));
-      usable[p] = !i_port_down[p] && !other_busy[p] &&
-          (i_egr_room[p][s2_r.desc.rsp] >= need[p]);
+      room_block_s2[p] = room_r && room_port_r == PORT_W'(p) && room_rsp_r == s2_r.desc.rsp &&
+          !(room_stream_r == s2_r.stream && room_cls_r == s2_r.cls);
+      room_short[p] = i_egr_room[p][s2_r.desc.rsp] < need[p];
+      usable[p] = !i_port_down[p] && !other_busy[p] && !room_short[p] && !room_block_s2[p];
+    end
+  end
+
+  // the port that a room claim would take when no port is usable: the one
+  // that is up with the most room on the VC
+  always_comb begin
+    logic [7:0] best;
+    logic found;
+    best = '0;
+    found = 1'b0;
+    room_pick = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (!i_port_down[p] && (!found || i_egr_room[p][s2_r.desc.rsp] > best)) begin
+        found = 1'b1;
+        best = i_egr_room[p][s2_r.desc.rsp];
+        room_pick = PORT_W'(p);
+      end
     end
   end
 
@@ -556,11 +617,15 @@ module brg_host_tx_dispatch
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       usable_r     <= '0;
+      room_short_r <= '0;
+      room_pick_r  <= '0;
       pick_valid_r <= 1'b0;
       pick_port_r  <= '0;
       pair_flits_r <= '0;
     end else begin
       usable_r     <= usable;
+      room_short_r <= room_short;
+      room_pick_r  <= room_pick;
       pick_valid_r <= pick_valid;
       pick_port_r  <= pick_port;
       pair_flits_r <= 8'(s1_r.desc.flits) + 8'(s2_r.desc.flits);
@@ -618,7 +683,9 @@ module brg_host_tx_dispatch
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      port_free[p] = usable_r[p] && !i_port_down[p] &&
+      room_block[p] = room_r && room_port_r == PORT_W'(p) && room_rsp_r == y.desc.rsp &&
+          !(room_stream_r == y.stream && room_cls_r == y.cls);
+      port_free[p] = usable_r[p] && !i_port_down[p] && !room_block[p] &&
           !(other_holds && i_eng_port[y_other] == PORT_W'(p)) &&
           !(claim_r[y_other] && claim_port_r[y_other] == PORT_W'(p));
     end
@@ -655,7 +722,8 @@ module brg_host_tx_dispatch
   assign held_long = i_eng_rem[y_other] > FLITS_W'(2);
   assign held_again = held_r[y.stream] && held_cls_r[y.stream] == y.cls;
   assign claim_set = held_fail && (held_long || held_again) && !claim_r[y.stream] &&
-      !(claim_r[y_other] && claim_port_r[y_other] == i_eng_port[y_other]);
+      !(claim_r[y_other] && claim_port_r[y_other] == i_eng_port[y_other]) &&
+      !(room_r && room_stream_r == y_other && room_port_r == i_eng_port[y_other]);
   assign claim_done = commit && claim_r[y.stream] && claim_cls_r[y.stream] == y.cls;
 
   always_ff @(posedge i_clk) begin
@@ -688,6 +756,105 @@ module brg_host_tx_dispatch
     if (claim_set) begin
       claim_cls_r[y.stream]  <= y.cls;
       claim_port_r[y.stream] <= i_eng_port[y_other];
+    end
+  end
+
+  // A head that finds no room waits for WAIT_GRANTS selections of other heads
+  // on its VC and is then selected without room. When that choice fails for
+  // room alone, its class claims the room of the port, and no other head starts
+  // a packet there on that VC until the class commits. The count keeps a head
+  // that is short of room only for a moment from stopping the others.
+  always_comb begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        wait_cand[s][c] = i_head_valid[s][c] && !head_ord_r[s][c] &&
+            !room_ok_r[s][c][class_map_r[c]] && !(s1_r.valid && s1_r.stream == STREAM_W'(s)) &&
+            !(fail_r && fail_cls_r == CLASS_W'(c));
+        wait_same_vc[s][c] = class_map_r[c] == class_map_r[wait_cls_r[s]];
+      end
+      wait_head[s] = wait_cand[s];
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        for (int k = 0; k < NUM_CLASSES; k++) begin
+          if (k != c && wait_cand[s][k] && !older_r[s][c][k]) begin
+            wait_head[s][c] = 1'b0;
+          end
+        end
+      end
+      wait_ready[s] = wait_r[s] && wait_count_r[s] == WAIT_FULL;
+      wait_clear[s] = commit && y.stream == STREAM_W'(s) && y.cls == wait_cls_r[s];
+      wait_inc[s] = s0.valid && wait_same_vc[s][s0.cls] && wait_count_r[s] != WAIT_FULL &&
+          !(s0.stream == STREAM_W'(s) && s0.cls == wait_cls_r[s]);
+    end
+  end
+
+  // the pinned port of a busy flow, else the port of S2, else the roomiest one
+  assign room_target = pinned ? flow_port : (pick_valid_r ? pick_port_r : room_pick_r);
+
+  assign room_fail = fail && engine_free && i_id_valid && !(y.desc.ordered && flow_frozen) &&
+      !pin_down && !i_port_down[PORT_IDX_W'(room_target)] &&
+      !(other_holds && i_eng_port[y_other] == room_target) &&
+      !(claim_r[y_other] && claim_port_r[y_other] == room_target) &&
+      room_short_r[PORT_IDX_W'(room_target)];
+
+  // when both streams wait, the one without the last claim goes first
+  assign room_set = room_fail && wait_ready[y.stream] && wait_cls_r[y.stream] == y.cls &&
+      !room_r && !(wait_ready[y_other] && room_last_r == y.stream);
+  assign room_end = room_r && ((commit && y.stream == room_stream_r && y.cls == room_cls_r) ||
+      i_port_down[PORT_IDX_W'(room_port_r)]);
+  assign room_nxt = room_set || (room_r && !room_end);
+
+  always_comb begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        wait_force_nxt[s][c] = wait_ready[s] && !wait_clear[s] &&
+            wait_cls_r[s] == CLASS_W'(c) && !room_nxt;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wait_r       <= '0;
+      wait_cls_r   <= '0;
+      wait_count_r <= '0;
+      wait_force_r <= '0;
+      room_r       <= 1'b0;
+      room_stream_r <= '0;
+      room_cls_r   <= '0;
+      room_rsp_r   <= 1'b0;
+      room_port_r  <= '0;
+      room_last_r  <= '0;
+    end else begin
+      wait_force_r <= wait_force_nxt;
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        if (wait_r[s]) begin
+          if (wait_clear[s]) begin
+            wait_r[s] <= 1'b0;
+          end else if (wait_inc[s]) begin
+            wait_count_r[s] <= wait_count_r[s] + 1'b1;
+          end
+        end else if (room_fail && y.stream == STREAM_W'(s)) begin
+          wait_r[s]       <= 1'b1;
+          wait_cls_r[s]   <= y.cls;
+          wait_count_r[s] <= '0;
+        end else if (wait_cand[s] != '0) begin
+          wait_r[s]       <= 1'b1;
+          wait_count_r[s] <= '0;
+          for (int c = 0; c < NUM_CLASSES; c++) begin
+            if (wait_head[s][c]) begin
+              wait_cls_r[s] <= CLASS_W'(c);
+            end
+          end
+        end
+      end
+      room_r <= room_nxt;
+      if (room_set) begin
+        room_stream_r <= y.stream;
+        room_cls_r    <= y.cls;
+        room_rsp_r    <= y.desc.rsp;
+        room_port_r   <= room_target;
+        room_last_r   <= y.stream;
+      end
     end
   end
 
@@ -1100,7 +1267,52 @@ module brg_host_tx_dispatch
       !(claim_r[0] && claim_r[1] && claim_port_r[0] == claim_port_r[1]))
   else $error("brg_host_tx_dispatch: both streams claim one port");
 
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      send && room_r && send_port == room_port_r && y.desc.rsp == room_rsp_r |->
+      y.stream == room_stream_r && y.cls == room_cls_r)
+  else $error("brg_host_tx_dispatch: packet started on the port and VC of another room claim");
+
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_room_claim_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(room_r && room_stream_r != STREAM_W'(s) && claim_r[s] && claim_port_r[s] == room_port_r))
+    else $error("brg_host_tx_dispatch: stream %0d claims the port of a room claim", s);
+  end
+
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_wait_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        wait_force_r[s] != '0 |-> wait_r[s] && !room_r && $onehot(wait_force_r[s]))
+    else $error("brg_host_tx_dispatch: stream %0d selected without room while not waiting", s);
+  end
+
 `ifndef SYNTHESIS
+  // room wait
+  // While a room claim stands, its room on the port falls only in a cycle
+  // after an allocation on the port, which is of the claimant or of the other
+  // VC, so the claim waits only for the egress to free the claimant's flits.
+  logic room_held_r;
+  logic room_alloc_r;
+  logic [7:0] room_seen_r;
+  logic [7:0] room_now;
+
+  assign room_now = i_egr_room[PORT_IDX_W'(room_port_r)][room_rsp_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      room_held_r  <= 1'b0;
+      room_alloc_r <= 1'b0;
+      room_seen_r  <= '0;
+    end else begin
+      room_held_r  <= room_r && !room_end;
+      room_alloc_r <= o_egr_alloc_valid[PORT_IDX_W'(room_port_r)];
+      room_seen_r  <= room_now;
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      room_held_r && room_r && !room_alloc_r && !i_port_down[PORT_IDX_W'(room_port_r)] |->
+      room_now >= room_seen_r)
+  else $error("brg_host_tx_dispatch: room taken from the port of a room claim");
+
   // claim wait
   // A claim waits for no more than the packet that the other engine reads on
   // the claimed port.

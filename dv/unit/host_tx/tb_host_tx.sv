@@ -6,6 +6,7 @@ module tb_host_tx;
   localparam int NS = NUM_STREAMS;
   localparam int LAT_UNORDERED = 8;
   localparam int LAT_ORDERED = 10;
+  localparam int ROOM_GRANTS = 8;  // selects of other heads before one goes without room
 
   // packets
   class packet;
@@ -37,7 +38,10 @@ module tb_host_tx;
     longint              sel_cycle = -1;
     int                  n_sel;
     int                  ack_wait;  // cycles from its take to its ack, with ack_spread set
+    int                  sel_mark;  // selects of any head before its first beat
   endclass
+
+  int sel_total;  // selects of any head, reselects included
 
   packet pkts[$];
   packet by_cookie[int];
@@ -343,6 +347,7 @@ module tb_host_tx;
         if (cur_beat[s] == 0) begin
           p.first_cycle = cyc;
           p.order = int'(cyc) * 2 + s;
+          p.sel_mark = sel_total;
         end
         stall_run[s] = 0;
         cur_beat[s]++;
@@ -1334,6 +1339,9 @@ module tb_host_tx;
       "class_vc_full": test_class_vc_full();
       "starve_port": test_starve_port();
       "ordered_flows": test_ordered_flows();
+      "room_starve": test_room_starve();
+      "room_ordered": test_room_ordered();
+      "room_class": test_room_class();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     final_checks();

@@ -138,7 +138,10 @@
         end
         // an ordered head waits while its class holds 4,096; an unordered
         // head needs an ID offered and room on the VC of the map in some port
-        // that was up, both in the cycle before
+        // that was up, both in the cycle before, except that a head may go
+        // without room once ROOM_GRANTS other heads were selected since its
+        // first beat; the count of its VC alone is not kept, because a map
+        // write can move a class to the other VC during the wait
         if (pk.cmd.ordered && int'(ord_count[c]) >= NUM_PKT_IDS) begin
           fail($sformatf("ordered packet %0d selected with %0d of its class outstanding", pk.num,
                          ord_count[c]));
@@ -152,11 +155,15 @@
               room_seen = 1;
             end
           end
+          if (!room_seen && sel_total - pk.sel_mark - pk.n_sel >= ROOM_GRANTS) begin
+            room_seen = 1;
+          end
           if (!prev_id_valid || !room_seen) begin
             fail($sformatf("unordered packet %0d selected without %s in the cycle before", pk.num,
                            prev_id_valid ? "room on its VC" : "an ID offered"));
           end
         end
+        sel_total++;
         pk.sel_vc = int'(model_map[c]);
         pk.sel_cycle = cyc;
         pk.n_sel++;

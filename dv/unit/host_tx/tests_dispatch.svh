@@ -100,3 +100,144 @@
       fail($sformatf("ordered dispatch rate %0d per %0d cycles", takes_in_window, window));
     end
   endtask
+
+  // Room waits. Flooding heads of two flits take every pair of flits that the
+  // egress frees, and a packet of 65 flits on the same VC must still leave. Its
+  // head counts ROOM_GRANTS selections of other heads on its VC before it is
+  // selected without room, fails and claims the room of its port. From its
+  // first beat to the claim, at most two more heads are selected before it
+  // shows as a head, and at most four from the select of its ready choice, or
+  // from the rewind of a ready ordered one, to its failure in S3, because the
+  // choices of one stream are two cycles apart. Once the claim stands no other
+  // head starts on the port with its VC. A rewind of the flooding class that a
+  // failure forces reselects the same packets, so it adds none.
+  localparam int ROOM_BOUND = ROOM_GRANTS + 6;
+
+  // flood one class of one stream with two-flit packets until the long packet
+  // leaves, keeping at least 16 queued at the host
+  task automatic room_flood(int stream, int cls, bit ordered, packet long_pkt, int limit);
+    int n;
+    n = 0;
+    while (n < limit && (long_pkt == null || long_pkt.seen_egress == 0)) begin
+      while (host_q[stream].size() < 16) begin
+        void'(make_packet(stream, cls, ordered, 64, 'hA00 + cls));
+      end
+      step();
+      n++;
+    end
+  endtask
+
+  // packets of other heads that left on the long packet's port between its
+  // first beat and its header
+  function automatic int room_ahead(packet long_pkt, int first);
+    int ahead;
+    ahead = 0;
+    for (int i = first; i < pkts.size(); i++) begin
+      if (pkts[i].stream == long_pkt.stream && pkts[i].cmd.cls == long_pkt.cmd.cls) continue;
+      if (pkts[i].seen_egress != 0 && pkts[i].port == long_pkt.port &&
+          pkts[i].hdr_cycle > long_pkt.first_cycle && pkts[i].hdr_cycle < long_pkt.hdr_cycle) begin
+        ahead++;
+      end
+    end
+    return ahead;
+  endfunction
+
+  function automatic void room_setup(int ports, int drain);
+    full_rate_setup(127);
+    p_drain = drain;
+    p_ack = 100;
+    for (int p = 0; p < NP; p++) port_down[p] = (p >= ports);
+  endfunction
+
+  function automatic void room_check(string name, packet long_pkt, int first);
+    int ahead;
+    ahead = room_ahead(long_pkt, first);
+    $display("%s: long packet of stream %0d class %0d waited %0d cycles behind %0d packets on port %0d",
+             name, long_pkt.stream, long_pkt.cmd.cls, int'(long_pkt.hdr_cycle - long_pkt.first_cycle),
+             ahead, long_pkt.port);
+    if (long_pkt.seen_egress != 1 || ahead > ROOM_BOUND) begin
+      fail($sformatf("%s: long packet of stream %0d sent %0d times after %0d packets on port %0d",
+                     name, long_pkt.stream, long_pkt.seen_egress, ahead, long_pkt.port));
+    end
+  endfunction
+
+  // One port up and drained in 68 of 100 cycles, or four ports drained in 5 of
+  // 100, each stream in turn flooding unordered class 0 while the other offers
+  // one unordered 65-flit packet of class 0.
+  task automatic test_room_starve();
+    for (int phase = 0; phase < 4; phase++) begin
+      int busy;
+      int first;
+      packet long_pkt;
+
+      busy = phase % 2;
+      if (phase < 2) room_setup(1, 68);
+      else room_setup(NP, 5);
+      first = pkts.size();
+      room_flood(busy, 0, 1'b0, null, 1000);
+      long_pkt = make_packet(1 - busy, 0, 1'b0, MAX_PAYLOAD_BYTES, 'hA80 + phase);
+      room_flood(busy, 0, 1'b0, long_pkt, 20000);
+      run_until_done(40000);
+      room_check($sformatf("room_starve phase %0d", phase), long_pkt, first);
+    end
+    for (int p = 0; p < NP; p++) port_down[p] = 0;
+  endtask
+
+  // The long packet is ordered and pinned to the only port by a short packet of
+  // its flow that is not acked during the phase; the flood is unordered or
+  // ordered on class 1, which shares the request VC.
+  task automatic test_room_ordered();
+    ack_delay = 100000;
+    for (int phase = 0; phase < 4; phase++) begin
+      int busy;
+      int first;
+      int flood_cls;
+      packet pin_pkt;
+      packet long_pkt;
+
+      busy = phase % 2;
+      flood_cls = phase[1] ? 1 : 0;
+      room_setup(1, 68);
+      first = pkts.size();
+      room_flood(busy, flood_cls, phase[1], null, 1000);
+      pin_pkt = make_packet(1 - busy, 0, 1'b1, 64, 'hB80 + phase);
+      long_pkt = make_packet(1 - busy, 0, 1'b1, MAX_PAYLOAD_BYTES, 'hB80 + phase);
+      room_flood(busy, flood_cls, phase[1], long_pkt, 20000);
+      run_until_done(40000);
+      if (pin_pkt.seen_egress != 1 || pin_pkt.port != long_pkt.port) begin
+        fail($sformatf("room_ordered: pinning packet on port %0d, long packet on %0d",
+                       pin_pkt.port, long_pkt.port));
+      end
+      room_check($sformatf("room_ordered phase %0d", phase), long_pkt, first);
+    end
+    for (int p = 0; p < NP; p++) port_down[p] = 0;
+  endtask
+
+  // One stream floods class 7 and offers one 65-flit packet of class 6, both
+  // on the response VC, whose pool leaves the flood its room bit while the long
+  // packet holds its space. The host stops the flood until the long packet is
+  // accepted, and then floods again.
+  task automatic test_room_class();
+    for (int phase = 0; phase < 2; phase++) begin
+      int busy;
+      int first;
+      int n;
+      packet long_pkt;
+
+      busy = phase;
+      room_setup(1, 68);
+      first = pkts.size();
+      room_flood(busy, 7, 1'b0, null, 1000);
+      long_pkt = make_packet(busy, 6, 1'b0, MAX_PAYLOAD_BYTES, 'hC80 + phase);
+      n = 0;
+      while (long_pkt.first_cycle == 0 && n < 5000) begin
+        step();
+        n++;
+      end
+      if (long_pkt.first_cycle == 0) fail("room_class: long packet not accepted");
+      room_flood(busy, 7, 1'b0, long_pkt, 20000);
+      run_until_done(40000);
+      room_check($sformatf("room_class phase %0d", phase), long_pkt, first);
+    end
+    for (int p = 0; p < NP; p++) port_down[p] = 0;
+  endtask
