@@ -265,6 +265,12 @@ class brg_top_tests;
       "port_flap_held": port_flap_held();
       "port_enable_events": port_enable_events();
       "link_drop_tx": link_drop_tx();
+      "room_starve_s1": room_starve(1, 0, 0);
+      "room_starve_s0": room_starve(0, 0, 0);
+      "room_starve_congested": room_starve(1, 1, 0);
+      "room_starve_ordered": room_starve(1, 0, 1);
+      "eject_drain_spread16": eject_drain_nodes(16, 200);
+      "eject_drain_many": eject_drain_nodes(64, 400);
       default: begin
         $display("FAIL unknown test %s", test);
         $fatal(1, "unknown test");
@@ -1182,4 +1188,6 @@ class brg_top_tests;
 `include "brg_top_tests_repair.svh"
 `include "brg_top_tests_dispatch.svh"
 `include "brg_top_tests_link.svh"
+`include "brg_top_tests_room.svh"
+`include "brg_top_tests_drain.svh"
 endclass
