@@ -378,7 +378,8 @@ on the port. The weights are in ADAPT_WEIGHT. Ties go to a rotating pointer. A
 port is masked while its link is down, it is disabled in PORT_ENABLE, its
 credits have not been initialized, or its egress buffer cannot take the whole
 packet. Ack flits use the same choice among ports whose ack record queue has
-room.
+room. Two ack records can be sent per cycle, to the best such port and to the
+next best.
 
 End-to-end tracking
 ~~~~~~~~~~~~~~~~~~~

@@ -2,8 +2,8 @@ brg_adapt: port choice
 ======================
 
 brg_adapt chooses the fabric port of each unordered packet, and of each
-ordered packet whose flow is free to move, for brg_host_tx, and the port of
-each ack record for brg_e2e. It keeps a cost per port, updated every cycle
+ordered packet whose flow is free to move, for brg_host_tx, and two ports for
+ack records for brg_e2e. It keeps a cost per port, updated every cycle
 from the egress status, and picks the cheapest port that can take the request.
 The file list is ``rtl/adapt/adapt.f``. The module has one parameter,
 ``NUM_PORTS`` (4, and 2 in the formal configuration).
@@ -42,10 +42,22 @@ allowed port, or equal to it and earlier in the rotation that starts at the
 pointer. ``o_sel_valid`` is low when no port is allowed. The pointer moves to
 the port after the winner on every answered request.
 
-The ack port is chosen the same way every cycle, among usable ports whose
-ack record queue has room, with its own pointer that moves to the port after
-the winner whenever there is one. ``o_ack_port_valid`` and ``o_ack_port`` are
-registered.
+The ack ports are chosen the same way every cycle, among usable ports whose
+ack record queue has room (``i_egr_ack_room``), with a pointer apart from the
+packet choice. Lane 0 is the winner, and lane 1 is the allowed port that
+exactly one allowed port beats, which is the winner of the same choice with
+the lane 0 port taken out. Both lanes are found in parallel from the same
+order matrices and are registered. The pointer moves to the port after the
+lane 0 winner whenever there is one.
+
+================  =========  ==================================================
+Port              Direction  Meaning
+================  =========  ==================================================
+o_ack_port_valid  output     2 bits, lane 0 valid when a port is allowed, lane 1
+                             valid when two are
+o_ack_port        output     2 x 2 bits, lane 0 the best allowed port, lane 1
+                             the next best
+================  =========  ==================================================
 
 A slow port is never masked for being slow. Its cost rises with its depth and
 deficit, and it is still chosen when it is the cheapest allowed port.
@@ -81,5 +93,9 @@ including the largest, two tied ports taking turns, each mask (link, enable,
 credits, room, VC), no port when every port is masked, the ack port with its
 own mask, a falling link masked within 8 cycles and reported down while
 requests run every cycle, and 300 rounds of random inputs with three requests
-each. The ack port is checked for being allowed and as cheap as the model's
-choice.
+each. The ack ports are checked over four cycles of settled inputs. Lane 0
+must be allowed and as cheap as the model's choice, and from the second cycle
+on it must be the model's choice with the pointer after the lane 0 port of the
+cycle before. Lane 1 must be valid exactly when the model finds a second
+allowed port and is then the model's choice with the lane 0 port taken out.
+The test fails if fewer than 300 second ports are checked.

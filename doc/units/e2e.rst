@@ -256,15 +256,6 @@ two, with room for one                         the first stream's, then the
 one or two, with the queue full                those that flush nothing
 =============================================  ================================
 
-The record queue has six entries and takes up to two records per cycle. Its
-room is taken from its count alone and not from the pop of the same cycle,
-so the egress ready does not reach the delivery ready. Six entries hold the
-eight records that eight sources filling their slots together push in four
-cycles while one leaves per cycle. With up to eight sources, records flushed
-by count and a record taken at a port in every cycle, no delivery waits. With
-more sources than slots, every delivery can open on a victim, and two records
-per cycle against the one that leaves fill the queue.
-
 A slot is cleared when it opens, so the pairs of a record at and above its
 count are zero. The delivery bus keeps its last value while a stream is idle,
 so a slot match counts only with a valid delivery on that stream. Otherwise a
@@ -272,9 +263,63 @@ timer flush of a seven-pair slot in an idle cycle whose stale bus named that
 source would be sent as a record of eight, its last pair a repeat. A
 timer flush waits while either delivery needs the record queue.
 
-A record is loaded from the queue into the output stage only while
-``i_ack_port_valid`` is high and takes the port of that cycle, which it keeps
-until that egress takes it.
+The record queue has six entries and takes and gives up to two records per
+cycle. Its room is taken from its count alone and not from the pops of the
+same cycle, so the egress ready does not reach the delivery ready.
+
+Records leave through an output stage with one register per egress port. The
+port choices come from brg_adapt, two per cycle, registered there.
+
+================  =========  ==================================================
+Port              Direction  Meaning
+================  =========  ==================================================
+i_ack_port_valid  input      2 bits, a port choice per lane; lane 1 is valid
+                             only with lane 0
+i_ack_port        input      2 x 2 bits, lane 0 the best port for a record,
+                             lane 1 the next best, never the same port
+o_ackrec_valid    output     per port, a record is offered to that egress
+o_ackrec          output     per port, the record offered (``ack_rec_t``)
+i_ackrec_ready    input      per port, the egress takes the record
+================  =========  ==================================================
+
+When the stage is empty, or every record it holds is taken in this cycle, it
+loads the oldest record of the queue for the lane 0 port and the next one for
+the lane 1 port. A record keeps its port until that egress takes it, and the
+stage loads nothing while one of its records waits. The second record is not
+loaded with the first when lane 1 is not valid, when the queue holds one
+record, or when both are for one destination, which then leave a cycle apart.
+Records therefore reach the egress ports in the order in which they were
+flushed, and two records taken in one cycle are for different destinations.
+No record is loaded while lane 0 is not valid.
+
+With both lanes valid in every cycle and every egress taking its record in
+the cycle it is offered, two records leave per cycle, and a record flushed in
+one cycle leaves the queue in the next. No delivery then waits, whatever the
+number of sources. A record leaves later than that when:
+
+- only one port is usable with ack record room, so lane 1 is not valid and one
+  record leaves per cycle,
+- an egress does not take its record in the cycle it is offered (its ack
+  record queue is full), so the whole stage waits,
+- the two oldest records are for one destination.
+
+In a drain in which both streams flush a record in every cycle, as with more
+sources than slots, the queue holds two records, and each record that leaves
+late adds one. The queue takes two records while it holds four or fewer, so
+it absorbs two late records, and after that a delivery waits once for each
+further one. With lane 1 never valid, such a drain takes one delivery per
+cycle for both streams together, because each delivery flushes a record and
+one record leaves per cycle. With up to eight sources whose records are
+flushed by count, no delivery waits even with one record leaving per cycle,
+because six entries hold the eight records that eight sources filling their
+slots together push in four cycles.
+
+Deliveries that wait fill the two-entry delivery queue of their stream in
+brg_eject, after which the last beat of the next packet waits on the ejection
+stream. The ejection stream target (interface specification, Performance
+targets) is therefore met with more sources than slots only while two ports
+are usable with ack record room and every egress takes its record in the
+cycle it is offered.
 
 Decisions
 ---------
@@ -587,6 +632,13 @@ e2e_coal_drain         backlogs on both streams from 2 to 8 sources, eight
                        a delivery per stream per cycle with none held; then
                        short timers and 9 to 16 sources, a delivery held
                        only in a cycle in which a record leaves at a port
+e2e_coal_sixteen       backlogs on both streams from sixteen sources in
+                       turn, the streams 0 to 15 sources apart, and from 9
+                       to 16 random sources, both port choices new in every
+                       cycle; no delivery held and 160 or 200 pairs per
+                       stream in as many cycles; then lane 1 of the port
+                       choice never valid, a delivery held only in a cycle
+                       in which a record leaves at a port
 e2e_class_race         ordered IDs of every class with acks aimed at the
                        timeout scan of their ID; every ordered free gives
                        exactly one decrement of its class on
@@ -600,8 +652,13 @@ followed by those taken in that cycle up to eight, stream 0 first, with zero
 above the count and no pair twice. A record of fewer than
 eight pairs must be due to the timer (its first pair at least ACK_TIMER
 cycles old) or to slot need (a new source while eight are held). The records
-at the ports must equal the pushed ones in order, and every delivered pair is
-acked once. The test fails if any of the races above is not reached.
+loaded into the output stage must equal the pushed ones in order, the older
+of two on the lane 0 port, and every delivered pair is acked once. The test
+fails if any of the races above is not reached.
+
+In every test a record new in the output stage must be on a port offered in
+the cycle before, two records loaded together must be for different
+destinations, and a record that waits must stay unchanged on its port.
 
 ``e2e_coal_dual`` runs the same flush check and a second one at the ports
 that does not depend on when records are flushed. Every pair taken from a
@@ -613,10 +670,12 @@ in one cycle, and a timer flush and a slot flush in a cycle with two
 deliveries. It also fails if the bursts of one source or of two sources take
 more than 64 cycles for 64 pairs per stream.
 
-``e2e_coal_combos`` and ``e2e_coal_drain`` run both checks, keep every egress
-ready and fail on a delivery held against the rules of Ack coalescing. The
-kind of each directed pair (open on a free slot, open on a victim, one to six
+``e2e_coal_combos``, ``e2e_coal_drain`` and ``e2e_coal_sixteen`` run both
+checks, keep every egress ready and fail on a delivery held against the rules
+of Ack coalescing. The kind of each directed pair (open on a free slot, open on a victim, one to six
 pairs, seven pairs) is taken from the pairs pending in the model, and
 ``e2e_coal_combos`` fails if a combination of two sources, two deliveries of
 one source, a victim on the other stream's slot or on the free slot, two
 victims, two records or a timer expiring beside the pair was not reached.
+``e2e_coal_sixteen`` fails if fewer than 4,000 records are flushed by slot or
+if no delivery is held with one port choice.

@@ -1045,11 +1045,11 @@ class brg_top_fabric;
     bit [19:0] dst;
     dst = pkt.is_ack ? pkt.flits[0][171:152] : pkt.flits[0][147:128];
     pkt.to_side = side_of(dst);
+    if (pkt.is_ack && pkt.to_side != 0 && pkt.to_side != 1 && sb.remote_senders) return;
     if (pkt.to_side < 0) begin
       sb.fail($sformatf("fabric: packet to unknown node %h", dst));
       return;
     end
-    if (pkt.is_ack && pkt.to_side >= 2 && sb.remote_senders) return;
     if (pkt.ordered && !pkt.is_ack) begin
       pkt.to_port = pkt.from_port;
       pkt.t_ready = cycle + longint'(ord_delay);

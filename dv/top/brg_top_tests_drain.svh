@@ -3,7 +3,6 @@
   localparam longint DRAIN_LATENCY = 10;
 
   bit [19:0] drain_nids[$];
-  bit [19:0] drain_node_nids[FAB_NODES];
   int drain_stream[longint];
   bit [255:0] drain_fields[longint];
   longint drain_arrived[longint];
@@ -77,23 +76,6 @@
     drain_stream[key] = drain_stream_of(h.src_nid, h.cls);
     drain_fields[key] = f.flits[0][255:0];
   endfunction
-
-  // the fabric routes ack flits only to nodes it holds, so a spare node takes the node ID of
-  // each ack flit offered toward a sender it does not hold, before the flit is taken
-  task drain_ack_sink();
-    forever begin
-      @(negedge env.vif[1].clk);
-      for (int p = 0; p < M_PORTS; p++) begin
-        side_t sd;
-        ack_t  a;
-        if (!env.vif[1].tx_valid[p]) continue;
-        sd = side_unpack(env.vif[1].tx_side[p*6+:6]);
-        if (sd.ctrl || int'(sd.vc) != VC_ACK) continue;
-        a = ack_unpack(env.vif[1].tx_data[p*512+:256]);
-        if (env.fab.side_of(a.dst_nid) < 0) env.fab.node[FAB_NODES-1-p].nid = a.dst_nid;
-      end
-    end
-  endtask
 
   // arrivals at the ports of B, beats on its streams and its ack flits, cycle by cycle
   task drain_watch();
@@ -235,7 +217,6 @@
 
     env.bringup();
     sb.remote_senders = 1;
-    foreach (drain_node_nids[k]) drain_node_nids[k] = env.fab.node[k].nid;
     for (int s = 0; s < 2; s++) for (int p = 0; p < M_PORTS; p++) env.fab.link[s][p].duty = 2944;
     env.evt[1].ready_pct = 100;
     for (int s = 0; s < M_STREAMS; s++) begin
@@ -245,7 +226,6 @@
     env.ej[1].mode = '{1, 1};
     fork
       drain_watch();
-      drain_ack_sink();
     join_none
     env.wait_cycles(100);
 
@@ -323,6 +303,5 @@
          drain_bad_beat, drain_early_acks));
 
     env.drain(20000);
-    foreach (drain_node_nids[k]) env.fab.node[k].nid = drain_node_nids[k];
     finish();
   endtask

@@ -24,9 +24,9 @@ module brg_adapt
     output logic                                        o_sel_valid,
     output logic [   PORT_W-1:0]                        o_sel_port,
     output logic [NUM_PORTS-1:0]                        o_port_down,
-    // ack record port choice for brg_e2e
-    output logic                                        o_ack_port_valid,
-    output logic [   PORT_W-1:0]                        o_ack_port
+    // ack record port choices for brg_e2e, lane 0 the best and lane 1 the next
+    output logic [          1:0]                        o_ack_port_valid,
+    output logic [          1:0][      PORT_W-1:0]      o_ack_port
 );
 
   localparam int WEIGHT_W = 4;
@@ -52,14 +52,16 @@ module brg_adapt
   logic [NUM_PORTS-1:0] ack_ok;
   logic [NUM_PORTS-1:0] req_win;
   logic [NUM_PORTS-1:0] ack_win;
+  logic [NUM_PORTS-1:0] ack_next;
   logic [PORT_W-1:0] req_port;
   logic [PORT_W-1:0] ack_port;
+  logic [PORT_W-1:0] ack_next_port;
   logic [PORT_W-1:0] sel_ptr_r;
   logic [PORT_W-1:0] ack_ptr_r;
   logic sel_valid_r;
   logic [PORT_W-1:0] sel_port_r;
-  logic ack_valid_r;
-  logic [PORT_W-1:0] ack_port_r;
+  logic [1:0] ack_valid_r;
+  logic [1:0][PORT_W-1:0] ack_port_r;
 
   // rank of a port in the rotation that starts at the pointer
   function automatic logic [PORT_W-1:0] rotate_rank(input logic [PORT_W-1:0] port,
@@ -87,6 +89,28 @@ module brg_adapt
           end
         end
       end
+    end
+  endfunction
+
+  // The port that exactly one allowed port beats, found beside the winner
+  // rather than after it, so the second choice adds no depth to the first.
+  function automatic logic [NUM_PORTS-1:0] pick_next(
+      input logic [NUM_PORTS-1:0] allowed, input logic [NUM_PORTS-1:0][NUM_PORTS-1:0] less,
+      input logic [NUM_PORTS-1:0][NUM_PORTS-1:0] equal, input logic [PORT_W-1:0] ptr);
+    logic beats;
+    logic [PORT_W:0] ahead;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      ahead = '0;
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        if (j != i) begin
+          beats = less[i][j] ||
+              (equal[i][j] && (rotate_rank(PORT_W'(i), ptr) < rotate_rank(PORT_W'(j), ptr)));
+          if (allowed[j] && !beats) begin
+            ahead = ahead + 1'b1;
+          end
+        end
+      end
+      pick_next[i] = allowed[i] && ahead == (PORT_W + 1)'(1);
     end
   endfunction
 
@@ -154,17 +178,19 @@ module brg_adapt
     end
   end
 
-  assign req_win  = pick(req_ok, less_r, equal_r, sel_ptr_r);
-  assign ack_win  = pick(ack_ok, less_r, equal_r, ack_ptr_r);
+  assign req_win = pick(req_ok, less_r, equal_r, sel_ptr_r);
+  assign ack_win = pick(ack_ok, less_r, equal_r, ack_ptr_r);
+  assign ack_next = pick_next(ack_ok, less_r, equal_r, ack_ptr_r);
   assign req_port = port_index(req_win);
   assign ack_port = port_index(ack_win);
+  assign ack_next_port = port_index(ack_next);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sel_valid_r <= 1'b0;
       sel_port_r  <= '0;
       sel_ptr_r   <= '0;
-      ack_valid_r <= 1'b0;
+      ack_valid_r <= '0;
       ack_port_r  <= '0;
       ack_ptr_r   <= '0;
     end else begin
@@ -173,8 +199,8 @@ module brg_adapt
       if (i_req_valid && (req_win != '0)) begin
         sel_ptr_r <= (32'(req_port) == NUM_PORTS - 1) ? '0 : req_port + 1'b1;
       end
-      ack_valid_r <= (ack_win != '0);
-      ack_port_r  <= ack_port;
+      ack_valid_r <= {ack_next != '0, ack_win != '0};
+      ack_port_r  <= {ack_next_port, ack_port};
       if (ack_win != '0) begin
         ack_ptr_r <= (32'(ack_port) == NUM_PORTS - 1) ? '0 : ack_port + 1'b1;
       end
@@ -203,6 +229,20 @@ module brg_adapt
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (req_ok != '0) == (req_win != '0) && (ack_ok != '0) == (ack_win != '0))
   else $error("brg_adapt: no port chosen while one qualifies");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      ack_next
+  ) && (ack_next & ~ack_ok) == '0 && (ack_next & ack_win) == '0)
+  else $error("brg_adapt: second ack port not a single allowed port apart from the first");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (ack_next != '0) == ($countones(
+      ack_ok
+  ) >= 2))
+  else $error("brg_adapt: no second ack port while two ports qualify");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ack_port_valid[1] |-> o_ack_port_valid[0] && o_ack_port[1] != o_ack_port[0])
+  else $error("brg_adapt: second ack port without a first or equal to it");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sel_valid |-> (($past(
       o_port_down

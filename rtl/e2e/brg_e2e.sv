@@ -28,11 +28,11 @@ module brg_e2e
     input  logic     [NUM_STREAMS-1:0] i_dlv_valid,
     input  dlv_ack_t [NUM_STREAMS-1:0] i_dlv,
     output logic     [NUM_STREAMS-1:0] o_dlv_ready,
-    // ack records to the egress ports
-    input  logic                       i_ack_port_valid,
-    input  logic     [     PORT_W-1:0] i_ack_port,
+    // ack records to the egress ports, two port choices per cycle
+    input  logic     [            1:0] i_ack_port_valid,
+    input  logic     [1:0][PORT_W-1:0] i_ack_port,
     output logic     [  NUM_PORTS-1:0] o_ackrec_valid,
-    output ack_rec_t                   o_ackrec,
+    output ack_rec_t [  NUM_PORTS-1:0] o_ackrec,
     input  logic     [  NUM_PORTS-1:0] i_ackrec_ready,
     // flow table
     output logic                       o_flow_dec_valid,

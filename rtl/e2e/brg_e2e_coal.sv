@@ -4,20 +4,20 @@ module brg_e2e_coal
     parameter int NUM_PORTS = brg_pkg::NUM_PORTS,
     parameter int SLOTS = 8
 ) (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  logic                       i_run,
-    input  logic     [    TIMER_W-1:0] i_ack_timer,
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
+    input  logic                                   i_run,
+    input  logic     [    TIMER_W-1:0]             i_ack_timer,
     // delivered packets
-    input  logic     [NUM_STREAMS-1:0] i_dlv_valid,
-    input  dlv_ack_t [NUM_STREAMS-1:0] i_dlv,
-    output logic     [NUM_STREAMS-1:0] o_dlv_ready,
-    // ack records to the egress ports
-    input  logic                       i_ack_port_valid,
-    input  logic     [     PORT_W-1:0] i_ack_port,
-    output logic     [  NUM_PORTS-1:0] o_ackrec_valid,
-    output ack_rec_t                   o_ackrec,
-    input  logic     [  NUM_PORTS-1:0] i_ackrec_ready
+    input  logic     [NUM_STREAMS-1:0]             i_dlv_valid,
+    input  dlv_ack_t [NUM_STREAMS-1:0]             i_dlv,
+    output logic     [NUM_STREAMS-1:0]             o_dlv_ready,
+    // ack records to the egress ports, two port choices per cycle
+    input  logic     [            1:0]             i_ack_port_valid,
+    input  logic     [            1:0][PORT_W-1:0] i_ack_port,
+    output logic     [  NUM_PORTS-1:0]             o_ackrec_valid,
+    output ack_rec_t [  NUM_PORTS-1:0]             o_ackrec,
+    input  logic     [  NUM_PORTS-1:0]             i_ackrec_ready
 );
 
   localparam int SLOT_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
@@ -89,13 +89,17 @@ module brg_e2e_coal
   logic      [QUEUE_PTR_W-1:0]                                        queue_wr_one;
   logic      [QUEUE_PTR_W-1:0]                                        queue_wr_two;
   logic      [QUEUE_PTR_W-1:0]                                        queue_rd_r;
+  logic      [QUEUE_PTR_W-1:0]                                        queue_rd_one;
+  logic      [QUEUE_PTR_W-1:0]                                        queue_rd_two;
   logic      [QUEUE_CNT_W-1:0]                                        queue_count_r;
+  logic      [  OUT_QUEUE-1:0]                                        queue_same;
   logic      [QUEUE_CNT_W-1:0]                                        push_count;
-  logic                                                               out_pop;
-  logic                                                               out_valid_r;
-  logic      [     PORT_W-1:0]                                        out_port_r;
-  ack_rec_t                                                           out_rec_r;
-  logic                                                               out_done;
+  logic      [QUEUE_CNT_W-1:0]                                        pop_count;
+  logic                                                               pop_one;
+  logic                                                               pop_two;
+  logic                                                               stage_free;
+  logic      [  NUM_PORTS-1:0]                                        out_valid_r;
+  ack_rec_t  [  NUM_PORTS-1:0]                                        out_rec_r;
 
   // The delivery bus holds stale data while a stream is idle, so every
   // lookup result counts only with a valid delivery.
@@ -324,15 +328,17 @@ module brg_e2e_coal
     end
   end
 
-  // Record queue with two pushes and one pop per cycle. Its room is taken
+  // Record queue with two pushes and two pops per cycle. Its room is taken
   // from the count alone, so the egress ready does not reach the delivery
-  // ready. Six entries hold the eight records that eight sources filling
-  // together push in four cycles while one leaves per cycle.
+  // ready.
   assign room_one = queue_count_r <= QUEUE_CNT_W'(OUT_QUEUE - 1);
   assign room_two = queue_count_r <= QUEUE_CNT_W'(OUT_QUEUE - 2);
   assign push_count = QUEUE_CNT_W'(lane_push[0]) + QUEUE_CNT_W'(lane_push[1]);
+  assign pop_count = QUEUE_CNT_W'(pop_one) + QUEUE_CNT_W'(pop_two);
   assign queue_wr_one = (queue_wr_r == QUEUE_LAST) ? '0 : queue_wr_r + 1'b1;
   assign queue_wr_two = (queue_wr_one == QUEUE_LAST) ? '0 : queue_wr_one + 1'b1;
+  assign queue_rd_one = (queue_rd_r == QUEUE_LAST) ? '0 : queue_rd_r + 1'b1;
+  assign queue_rd_two = (queue_rd_one == QUEUE_LAST) ? '0 : queue_rd_one + 1'b1;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -345,10 +351,12 @@ module brg_e2e_coal
       end else if (lane_push != '0) begin
         queue_wr_r <= queue_wr_one;
       end
-      if (out_pop) begin
-        queue_rd_r <= (queue_rd_r == QUEUE_LAST) ? '0 : queue_rd_r + 1'b1;
+      if (pop_two) begin
+        queue_rd_r <= queue_rd_two;
+      end else if (pop_one) begin
+        queue_rd_r <= queue_rd_one;
       end
-      queue_count_r <= queue_count_r + push_count - QUEUE_CNT_W'(out_pop);
+      queue_count_r <= queue_count_r + push_count - pop_count;
     end
   end
 
@@ -361,41 +369,47 @@ module brg_e2e_coal
     end
   end
 
-  // output stage: the port is chosen when a record is loaded and kept
-  // until that egress takes it
+  // An entry with the destination of the entry before it is compared from
+  // the queue flops, so the second pop needs only a select of one bit.
   always_comb begin
-    out_done = 1'b0;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      if (out_port_r == PORT_W'(p) && i_ackrec_ready[p]) begin
-        out_done = out_valid_r;
-      end
+    for (int e = 0; e < OUT_QUEUE; e++) begin
+      queue_same[e] = queue_r[e].dst_nid == queue_r[(e+OUT_QUEUE-1)%OUT_QUEUE].dst_nid;
     end
   end
-  assign out_pop = queue_count_r != '0 && i_ack_port_valid && (!out_valid_r || out_done);
+
+  // Output stage of one register per port. It loads only once every record
+  // it holds is taken, so records leave in queue order. The oldest goes to
+  // the first port and the next to the second port, unless both are for one
+  // destination, which then leave a cycle apart.
+  assign stage_free = (out_valid_r & ~i_ackrec_ready) == '0;
+  assign pop_one = stage_free && i_ack_port_valid[0] && queue_count_r != '0;
+  assign pop_two = pop_one && i_ack_port_valid[1] && i_ack_port[1] != i_ack_port[0]
+      && queue_count_r >= QUEUE_CNT_W'(2) && !queue_same[queue_rd_one];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      out_valid_r <= 1'b0;
-    end else if (out_pop) begin
-      out_valid_r <= 1'b1;
-    end else if (out_done) begin
-      out_valid_r <= 1'b0;
+      out_valid_r <= '0;
+    end else if (stage_free) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        out_valid_r[p] <= (pop_one && i_ack_port[0] == PORT_W'(p))
+            || (pop_two && i_ack_port[1] == PORT_W'(p));
+      end
+    end else begin
+      out_valid_r <= out_valid_r & ~i_ackrec_ready;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (out_pop) begin
-      out_port_r <= i_ack_port;
-      out_rec_r  <= queue_r[queue_rd_r];
-    end
-  end
-
-  always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      o_ackrec_valid[p] = out_valid_r && out_port_r == PORT_W'(p);
+      if (pop_one && i_ack_port[0] == PORT_W'(p)) begin
+        out_rec_r[p] <= queue_r[queue_rd_r];
+      end else if (pop_two && i_ack_port[1] == PORT_W'(p)) begin
+        out_rec_r[p] <= queue_r[queue_rd_one];
+      end
     end
   end
 
+  assign o_ackrec_valid = out_valid_r;
   assign o_ackrec = out_rec_r;
 
   // assertions
@@ -454,18 +468,31 @@ module brg_e2e_coal
       timer_push |-> !slot_hit[0][timer_idx] && !slot_hit[1][timer_idx])
   else $error("brg_e2e_coal: timer flush of a slot in use");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      o_ackrec_valid
-  ) && (o_ackrec_valid != '0) == out_valid_r)
-  else $error("brg_e2e_coal: record offered to several ports");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_ack_port_valid[1] |-> i_ack_port_valid[0] && i_ack_port[1] != i_ack_port[0])
+  else $error("brg_e2e_coal: second ack port without a first or equal to it");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop_count <= queue_count_r)
+  else $error("brg_e2e_coal: record queue underflow");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(out_valid_r) <= 2)
+  else $error("brg_e2e_coal: more than two records in the output stage");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      out_valid_r && !out_done |=> out_valid_r && $stable(
-      out_rec_r
-  ) && $stable(
-      out_port_r
-  ))
-  else $error("brg_e2e_coal: record changed while waiting");
+      pop_two |-> queue_r[queue_rd_r].dst_nid != queue_r[queue_rd_one].dst_nid)
+  else $error("brg_e2e_coal: two records of one destination sent in one cycle");
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        out_valid_r[p] && !i_ackrec_ready[p] |=> out_valid_r[p] && $stable(
+        out_rec_r[p]
+    ))
+    else $error("brg_e2e_coal: record for port %0d changed while waiting", p);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        out_valid_r[p] && i_ackrec_ready[p] && !stage_free |=> !out_valid_r[p])
+    else $error("brg_e2e_coal: record for port %0d offered again after it was taken", p);
+  end
 
   for (genvar l = 0; l < NUM_STREAMS; l++) begin : g_lane_check
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

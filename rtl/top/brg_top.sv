@@ -120,8 +120,8 @@ module brg_top
   logic                 adapt_sel_valid;
   logic [PORT_W-1:0]    adapt_sel_port;
   logic [NUM_PORTS-1:0] port_down;
-  logic                 ack_port_valid;
-  logic [PORT_W-1:0]    ack_port;
+  logic [1:0]              ack_port_valid;
+  logic [1:0][PORT_W-1:0]  ack_port;
 
   // egress
   logic [NUM_PORTS-1:0][NUM_DATA_VCS-1:0][7:0] egr_room;
@@ -132,7 +132,7 @@ module brg_top
   logic [NUM_PORTS-1:0][FLIT_W-1:0]            egr_wr_data;
   side_t [NUM_PORTS-1:0]                       egr_wr_side;
   logic [NUM_PORTS-1:0]                        ackrec_valid;
-  ack_rec_t                                    ackrec;
+  ack_rec_t [NUM_PORTS-1:0]                    ackrec;
   logic [NUM_PORTS-1:0]                        ackrec_ready;
   logic [NUM_PORTS-1:0][7:0]                   egr_depth;
   logic [NUM_PORTS-1:0][CREDIT_W+1:0]          egr_missing;
@@ -344,7 +344,7 @@ module brg_top
         .i_wr_side      (egr_wr_side[p]),
         .o_room         (egr_room[p]),
         .i_ackrec_valid (ackrec_valid[p]),
-        .i_ackrec       (ackrec),
+        .i_ackrec       (ackrec[p]),
         .o_ackrec_ready (ackrec_ready[p]),
         .i_rx_ctrl_valid(rx_ctrl_valid[p]),
         .i_rx_ctrl      (rx_ctrl[p]),

@@ -23,10 +23,10 @@ module tb_e2e_check;
   logic     [NUM_STREAMS-1:0] dlv_valid;
   dlv_ack_t [NUM_STREAMS-1:0] dlv;
   logic     [NUM_STREAMS-1:0] dlv_ready;
-  logic                       ack_port_valid;
-  logic     [     PORT_W-1:0] ack_port;
+  logic     [            1:0] ack_port_valid;
+  logic     [1:0][PORT_W-1:0] ack_port;
   logic     [      PORTS-1:0] ackrec_valid;
-  ack_rec_t                   ackrec;
+  ack_rec_t [      PORTS-1:0] ackrec;
   logic     [      PORTS-1:0] ackrec_ready;
   logic                       dec_valid;
   logic     [     FLOW_W-1:0] dec_flow;
@@ -136,10 +136,13 @@ module tb_e2e_check;
   int ack_pct;
   longint quiet_start;
   longint first_valid;
-  longint rec_seen_cycle[$];
-  int port_at_show;
-  int port_before_show;
-  int port_prev;
+  int ack_lanes;  // port choices offered: none, the first, or both
+  int port_change;  // cycles between new port choices
+  logic [1:0] port_prev_valid;
+  logic [1:0][PORT_W-1:0] port_prev;
+  bit rec_held[PORTS];
+  ack_rec_t rec_prev[PORTS];
+  ack_rec_t loaded[$];
   int dlv_idle_mode;  // bus while no delivery: 0 zero, 1 last value, 2 an earlier delivery
 
   // coalescing model: pairs delivered and not yet flushed, per source
@@ -296,7 +299,11 @@ module tb_e2e_check;
     id_rec = make_rec();
     evt_ready = $urandom_range(99) < evt_ready_pct;
     for (int p = 0; p < PORTS; p++) ackrec_ready[p] = $urandom_range(99) < rec_ready_pct;
-    if (cycle % 64 == 0) ack_port = PORT_W'($urandom_range(PORTS - 1));
+    if (cycle % longint'(port_change) == 0) begin
+      ack_port[0] = PORT_W'($urandom_range(PORTS - 1));
+      ack_port[1] = PORT_W'((int'(ack_port[0]) + $urandom_range(PORTS - 1, 1)) % PORTS);
+    end
+    ack_port_valid = {ack_lanes > 1, ack_lanes > 0};
     #4;
     if (rst_n) begin
       if (id_valid && first_valid < 0) first_valid = run_cycle;
@@ -369,24 +376,42 @@ module tb_e2e_check;
             int'(dec_flow)
           ) ? got_dec[int'(dec_flow)] : 0) + 1;
       end
-      if (ackrec_valid != '0 && rec_seen_cycle.size() == 0) begin
-        rec_seen_cycle.push_back(cycle);
-        port_at_show = int'(ack_port);
-        port_before_show = port_prev;
-      end
-      for (int p = 0; p < PORTS; p++) begin
-        if (ackrec_valid[p] && ackrec_ready[p]) begin
-          if (coal_check) coal_out_check(ackrec);
-          recs.push_back(ackrec);
-          rec_ports.push_back(p);
-          if (p != port_at_show && p != port_before_show)
-            fail($sformatf("record on port %0d, port choice said %0d", p, port_at_show));
-          rec_seen_cycle.delete();
+      // A record new in the output stage was loaded at the last edge with the
+      // port choices of the cycle before, the older of two on the first port.
+      // Two loaded together must be for different destinations.
+      loaded.delete();
+      for (int l = 0; l < 2; l++) begin
+        for (int p = 0; p < PORTS; p++) begin
+          if (ackrec_valid[p] && !rec_held[p] && port_prev_valid[l] && int'(port_prev[l]) == p) begin
+            if (coal_check) coal_out_check(ackrec[p]);
+            loaded.push_back(ackrec[p]);
+          end
         end
       end
+      if (loaded.size() == 2 && loaded[0].dst_nid == loaded[1].dst_nid)
+        fail($sformatf("two records for %0d loaded in one cycle", loaded[0].dst_nid));
+      for (int p = 0; p < PORTS; p++) begin
+        if (ackrec_valid[p] && !rec_held[p] &&
+            !(port_prev_valid[0] && int'(port_prev[0]) == p) &&
+            !(port_prev_valid[1] && int'(port_prev[1]) == p))
+          fail($sformatf(
+               "record on port %0d, port choices %0b %0d %0d", p, port_prev_valid, port_prev[0],
+               port_prev[1]));
+        if (rec_held[p] && (!ackrec_valid[p] || ackrec[p] != rec_prev[p]))
+          fail($sformatf("record on port %0d changed while waiting", p));
+        if (ackrec_valid[p] && ackrec_ready[p]) begin
+          recs.push_back(ackrec[p]);
+          rec_ports.push_back(p);
+        end
+        rec_held[p] = ackrec_valid[p] && !ackrec_ready[p];
+        rec_prev[p] = ackrec[p];
+      end
+    end else begin
+      for (int p = 0; p < PORTS; p++) rec_held[p] = 1'b0;
     end
     if (rst_n) class_sample();
-    port_prev = int'(ack_port);
+    port_prev = ack_port;
+    port_prev_valid = ack_port_valid;
   end
 
   task automatic defaults();
@@ -406,8 +431,8 @@ module tb_e2e_check;
     pairs_per_flit = ACK_PAIRS;
     ord_pct = 60;
     ack_pct = 100;
-    ack_port_valid = 1'b1;
-    ack_port = '0;
+    ack_lanes = 2;
+    port_change = 64;
     quiet_start = -1;
     dlv_idle_mode = 0;
     coal_check = 1'b0;
@@ -430,7 +455,6 @@ module tb_e2e_check;
     got_dec.delete();
     got_dec_to.delete();
     class_clear();
-    rec_seen_cycle.delete();
     log_ids = 1'b0;
     alloc_log.delete();
     free_log.delete();
@@ -755,12 +779,12 @@ module tb_e2e_check;
     end
     // no port available: records wait
     recs.delete();
-    ack_port_valid = 1'b0;
-    cfg.ack_timer  = 16'd10;
+    ack_lanes = 0;
+    cfg.ack_timer = 16'd10;
     dlvq[0].push_back(mk_dlv(900, 1));
     wait_cycles(100);
     if (recs.size() != 0) fail("record sent without a port choice");
-    ack_port_valid = 1'b1;
+    ack_lanes = 2;
     wait_cycles(20);
     expect_rec(900, 1, 1, "record after the port choice returns");
     $display("coalesce: done");
@@ -913,12 +937,12 @@ module tb_e2e_check;
 
   task automatic coal_out_check(ack_rec_t r);
     if (coal_out.size() == 0) begin
-      fail($sformatf("record for %0d sent that was never flushed", r.dst_nid));
+      fail($sformatf("record for %0d loaded that was never flushed", r.dst_nid));
       return;
     end
     if (r != coal_out[0])
       fail($sformatf(
-           "record for %0d count %0d sent, flushed was for %0d count %0d",
+           "record for %0d count %0d loaded, the oldest flushed is for %0d count %0d",
            r.dst_nid,
            r.count,
            coal_out[0].dst_nid,
@@ -926,7 +950,7 @@ module tb_e2e_check;
            ));
     for (int i = 0; i < ACK_PAIRS; i++)
       if (i >= int'(r.count) && r.pairs[i] != '0)
-        fail($sformatf("record sent for %0d with pair %0d above its count", r.dst_nid, i));
+        fail($sformatf("record loaded for %0d with pair %0d above its count", r.dst_nid, i));
     void'(coal_out.pop_front());
   endtask
 
@@ -938,7 +962,7 @@ module tb_e2e_check;
     do begin
       @(negedge clk);
       waited++;
-      left = dlvq[0].size() + dlvq[1].size() + coal_out.size();
+      left = dlvq[0].size() + dlvq[1].size() + coal_out.size() + $countones(ackrec_valid);
       foreach (pend[k]) left += pend[k].size();
     end while (left > 0 && waited < limit);
     if (left > 0)
@@ -1043,8 +1067,10 @@ module tb_e2e_check;
     run = 1'b0;
     id_take = 1'b0;
     cfg = '0;
-    ack_port_valid = 1'b0;
-    ack_port = '0;
+    ack_port_valid = '0;
+    ack_port = {PORT_W'(1), PORT_W'(0)};
+    ack_lanes = 0;
+    port_change = 64;
     take_enable = 1'b0;
   end
 
@@ -1075,6 +1101,7 @@ module tb_e2e_check;
       "e2e_coal_dual": coal_dual();
       "e2e_coal_combos": coal_combos();
       "e2e_coal_drain": coal_drain();
+      "e2e_coal_sixteen": coal_sixteen();
       "e2e_class_race": class_race();
       default: fail($sformatf("unknown test %s", test));
     endcase

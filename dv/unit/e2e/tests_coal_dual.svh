@@ -137,24 +137,24 @@ task automatic dual_sample();
   for (int p = 0; p < PORTS; p++) begin
     if (ackrec_valid[p] && ackrec_ready[p]) begin
       int src;
-      src = int'(ackrec.dst_nid);
-      if (ackrec.count == 0 || int'(ackrec.count) > ACK_PAIRS)
-        fail($sformatf("record for %0d with count %0d", src, ackrec.count));
+      src = int'(ackrec[p].dst_nid);
+      if (ackrec[p].count == 0 || int'(ackrec[p].count) > ACK_PAIRS)
+        fail($sformatf("record for %0d with count %0d", src, ackrec[p].count));
       for (int i = 0; i < ACK_PAIRS; i++) begin
         longint key;
         dual_pos_t at;
-        if (i >= int'(ackrec.count)) begin
-          if (ackrec.pairs[i] != '0)
+        if (i >= int'(ackrec[p].count)) begin
+          if (ackrec[p].pairs[i] != '0)
             fail($sformatf("record for %0d: pair %0d above count", src, i));
           continue;
         end
-        key = dual_key(src, int'(ackrec.pairs[i].pkt_id), int'(ackrec.pairs[i].gen));
+        key = dual_key(src, int'(ackrec[p].pairs[i].pkt_id), int'(ackrec[p].pairs[i].gen));
         if (!dual_pos.exists(key)) begin
           fail($sformatf(
                "record for %0d acks %0d/%0d, not delivered or acked before",
                src,
-               ackrec.pairs[i].pkt_id,
-               ackrec.pairs[i].gen
+               ackrec[p].pairs[i].pkt_id,
+               ackrec[p].pairs[i].gen
                ));
           continue;
         end
@@ -518,4 +518,83 @@ task automatic coal_drain();
   if (coal_acked != coal_dlvs)
     fail($sformatf("model: %0d pairs flushed, %0d delivered", coal_acked, coal_dlvs));
   if (cov_full == 0 || cov_timer == 0 || cov_slot == 0) fail("a flush cause was not reached");
+endtask
+
+// Sixteen sources on both streams: nearly every delivery opens on a victim
+// and flushes a record, two per cycle. With two port choices and every
+// egress ready no delivery may wait. With one port choice the records leave
+// one per cycle, and a delivery may wait only while a record leaves.
+task automatic coal_sixteen();
+  int pid;
+  int cycles;
+  int src0[$];
+  int src1[$];
+  int two_port_held;
+  reset_dut(0);
+  dual_clear();
+  coal_check = 1'b1;
+  dual_check = 1'b1;
+  wait_check = 1'b1;
+  wait_strict = 1'b1;
+  dlv_idle_mode = 1;
+  port_change = 1;
+  pid = 0;
+  cfg.ack_timer = 16'hffff;
+
+  // the sixteen in turn, stream 1 shifted by 0 to 15
+  for (int shift = 0; shift < 16; shift++) begin
+    src0.delete();
+    src1.delete();
+    for (int i = 0; i < 16; i++) begin
+      src0.push_back(5000 + 32 * shift + i);
+      src1.push_back(5000 + 32 * shift + (i + shift) % 16);
+    end
+    drain_burst(src0, src1, 160, pid, cycles);
+    if (cycles != 160)
+      fail($sformatf("shift %0d: 160 pairs per stream took %0d cycles", shift, cycles));
+  end
+  coal_empty();
+
+  // random sources, nine to sixteen
+  for (int round = 0; round < 24; round++) begin
+    int pool;
+    pool = 9 + round % 8;
+    src0.delete();
+    src1.delete();
+    for (int i = 0; i < 200; i++) begin
+      src0.push_back(5600 + 32 * round + $urandom_range(pool - 1));
+      src1.push_back(5600 + 32 * round + $urandom_range(pool - 1));
+    end
+    drain_burst(src0, src1, 200, pid, cycles);
+    if (cycles != 200)
+      fail($sformatf("%0d sources: 200 pairs per stream took %0d cycles", pool, cycles));
+  end
+  coal_empty();
+  two_port_held = held;
+
+  // one port choice
+  ack_lanes = 1;
+  wait_strict = 1'b0;
+  for (int shift = 1; shift < 16; shift += 4) begin
+    src0.delete();
+    src1.delete();
+    for (int i = 0; i < 16; i++) begin
+      src0.push_back(6400 + 32 * shift + i);
+      src1.push_back(6400 + 32 * shift + (i + shift) % 16);
+    end
+    drain_burst(src0, src1, 160, pid, cycles);
+  end
+  coal_empty();
+  wait_cycles(20);
+
+  $display("coal_sixteen: %0d + %0d delivered, %0d acked, %0d held with two ports, %0d with one",
+           dual_taken[0], dual_taken[1], dual_acked, two_port_held, held - two_port_held);
+  $display("coal_sixteen: flushes: %0d full, %0d timer, %0d slot", cov_full, cov_timer, cov_slot);
+  if (dual_pos.size() != 0) fail($sformatf("%0d delivered pairs never acked", dual_pos.size()));
+  if (dual_acked != dual_taken[0] + dual_taken[1])
+    fail($sformatf("%0d pairs acked, %0d delivered", dual_acked, dual_taken[0] + dual_taken[1]));
+  if (coal_acked != coal_dlvs)
+    fail($sformatf("model: %0d pairs flushed, %0d delivered", coal_acked, coal_dlvs));
+  if (cov_slot < 4000) fail($sformatf("only %0d slot flushes", cov_slot));
+  if (held == two_port_held) fail("no delivery waited with one port choice");
 endtask

@@ -23,8 +23,8 @@ module tb_brg_adapt_check (
   logic sel_valid;
   logic [PORT_W-1:0] sel_port;
   logic [PORTS-1:0] port_down;
-  logic ack_port_valid;
-  logic [PORT_W-1:0] ack_port;
+  logic [1:0] ack_port_valid;
+  logic [1:0][PORT_W-1:0] ack_port;
 
   brg_adapt #(
       .NUM_PORTS(PORTS)
@@ -51,8 +51,9 @@ module tb_brg_adapt_check (
 
   int errors = 0;
   int model_ptr = 0;
-  int model_ack_ptr = 0;
   int choices = 0;
+  int ack_checks = 0;
+  int ack_second_checks = 0;
 
   task automatic fail(input string msg);
     errors++;
@@ -88,10 +89,8 @@ module tb_brg_adapt_check (
     return model_pick(allowed, model_ptr);
   endfunction
 
-  function automatic int expect_ack();
-    bit allowed[PORTS];
+  function automatic void ack_allowed(output bit allowed[PORTS]);
     for (int p = 0; p < PORTS; p++) allowed[p] = usable(p) && egr_ack_room[p];
-    return model_pick(allowed, model_ack_ptr);
   endfunction
 
   // one request with settled inputs; result read one cycle later
@@ -118,20 +117,51 @@ module tb_brg_adapt_check (
     repeat (6) @(negedge i_clk);
   endtask
 
+  // Both ack ports of four cycles with settled inputs. The pointer of each
+  // choice is the port after the first port of the cycle before, so the first
+  // choice is exact from the second cycle on, and the second is the model's
+  // pick with the first port taken out.
   task automatic check_ack_port();
-    int exp_port;
-    exp_port = expect_ack();
-    if (exp_port < 0) begin
-      if (ack_port_valid) fail("ack port offered while every port is masked");
-    end else if (!ack_port_valid || cost_of(
-            int'(ack_port)
-        ) != cost_of(
-            exp_port
-        ) || !usable(
-            int'(ack_port)
-        ) || !egr_ack_room[ack_port]) begin
-      fail($sformatf(
-           "ack port %0d/%0d, expected one as cheap as %0d", ack_port_valid, ack_port, exp_port));
+    bit allowed[PORTS];
+    int ptr;
+    int first;
+    int second;
+    ptr = -1;
+    for (int c = 0; c < 4; c++) begin
+      ack_allowed(allowed);
+      if (ack_port_valid[0]) begin
+        if (!allowed[ack_port[0]]) fail($sformatf("ack port %0d not allowed", ack_port[0]));
+        first = model_pick(allowed, 0);
+        if (cost_of(int'(ack_port[0])) != cost_of(first))
+          fail($sformatf("ack port %0d, expected one as cheap as %0d", ack_port[0], first));
+        if (ptr >= 0) begin
+          first = model_pick(allowed, ptr);
+          if (int'(ack_port[0]) != first)
+            fail($sformatf("ack port %0d, expected %0d with the pointer at %0d", ack_port[0],
+                           first, ptr));
+          ack_checks++;
+        end
+        allowed[ack_port[0]] = 1'b0;
+        second = model_pick(allowed, ptr >= 0 ? ptr : 0);
+        if (second < 0) begin
+          if (ack_port_valid[1])
+            fail($sformatf("second ack port %0d offered with one port allowed", ack_port[1]));
+        end else if (!ack_port_valid[1]) begin
+          fail($sformatf("no second ack port, expected %0d", second));
+        end else if (!allowed[ack_port[1]] || cost_of(int'(ack_port[1])) != cost_of(second)) begin
+          fail($sformatf("second ack port %0d, expected one as cheap as %0d", ack_port[1], second));
+        end else if (ptr >= 0 && int'(ack_port[1]) != second) begin
+          fail($sformatf("second ack port %0d, expected %0d with the pointer at %0d",
+                         ack_port[1], second, ptr));
+        end else if (ptr >= 0) begin
+          ack_second_checks++;
+        end
+        ptr = (int'(ack_port[0]) + 1) % PORTS;
+      end else begin
+        if (model_pick(allowed, 0) >= 0) fail("no ack port while a port is allowed");
+        if (ack_port_valid[1]) fail("second ack port without a first");
+      end
+      @(negedge i_clk);
     end
   endtask
 
@@ -242,7 +272,14 @@ module tb_brg_adapt_check (
     egr_depth[3] = 8'd4;
     settle();
     check_ack_port();
-    if (int'(ack_port) != 3) fail($sformatf("ack port %0d, expected 3", ack_port));
+    if (int'(ack_port[0]) != 3) fail($sformatf("ack port %0d, expected 3", ack_port[0]));
+    if (!ack_port_valid[1] || int'(ack_port[1]) == 0)
+      fail($sformatf("second ack port %0d/%0d, port 0 has no room", ack_port_valid[1], ack_port[1]));
+    egr_ack_room = 4'b0100;
+    settle();
+    check_ack_port();
+    if (ack_port_valid != 2'b01 || int'(ack_port[0]) != 2)
+      fail($sformatf("ack ports %0b %0d, only port 2 has room", ack_port_valid, ack_port[0]));
 
     // a falling link is masked within the limit while requests run every cycle
     set_all(10, 0, 0);
@@ -294,7 +331,10 @@ module tb_brg_adapt_check (
     end
 
     if (choices < 300) fail($sformatf("only %0d choices checked", choices));
-    $display("adapt: %0d choices checked", choices);
+    if (ack_second_checks < 300)
+      fail($sformatf("only %0d second ack ports checked", ack_second_checks));
+    $display("adapt: %0d choices, %0d first and %0d second ack ports checked", choices, ack_checks,
+             ack_second_checks);
     o_errors = errors;
     o_done   = 1'b1;
   end
