@@ -345,9 +345,15 @@ port.
 
 A host packet that finds no egress port with room for it waits for at most
 14 packets of other classes or of the other stream on its VC to be
-dispatched. Its class then holds the room of one port for its VC, and no other
-packet is started on that port with that VC until the packet is dispatched,
-which happens once the port's egress buffer has room for it.
+dispatched, counting responses as well for a request, when no other packet
+waits for room. Its class then holds the room of one port for its VC, and no
+other packet is started on that port with that VC until the packet is
+dispatched. While a request holds it, a response is started on that port only
+when it fits in the unused part of the port's response reserve, so the packet
+is dispatched once the port's egress buffer has sent the requests and the
+responses beyond the reserve that it held. The bounds when packets of both
+streams or of two classes of one stream wait are given in brg_host_tx, Room
+claims.
 
 Each ordered flow maps to one entry of the flow table by
 ``brg_pkg::flow_hash``: ``nid[11:0] ^ {4'b0, nid[19:12]} ^ {cls, 9'b0}``. Flows

@@ -80,12 +80,16 @@ Output       Value
 ===========  ================================================================
 o_room[0]    192 - req - max(rsp, 65), request room
 o_room[1]    192 - req - rsp, response room
+o_rsp_spare  max(65 - rsp, 0), unused part of the response reserve
 o_depth      req + rsp
 ===========  ================================================================
 
-Here req and rsp are the occupancies. The three outputs are registered and
+Here req and rsp are the occupancies. The four outputs are registered and
 follow an allocation or a freed flit by one cycle. Requests can therefore use
 at most 127 flits, and responses the whole buffer that requests leave.
+Responses beyond the reserve lower the request room, so brg_host_tx starts a
+response on a port whose request room it holds for a waiting packet only when
+the response fits in ``o_rsp_spare`` (see brg_host_tx, Room claims).
 
 The request room is computed as the smaller of the response room and
 127 - req. In each cycle the next occupancies, room and depth are formed

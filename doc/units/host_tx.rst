@@ -356,58 +356,120 @@ packets of any class or stream on its VC keep the buffer full. Room waiters
 and a single room claim bound that wait.
 
 Each stream has at most one room waiter, a class with a count of the
-selections made for other heads. A stream without one takes as its waiter the
-class of a choice that fails in S3 for room alone, or else the class of its
-oldest unordered head that is valid but shows no room on its VC. A choice
-fails for room alone when its engine is free, an ID is offered, its flow is
-neither frozen nor pinned to a down port, and its target port is up, is not
-held by the other engine, is not claimed by the other stream, and lacked room
-for the packet in S2. The target port is the pinned port of a busy flow,
-otherwise the port found in S2, and when S2 found none, the port that is up
-with the most room on the packet's VC. The count rises by one for every
-selection in S0 of another head on the same VC, of either stream, and the
-waiter is ready at 8. The waiter is cleared when its class commits a packet.
+selections made for other heads that can take its room. A stream without one
+takes as its waiter the class of a choice that fails in S3 for room alone, or
+else the class of its oldest unordered head that is valid but shows no room on
+its VC. A stream that holds a port claim takes only the class of that claim,
+from a failure for room alone. A choice fails for room alone when its engine
+is free, an ID is offered, its flow is neither frozen nor pinned to a down
+port, and its target port is up, is not held by the other engine, is not
+claimed by the other stream, and lacked room for the packet in S2. The target
+port is the pinned port of a busy flow, otherwise the port found in S2, and
+when S2 found none, the port that is up with the most room on the packet's VC.
+
+The count rises by one for every selection in S0 of another head, of either
+stream, on the waiter's VC. Responses take the shared space of the egress
+buffer (see brg_egress, Room), so the count of a request waiter also rises for
+selections on the response VC. The waiter is ready at 8. It is cleared when
+its class commits a packet, or when a map write moves its class to the other
+VC, after which the class counts again from its head or its next failure.
 
 While no room claim stands, the unordered head of a ready waiter can proceed
 in S0 without room. Its choice, or the ordered choice of a ready waiter,
 claims the room of its target port for its VC when it fails for room alone,
-no room claim stands and the other stream holds no port claim on that port.
-When both streams have a ready waiter, the stream that did not hold the last
-room claim claims first.
+its VC is the one the map gives its class, no room claim stands, and the other
+stream holds no port claim on that port. When both streams have a ready
+waiter, the stream that did not hold the last room claim claims first, unless
+the stream that held it holds a port claim.
 
 While the room claim stands on port P and VC V, no other class of either
 stream starts a packet on P with V. S2 does not find P usable for them, S3
 does not send there, the room flags of every other head leave P out for V,
 and S0 holds ordered heads of V that are predicted to be pinned to P. The
-claimant's class sees P as usual. The claim ends when the class commits a
-packet, or when P goes down. A later failure of the class then claims again.
+claimant's class sees P as usual. While a request claim stands, a response
+starts on P only when it fits in the unused part of P's response reserve
+(``i_egr_rsp_spare``). The room flags and S2 take the smaller of P's response
+room and that figure, and S3 checks the figure registered in S2, which covers
+a choice that was in S2 when the claim was set. The claim ends when the class
+commits a packet, when P goes down, or when a map write moves the class to
+the other VC. A later failure of the class then claims again.
 
-A port claim is not set on a port on which the other stream holds the room
-claim, and a room claim is not set on a port that the other stream claims,
-so the two kinds of claim never wait on each other.
+=================  =========  ================================================
+Port               Direction  Meaning
+=================  =========  ================================================
+i_egr_room         input      room of each port for each data VC, from
+                              ``o_room`` of brg_egress
+i_egr_rsp_spare    input      unused part of each port's response reserve,
+                              from ``o_rsp_spare`` of brg_egress
+=================  =========  ================================================
+
+No two claims wait on each other. A port claim is not set on a port
+on which the other stream holds the room claim, and a room claim is not set on
+a port that the other stream claims. A room claimant waits only for the egress
+of its port. A port claimant waits for the packet that the other engine reads
+on the port and then, when it is short of room, for a room claim of its own
+stream, which takes only the port claim's class as its next waiter and does
+not give way to the other stream while it holds the port claim. A stream gives
+way to the other stream's ready waiter only while it holds no port claim,
+which that waiter could be waiting for, so every chain of waits ends at an
+egress buffer.
 
 A packet that finds no room therefore waits for at most the selections of
-other heads on its VC shown in the table, and then for the egress of its
-target port to free its flits on its VC. The count and pipeline parts hold
-for one waiter. When both streams wait, the second waits in addition for the
-first claim to end.
+other heads counted by its waiter shown in the table, and then for the egress
+of its target port.
 
 ==========================================  ==================================
-Part of the wait                            Selections of other heads on V
+Part of the wait                            Counted selections of other heads
 ==========================================  ==================================
 until its head flags show it                at most 2
 count of the waiter                         8
 from its ready choice to its failure in S3  at most 4
-while its room claim stands                 none on its target port
+while its room claim stands                 none on its target port and VC
 ==========================================  ==================================
 
-A request claim waits for the request room of P, which the egress computes
-from the response occupancy as well, so response traffic on P can lengthen
-it. A response claim always gets its flits once the responses already
-allocated on P have left, because the egress keeps 65 flits for responses.
+The bound of each case is made up of these parts, in counted selections of
+other heads on the packet's target port, and each claim that it waits for
+adds its claimant's packet.
+
+=================================================  =======  ==================
+Case                                               Bound    Made up of
+=================================================  =======  ==================
+the only waiter                                    14       2 + 8 + 4
+the second to claim of the waiters of both         23       2 + 8 + 4, 4 to
+streams                                                     the first claim,
+                                                            1, 4
+the waiter of one stream while the other stream    44       2 + 8, two claims
+holds a port claim and waits                                of 14 + 1, 4
+the second of two waiting classes of one stream,   29       14 + 1, 14
+the other stream not waiting
+=================================================  =======  ==================
+
+A stream is refused the claim for the other stream's ready waiter only while
+that waiter is ready, and the other waiter's ready choice fails within 4
+selections, so the second claim follows the first claimant's packet and 4
+more selections. A stream that holds a port claim is not refused, and claims
+for at most its current waiter and its port claim's class before the port
+claim ends.
+
+A second waiting class of a stream starts its count only when the first
+commits, as the oldest unordered head without room or the first class to
+fail for room alone, so with more waiting classes each waits in turn for the
+claims of the waiters taken before it. Selections on other ports while an
+earlier claim of the same VC stands are not counted in these bounds, and are
+limited by the time that claim waits for its egress. A map write that moves
+the class to the other VC starts its wait again.
+
+A request claim waits for the egress of P to send the request flits it held
+when the claim was set and the response flits beyond the reserve. Responses
+that start on P meanwhile stay within the reserve, so the request room of P
+does not fall while the claim stands, and rises to 127 flits once those flits
+have left. A response claim gets its flits once the responses already
+allocated on P have left, because requests hold at most 127 of the 192 flits.
 The assertions check that no other class is started on P with V while the
-claim stands, and that the room of P on V does not fall in a cycle that
-follows no allocation on P.
+claim stands, that a response started on P under a request claim fits in the
+reserve, that an unordered head selected without room is its stream's ready
+waiter while no room claim stands, and that the room of P on V does not fall
+in a cycle that follows no allocation on P.
 
 Class map
 ---------
@@ -917,6 +979,26 @@ room_ordered              the same with the long packet ordered and pinned to
 room_class                one stream flooding two-flit packets of response
                           class 7 and offering one 65-flit packet of response
                           class 6, same bound
+room_review_serial        one port drained at 0.20 flits per cycle, one
+                          stream flooding class 0 and the other offering
+                          three 65-flit packets of classes 1, 3 and 4; at
+                          most 14 packets ahead of each
+room_review_remap         one port at 0.68, a flood of request class 0 and
+                          response class 7, and a 65-flit packet of class 3
+                          moved to the response VC by a map write while it
+                          holds the room claim; it leaves, and class 0 leaves
+                          on the port from 1,000 cycles after the write
+room_review_pair          one port at 0.68, both streams offering a 65-flit
+                          packet of class 0 under floods of both streams,
+                          the last claim with stream 0; at most 14 and 15
+                          packets ahead
+room_response             a shared egress buffer with the response reserve,
+                          one port at 0.68, one stream flooding two-flit
+                          requests and responses, or responses alone, and
+                          the other offering a 65-flit request; at most 14
+                          requests ahead, and in all at most 14 and half of
+                          65 plus the response flits that the egress sent
+                          while it waited
 ========================  ====================================================
 
 The two resume tests and their checks are described in the Top-level

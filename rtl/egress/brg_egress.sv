@@ -22,6 +22,7 @@ module brg_egress
     input  logic     [      FLIT_W-1:0]      i_wr_data,
     input  side_t                            i_wr_side,
     output logic     [NUM_DATA_VCS-1:0][7:0] o_room,
+    output logic     [             7:0]      o_rsp_spare,
     // ack records from brg_e2e
     input  logic                             i_ackrec_valid,
     input  ack_rec_t                         i_ackrec,
@@ -209,6 +210,7 @@ module brg_egress
       .i_wr_data    (i_wr_data),
       .i_wr_side    (i_wr_side),
       .o_room       (o_room),
+      .o_rsp_spare  (o_rsp_spare),
       .o_depth      (o_depth),
       .o_avail      (q_avail),
       .o_first      (q_first),

@@ -21,6 +21,7 @@ module brg_egress_buf
     input  side_t                         i_wr_side,
     // verilator lint_on UNUSEDSIGNAL
     output logic  [NUM_DATA_VCS-1:0][7:0] o_room,
+    output logic  [             7:0]      o_rsp_spare,
     output logic  [             7:0]      o_depth,
     // queue heads
     output logic  [NUM_DATA_VCS-1:0]      o_avail,
@@ -61,6 +62,10 @@ module brg_egress_buf
   logic [NUM_DATA_VCS-1:0][7:0] room_nxt;
   logic [7:0] req_cap_kept;
   logic [7:0] req_cap_alloc;
+  logic [7:0] spare_r;
+  logic [7:0] spare_kept;
+  logic [7:0] spare_alloc;
+  logic [7:0] spare_nxt;
   logic [7:0] depth_r;
   logic [7:0] depth_kept;
   logic [7:0] depth_alloc;
@@ -297,18 +302,33 @@ module brg_egress_buf
     room_alloc[VC_RSP] = room_kept[VC_RSP] - 8'(i_alloc_flits);
     room_kept[VC_REQ]  = (room_kept[VC_RSP] < req_cap_kept) ? room_kept[VC_RSP] : req_cap_kept;
     room_alloc[VC_REQ] = (room_alloc[VC_RSP] < req_cap_alloc) ? room_alloc[VC_RSP] : req_cap_alloc;
+
+    // unused part of the response reserve
+    spare_kept = '0;
+    if (occ_kept[VC_RSP] < RSP_COUNT) begin
+      spare_kept = 8'(RSP_COUNT - occ_kept[VC_RSP]);
+    end
+    spare_alloc = spare_kept;
+    if (i_alloc_vc == VC_RSP) begin
+      spare_alloc = '0;
+      if (occ_alloc[VC_RSP] < RSP_COUNT) begin
+        spare_alloc = 8'(RSP_COUNT - occ_alloc[VC_RSP]);
+      end
+    end
   end
 
   // the allocation only selects among values formed without it
   assign occ_nxt   = i_alloc_valid ? occ_alloc : occ_kept;
   assign room_nxt  = i_alloc_valid ? room_alloc : room_kept;
   assign depth_nxt = i_alloc_valid ? depth_alloc : depth_kept;
+  assign spare_nxt = i_alloc_valid ? spare_alloc : spare_kept;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       occ_r       <= '0;
       keep_pkts_r <= '0;
       depth_r     <= '0;
+      spare_r     <= 8'(RSP_RESERVE);
       for (int v = 0; v < NUM_DATA_VCS; v++) begin
         room_r[v] <= (VC_W'(v) == VC_RSP) ? 8'(BUF_FLITS) : 8'(BUF_FLITS - RSP_RESERVE);
       end
@@ -316,6 +336,7 @@ module brg_egress_buf
       occ_r       <= occ_nxt;
       keep_pkts_r <= keep_pkts_nxt;
       depth_r     <= depth_nxt;
+      spare_r     <= spare_nxt;
       room_r      <= room_nxt;
     end
   end
@@ -329,6 +350,7 @@ module brg_egress_buf
   end
 
   assign o_room  = room_r;
+  assign o_rsp_spare = spare_r;
   assign o_depth = depth_r;
 
   // assertions
@@ -378,7 +400,8 @@ module brg_egress_buf
       (32'(room_r[VC_RSP]) == 32'(BUF_COUNT) - 32'(occ_r[VC_REQ]) - 32'(occ_r[VC_RSP])) &&
       (32'(room_r[VC_REQ]) == 32'(BUF_COUNT) - 32'(occ_r[VC_REQ]) -
       ((occ_r[VC_RSP] > RSP_COUNT) ? 32'(occ_r[VC_RSP]) : 32'(RSP_COUNT))) &&
-      (32'(depth_r) == 32'(occ_r[VC_REQ]) + 32'(occ_r[VC_RSP])))
-  else $error("brg_egress_buf: room or depth does not match the occupancy");
+      (32'(depth_r) == 32'(occ_r[VC_REQ]) + 32'(occ_r[VC_RSP])) &&
+      (32'(spare_r) == ((occ_r[VC_RSP] < RSP_COUNT) ? 32'(RSP_COUNT) - 32'(occ_r[VC_RSP]) : 0)))
+  else $error("brg_egress_buf: room, depth or reserve spare does not match the occupancy");
 
 endmodule

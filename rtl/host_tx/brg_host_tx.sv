@@ -63,6 +63,7 @@ module brg_host_tx
     input  logic     [  NUM_PORTS-1:0]                        i_port_down,
     // egress buffers
     input  logic     [  NUM_PORTS-1:0][NUM_DATA_VCS-1:0][7:0] i_egr_room,
+    input  logic     [  NUM_PORTS-1:0][             7:0]      i_egr_rsp_spare,
     output logic     [  NUM_PORTS-1:0]                        o_egr_alloc_valid,
     output logic     [  NUM_PORTS-1:0][        VC_W-1:0]      o_egr_alloc_vc,
     output logic     [  NUM_PORTS-1:0][             6:0]      o_egr_alloc_flits,
@@ -320,6 +321,7 @@ module brg_host_tx
       .i_adapt_port     (i_adapt_port),
       .i_port_down      (i_port_down),
       .i_egr_room       (i_egr_room),
+      .i_egr_rsp_spare  (i_egr_rsp_spare),
       .o_egr_alloc_valid(o_egr_alloc_valid),
       .o_egr_alloc_vc   (o_egr_alloc_vc),
       .o_egr_alloc_flits(o_egr_alloc_flits),

@@ -67,6 +67,7 @@ module brg_host_tx_dispatch
     input  logic     [  NUM_PORTS-1:0]                        i_port_down,
     // egress
     input  logic     [  NUM_PORTS-1:0][NUM_DATA_VCS-1:0][7:0] i_egr_room,
+    input  logic     [  NUM_PORTS-1:0][             7:0]      i_egr_rsp_spare,
     output logic     [  NUM_PORTS-1:0]                        o_egr_alloc_valid,
     output logic     [  NUM_PORTS-1:0][        VC_W-1:0]      o_egr_alloc_vc,
     output logic     [  NUM_PORTS-1:0][             6:0]      o_egr_alloc_flits,
@@ -174,6 +175,7 @@ module brg_host_tx_dispatch
   logic [NUM_PORTS-1:0] usable_r;
   logic [NUM_PORTS-1:0] room_short;
   logic [NUM_PORTS-1:0] room_short_r;
+  logic [NUM_PORTS-1:0] spare_fit_r;
   logic [PORT_W-1:0] room_pick;
   logic [PORT_W-1:0] room_pick_r;
   logic pick_valid_r;
@@ -230,12 +232,14 @@ module brg_host_tx_dispatch
   // room waiters and the room claim
   logic [NUM_STREAMS-1:0] wait_r;
   logic [NUM_STREAMS-1:0][CLASS_W-1:0] wait_cls_r;
+  logic [NUM_STREAMS-1:0] wait_rsp_r;
   logic [NUM_STREAMS-1:0][WAIT_W-1:0] wait_count_r;
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] wait_force_r;
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] wait_force_nxt;
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] wait_cand;
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] wait_head;
-  logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] wait_same_vc;
+  logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] wait_counted;
+  logic [NUM_STREAMS-1:0] wait_latch;
   logic [NUM_STREAMS-1:0] wait_ready;
   logic [NUM_STREAMS-1:0] wait_clear;
   logic [NUM_STREAMS-1:0] wait_inc;
@@ -250,6 +254,7 @@ module brg_host_tx_dispatch
   logic room_set;
   logic room_end;
   logic room_nxt;
+  logic [NUM_PORTS-1:0][NUM_DATA_VCS-1:0][7:0] room_seen;
   logic [NUM_PORTS-1:0] room_block;
   logic [NUM_PORTS-1:0] room_block_s2;
 
@@ -325,6 +330,19 @@ module brg_host_tx_dispatch
     end
   end
 
+  // While a request claim stands on a port, a response there takes only the
+  // unused part of the response reserve. Responses beyond it would take the
+  // shared space that the claimant waits for.
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      room_seen[p] = i_egr_room[p];
+      if (room_r && !room_rsp_r && room_port_r == PORT_W'(p) &&
+          i_egr_rsp_spare[p] < i_egr_room[p][1]) begin
+        room_seen[p][1] = i_egr_rsp_spare[p];
+      end
+    end
+  end
+
   // Head flags for the next cycle, from the head that each class shows then
   // when it is not taken in this cycle. A head taken in this cycle is not
   // selectable in the next, because its stream is then in S1.
@@ -341,7 +359,7 @@ module brg_host_tx_dispatch
         room_ok_nxt[s][c]    = '0;
         for (int v = 0; v < NUM_DATA_VCS; v++) begin
           for (int p = 0; p < NUM_PORTS; p++) begin
-            if (!i_port_down[p] && i_egr_room[p][v] >= 8'(i_next_desc[s][c].flits) &&
+            if (!i_port_down[p] && room_seen[p][v] >= 8'(i_next_desc[s][c].flits) &&
                 !(room_r && room_port_r == PORT_W'(p) && room_rsp_r == 1'(v) &&
                 !(room_stream_r == STREAM_W'(s) && room_cls_r == CLASS_W'(c)))) begin
               room_ok_nxt[s][c][v] = 1'b1;
@@ -551,7 +569,7 @@ module brg_host_tx_dispatch
           (claim_r[other] && claim_port_r[other] == PORT_W'(p));
       room_block_s2[p] = room_r && room_port_r == PORT_W'(p) && room_rsp_r == s2_r.desc.rsp &&
           !(room_stream_r == s2_r.stream && room_cls_r == s2_r.cls);
-      room_short[p] = i_egr_room[p][s2_r.desc.rsp] < need[p];
+      room_short[p] = room_seen[p][s2_r.desc.rsp] < need[p];
       usable[p] = !i_port_down[p] && !other_busy[p] && !room_short[p] && !room_block_s2[p];
     end
   end
@@ -618,6 +636,7 @@ module brg_host_tx_dispatch
     if (!i_rst_n) begin
       usable_r     <= '0;
       room_short_r <= '0;
+      spare_fit_r  <= '0;
       room_pick_r  <= '0;
       pick_valid_r <= 1'b0;
       pick_port_r  <= '0;
@@ -625,6 +644,9 @@ module brg_host_tx_dispatch
     end else begin
       usable_r     <= usable;
       room_short_r <= room_short;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        spare_fit_r[p] <= i_egr_rsp_spare[p] >= need[p];
+      end
       room_pick_r  <= room_pick;
       pick_valid_r <= pick_valid;
       pick_port_r  <= pick_port;
@@ -683,8 +705,9 @@ module brg_host_tx_dispatch
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      room_block[p] = room_r && room_port_r == PORT_W'(p) && room_rsp_r == y.desc.rsp &&
-          !(room_stream_r == y.stream && room_cls_r == y.cls);
+      room_block[p] = room_r && room_port_r == PORT_W'(p) &&
+          ((room_rsp_r == y.desc.rsp && !(room_stream_r == y.stream && room_cls_r == y.cls)) ||
+          (!room_rsp_r && y.desc.rsp && !spare_fit_r[p]));
       port_free[p] = usable_r[p] && !i_port_down[p] && !room_block[p] &&
           !(other_holds && i_eng_port[y_other] == PORT_W'(p)) &&
           !(claim_r[y_other] && claim_port_r[y_other] == PORT_W'(p));
@@ -760,17 +783,19 @@ module brg_host_tx_dispatch
   end
 
   // A head that finds no room waits for WAIT_GRANTS selections of other heads
-  // on its VC and is then selected without room. When that choice fails for
-  // room alone, its class claims the room of the port, and no other head starts
-  // a packet there on that VC until the class commits. The count keeps a head
-  // that is short of room only for a moment from stopping the others.
+  // that can take its room and is then selected without room. When that choice
+  // fails for room alone, its class claims the room of the port, and no other
+  // head starts a packet there on that VC until the class commits. The count
+  // keeps a head that is short of room only for a moment from stopping the
+  // others. Responses take the shared space of the egress, so a request waiter
+  // counts the selections of both VCs.
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
         wait_cand[s][c] = i_head_valid[s][c] && !head_ord_r[s][c] &&
             !room_ok_r[s][c][class_map_r[c]] && !(s1_r.valid && s1_r.stream == STREAM_W'(s)) &&
             !(fail_r && fail_cls_r == CLASS_W'(c));
-        wait_same_vc[s][c] = class_map_r[c] == class_map_r[wait_cls_r[s]];
+        wait_counted[s][c] = class_map_r[c] || !wait_rsp_r[s];
       end
       wait_head[s] = wait_cand[s];
       for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -781,9 +806,20 @@ module brg_host_tx_dispatch
         end
       end
       wait_ready[s] = wait_r[s] && wait_count_r[s] == WAIT_FULL;
-      wait_clear[s] = commit && y.stream == STREAM_W'(s) && y.cls == wait_cls_r[s];
-      wait_inc[s] = s0.valid && wait_same_vc[s][s0.cls] && wait_count_r[s] != WAIT_FULL &&
+      wait_clear[s] = (commit && y.stream == STREAM_W'(s) && y.cls == wait_cls_r[s]) ||
+          class_map_r[wait_cls_r[s]] != wait_rsp_r[s];
+      wait_inc[s] = s0.valid && wait_counted[s][s0.cls] && wait_count_r[s] != WAIT_FULL &&
           !(s0.stream == STREAM_W'(s) && s0.cls == wait_cls_r[s]);
+    end
+  end
+
+  // A stream that holds a port claim takes only the class of that claim as
+  // its next waiter, so that the claim ends after at most two room claims of
+  // the stream.
+  always_comb begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      wait_latch[s] = room_fail && y.stream == STREAM_W'(s) &&
+          !(claim_r[s] && claim_cls_r[s] != y.cls);
     end
   end
 
@@ -796,11 +832,16 @@ module brg_host_tx_dispatch
       !(claim_r[y_other] && claim_port_r[y_other] == room_target) &&
       room_short_r[PORT_IDX_W'(room_target)];
 
-  // when both streams wait, the one without the last claim goes first
+  // When both streams wait, the one without the last claim goes first. A
+  // stream that holds a port claim does not give way, because the other
+  // stream's waiter may wait for that claim.
   assign room_set = room_fail && wait_ready[y.stream] && wait_cls_r[y.stream] == y.cls &&
-      !room_r && !(wait_ready[y_other] && room_last_r == y.stream);
+      y.desc.rsp == class_map_r[y.cls] && !room_r &&
+      !(wait_ready[y_other] && room_last_r == y.stream && !claim_r[y.stream]);
+
+  // a map write that moves the claimant to the other VC ends the claim
   assign room_end = room_r && ((commit && y.stream == room_stream_r && y.cls == room_cls_r) ||
-      i_port_down[PORT_IDX_W'(room_port_r)]);
+      i_port_down[PORT_IDX_W'(room_port_r)] || class_map_r[room_cls_r] != room_rsp_r);
   assign room_nxt = room_set || (room_r && !room_end);
 
   always_comb begin
@@ -816,6 +857,7 @@ module brg_host_tx_dispatch
     if (!i_rst_n) begin
       wait_r       <= '0;
       wait_cls_r   <= '0;
+      wait_rsp_r   <= '0;
       wait_count_r <= '0;
       wait_force_r <= '0;
       room_r       <= 1'b0;
@@ -833,16 +875,18 @@ module brg_host_tx_dispatch
           end else if (wait_inc[s]) begin
             wait_count_r[s] <= wait_count_r[s] + 1'b1;
           end
-        end else if (room_fail && y.stream == STREAM_W'(s)) begin
+        end else if (wait_latch[s]) begin
           wait_r[s]       <= 1'b1;
           wait_cls_r[s]   <= y.cls;
+          wait_rsp_r[s]   <= y.desc.rsp;
           wait_count_r[s] <= '0;
-        end else if (wait_cand[s] != '0) begin
+        end else if (wait_cand[s] != '0 && !claim_r[s]) begin
           wait_r[s]       <= 1'b1;
           wait_count_r[s] <= '0;
           for (int c = 0; c < NUM_CLASSES; c++) begin
             if (wait_head[s][c]) begin
               wait_cls_r[s] <= CLASS_W'(c);
+              wait_rsp_r[s] <= class_map_r[c];
             end
           end
         end
@@ -1278,11 +1322,15 @@ module brg_host_tx_dispatch
     else $error("brg_host_tx_dispatch: stream %0d claims the port of a room claim", s);
   end
 
-  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_wait_check
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        wait_force_r[s] != '0 |-> wait_r[s] && !room_r && $onehot(wait_force_r[s]))
-    else $error("brg_host_tx_dispatch: stream %0d selected without room while not waiting", s);
-  end
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s0.valid && !s0.desc.ordered && !room_ok_r[s0.stream][s0.cls][s0.desc.rsp] |->
+      wait_ready[s0.stream] && wait_cls_r[s0.stream] == s0.cls && !room_r)
+  else $error("brg_host_tx_dispatch: unordered head selected without room while not the ready waiter");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      send && y.desc.rsp && room_r && !room_rsp_r && send_port == room_port_r |->
+      i_egr_rsp_spare[PORT_IDX_W'(send_port)] >= 8'(y.desc.flits))
+  else $error("brg_host_tx_dispatch: response started past the reserve on the port of a request claim");
 
 `ifndef SYNTHESIS
   // room wait

@@ -125,6 +125,7 @@ module brg_top
 
   // egress
   logic [NUM_PORTS-1:0][NUM_DATA_VCS-1:0][7:0] egr_room;
+  logic [NUM_PORTS-1:0][7:0]                   egr_rsp_spare;
   logic [NUM_PORTS-1:0]                        egr_alloc_valid;
   logic [NUM_PORTS-1:0][VC_W-1:0]              egr_alloc_vc;
   logic [NUM_PORTS-1:0][6:0]                   egr_alloc_flits;
@@ -236,6 +237,7 @@ module brg_top
       .i_adapt_port     (adapt_sel_port),
       .i_port_down      (port_down),
       .i_egr_room       (egr_room),
+      .i_egr_rsp_spare  (egr_rsp_spare),
       .o_egr_alloc_valid(egr_alloc_valid),
       .o_egr_alloc_vc   (egr_alloc_vc),
       .o_egr_alloc_flits(egr_alloc_flits),
@@ -343,6 +345,7 @@ module brg_top
         .i_wr_data      (egr_wr_data[p]),
         .i_wr_side      (egr_wr_side[p]),
         .o_room         (egr_room[p]),
+        .o_rsp_spare    (egr_rsp_spare[p]),
         .i_ackrec_valid (ackrec_valid[p]),
         .i_ackrec       (ackrec[p]),
         .o_ackrec_ready (ackrec_ready[p]),

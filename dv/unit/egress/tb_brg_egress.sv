@@ -38,6 +38,7 @@ module tb_brg_egress;
   logic [FLIT_W-1:0] wr_data;
   side_t wr_side;
   logic [NUM_DATA_VCS-1:0][7:0] room;
+  logic [7:0] rsp_spare;
   logic ackrec_valid;
   ack_rec_t ackrec;
   logic ackrec_ready;
@@ -72,6 +73,7 @@ module tb_brg_egress;
       .i_wr_data      (wr_data),
       .i_wr_side      (wr_side),
       .o_room         (room),
+      .o_rsp_spare    (rsp_spare),
       .i_ackrec_valid (ackrec_valid),
       .i_ackrec       (ackrec),
       .o_ackrec_ready (ackrec_ready),
@@ -1234,7 +1236,8 @@ module tb_brg_egress;
     ack_pct = 0;
     wait_cycles(5);
     if (cr_ready || depth != 0 || missing != 0) fail("state left after a link down");
-    if (room[REQ] != 8'(EGRESS_FLITS - EGRESS_RSP_RESERVE) || room[RSP] != 8'(EGRESS_FLITS)) begin
+    if (room[REQ] != 8'(EGRESS_FLITS - EGRESS_RSP_RESERVE) || room[RSP] != 8'(EGRESS_FLITS) ||
+        rsp_spare != 8'(EGRESS_RSP_RESERVE)) begin
       fail("room not restored after a link down");
     end
     // a packet offered while the link is down is taken and dropped
@@ -1275,7 +1278,7 @@ module tb_brg_egress;
            ));
     end
     if (depth != 0 || room[REQ] != 8'(EGRESS_FLITS - EGRESS_RSP_RESERVE) ||
-        room[RSP] != 8'(EGRESS_FLITS)) begin
+        room[RSP] != 8'(EGRESS_FLITS) || rsp_spare != 8'(EGRESS_RSP_RESERVE)) begin
       fail("packet allocated as the link came up was kept");
     end
     wait_cycles(3);

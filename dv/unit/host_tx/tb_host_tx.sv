@@ -91,6 +91,7 @@ module tb_host_tx;
   logic [PORT_W-1:0] adapt_port;
   logic [NP-1:0] port_down;
   logic [NP-1:0][NUM_DATA_VCS-1:0][7:0] egr_room;
+  logic [NP-1:0][7:0] egr_rsp_spare;
   logic [NP-1:0] egr_alloc_valid;
   logic [NP-1:0][VC_W-1:0] egr_alloc_vc;
   logic [NP-1:0][6:0] egr_alloc_flits;
@@ -145,6 +146,7 @@ module tb_host_tx;
       .i_adapt_port     (adapt_port),
       .i_port_down      (port_down),
       .i_egr_room       (egr_room),
+      .i_egr_rsp_spare  (egr_rsp_spare),
       .o_egr_alloc_valid(egr_alloc_valid),
       .o_egr_alloc_vc   (egr_alloc_vc),
       .o_egr_alloc_flits(egr_alloc_flits),
@@ -549,6 +551,13 @@ module tb_host_tx;
   endtask
 
   // egress stand-in
+  // By default each VC has a pool of its own, and the whole response pool
+  // counts as the response reserve. With shared_egress set, both VCs share a
+  // buffer of EGRESS_FLITS of which the last EGRESS_RSP_RESERVE are kept for
+  // responses, as in brg_egress_buf.
+  bit shared_egress = 0;
+  int occ               [NP] [NUM_DATA_VCS];
+  longint rsp_drain_cyc [NP] [           $];
   int room              [NP] [NUM_DATA_VCS];
   int pending_alloc     [NP] [           $];
   int alloc_vc_q        [NP] [           $];
@@ -564,13 +573,28 @@ module tb_host_tx;
   task automatic drive_egress();
     for (int p = 0; p < NP; p++) begin
       if (last_alloc[p]) begin
-        room[p][last_alloc_vc[p]] -= last_alloc_flits[p];
+        if (shared_egress) occ[p][last_alloc_vc[p]] += last_alloc_flits[p];
+        else room[p][last_alloc_vc[p]] -= last_alloc_flits[p];
         last_alloc[p] = 0;
       end
       if (drain_q[p].size() > 0 && rnd(100) < p_drain) begin
         int v;
         v = drain_q[p].pop_front();
-        room[p][v]++;
+        if (shared_egress) begin
+          occ[p][v]--;
+          if (v == 1) rsp_drain_cyc[p].push_back(cyc);
+        end else begin
+          room[p][v]++;
+        end
+      end
+      if (shared_egress) begin
+        int held_rsp;
+        held_rsp = (occ[p][1] > EGRESS_RSP_RESERVE) ? occ[p][1] : EGRESS_RSP_RESERVE;
+        room[p][0] = EGRESS_FLITS - occ[p][0] - held_rsp;
+        room[p][1] = EGRESS_FLITS - occ[p][0] - occ[p][1];
+        egr_rsp_spare[p] = 8'((occ[p][1] < EGRESS_RSP_RESERVE) ? EGRESS_RSP_RESERVE - occ[p][1] : 0);
+      end else begin
+        egr_rsp_spare[p] = 8'((room[p][1] > 255) ? 255 : room[p][1]);
       end
       for (int v = 0; v < NUM_DATA_VCS; v++) begin
         int r;
@@ -1259,6 +1283,7 @@ module tb_host_tx;
   `include "tests_mutants.svh"
   `include "tests_resume.svh"
   `include "tests_dispatch.svh"
+  `include "tests_room_review.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
@@ -1342,6 +1367,10 @@ module tb_host_tx;
       "room_starve": test_room_starve();
       "room_ordered": test_room_ordered();
       "room_class": test_room_class();
+      "room_review_serial": test_room_review_serial();
+      "room_review_remap": test_room_review_remap();
+      "room_review_pair": test_room_review_pair();
+      "room_response": test_room_response();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     final_checks();

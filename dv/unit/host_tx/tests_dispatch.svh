@@ -241,3 +241,82 @@
     end
     for (int p = 0; p < NP; p++) port_down[p] = 0;
   endtask
+
+  // Room waits in a shared egress buffer, one port drained in 68 of 100 cycles.
+  // A 65-flit request of class 3 waits while one stream floods two-flit
+  // requests of class 0 and responses of class 7, or responses alone.
+  // Responses beyond the reserve take the request room, so while the request
+  // claim stands a response starts on the port only within the unused part of
+  // the reserve. The request must leave behind at most ROOM_BOUND packets of
+  // other heads, counted on both VCs before its claim. During the claim the
+  // responses that start hold at most the reserve and the response flits that
+  // the egress sent in the meantime.
+  task automatic test_room_response();
+    shared_egress = 1;
+    for (int p = 0; p < NP; p++) occ[p] = '{default: 0};
+    for (int phase = 0; phase < 3; phase++) begin
+      int busy;
+      int first;
+      int n;
+      int req_ahead;
+      int rsp_ahead;
+      int rsp_sent;
+      int rsp_bound;
+      packet long_pkt;
+
+      busy = (phase == 1) ? 0 : 1;
+      room_setup(1, 68);
+      first = pkts.size();
+      n = 0;
+      long_pkt = null;
+      while (n < 21000 && (long_pkt == null || long_pkt.seen_egress == 0)) begin
+        int queued_req;
+        int queued_rsp;
+        queued_req = 0;
+        queued_rsp = 0;
+        foreach (host_q[busy][i]) begin
+          if (int'(pkts[host_q[busy][i]].cmd.cls) == 0) queued_req++;
+          if (int'(pkts[host_q[busy][i]].cmd.cls) == 7) queued_rsp++;
+        end
+        if (phase != 2) begin
+          for (int i = queued_req; i < 16; i++) void'(make_packet(busy, 0, 1'b0, 64, 'hE00));
+        end
+        for (int i = queued_rsp; i < 16; i++) void'(make_packet(busy, 7, 1'b0, 64, 'hE07));
+        if (n == 1000) long_pkt = make_packet(1 - busy, 3, 1'b0, MAX_PAYLOAD_BYTES, 'hE83 + phase);
+        step();
+        n++;
+      end
+      run_until_done(40000);
+
+      req_ahead = 0;
+      rsp_ahead = 0;
+      for (int i = first; i < pkts.size(); i++) begin
+        if (pkts[i].num == long_pkt.num) continue;
+        if (pkts[i].seen_egress != 0 && pkts[i].port == long_pkt.port &&
+            pkts[i].hdr_cycle > long_pkt.first_cycle && pkts[i].hdr_cycle < long_pkt.hdr_cycle) begin
+          if (class_map[pkts[i].cmd.cls]) rsp_ahead++;
+          else req_ahead++;
+        end
+      end
+      rsp_sent = 0;
+      foreach (rsp_drain_cyc[long_pkt.port][i]) begin
+        if (rsp_drain_cyc[long_pkt.port][i] > long_pkt.first_cycle &&
+            rsp_drain_cyc[long_pkt.port][i] < long_pkt.hdr_cycle) begin
+          rsp_sent++;
+        end
+      end
+      rsp_bound = ROOM_BOUND + (EGRESS_RSP_RESERVE + rsp_sent) / 2;
+      $display("room_response phase %0d: long packet of stream %0d waited %0d cycles behind %0d requests and %0d responses (bounds %0d requests, %0d in all)",
+               phase, long_pkt.stream, int'(long_pkt.hdr_cycle - long_pkt.first_cycle), req_ahead,
+               rsp_ahead, ROOM_BOUND, rsp_bound);
+      if (long_pkt.seen_egress != 1) begin
+        fail($sformatf("room_response phase %0d: long packet sent %0d times", phase,
+                       long_pkt.seen_egress));
+      end else if (req_ahead > ROOM_BOUND || req_ahead + rsp_ahead > rsp_bound) begin
+        fail($sformatf("room_response phase %0d: long packet behind %0d requests and %0d responses",
+                       phase, req_ahead, rsp_ahead));
+      end
+    end
+    shared_egress = 0;
+    for (int p = 0; p < NP; p++) port_down[p] = 0;
+  endtask
