@@ -269,6 +269,9 @@ class brg_top_tests;
       "room_starve_s0": room_starve(0, 0, 0);
       "room_starve_congested": room_starve(1, 1, 0);
       "room_starve_ordered": room_starve(1, 0, 1);
+      "room_starve_rsp": room_starve_rsp();
+      "room_starve_remap": room_starve_remap();
+      "room_starve_both": room_starve_both();
       "eject_drain_spread16": eject_drain_nodes(16, 200);
       "eject_drain_many": eject_drain_nodes(64, 400);
       default: begin
