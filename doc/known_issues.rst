@@ -90,17 +90,6 @@ Missed targets
   packets ordered, ``unit/host_tx throughput_ordered``,
   ``throughput_ordered_ack4`` and ``throughput_ordered_ack16`` dispatch 997
   to 1,000, 997 to 1,000 and 996 to 999 of 1,000 packets over seeds 1 to 12.
-- The ejection streams idle while complete packets wait when more remote
-  nodes send than the ack coalescer has slots (eight). Nearly every delivery
-  then flushes a record on a victim slot, so the coalescer writes up to two
-  records per cycle while one leaves for the egress, and a delivery waits
-  for room in its record queue (brg_e2e: end-to-end tracking, Ack
-  coalescing). In top ``eject_drain_sixteen`` (120 one-beat packets from
-  sixteen nodes on one port, both streams released together) each stream
-  idled 4 to 6 cycles in drains of 56 to 67 beats at seeds 1 to 3, 0.906 to
-  0.940 beats per cycle against 1. It is listed as known failing. A second
-  record lane through ack port choice and the egress would remove the cause.
-  With eight senders no cycle was idle.
 
 Formal proofs
 -------------
@@ -166,15 +155,20 @@ Weaknesses
 - The gate-level check (``make gate``) was last run on the netlist of the
   RTL before the repairs of link-down transmission, port events, dispatch
   claims and the ack coalescer, and not on the current one.
-- A packet that fails at dispatch because the other stream's engine holds
-  its port claims that port, but a packet that fails for want of egress room
-  claims nothing. Where one port is usable and the other stream fills its
-  egress buffer with short packets as fast as it drains, a 4 KiB packet may
-  not see 65 free flits for as long as that lasts. Because a head without
-  room is not selected at all, it never fails in the decision stage, so a
-  claim made at a failure could not bound this wait; a reservation of room
-  made at select would. No test drives this case, and the claim after a
-  second failure on a short hold has no test of its own either.
+- A packet that fails at dispatch on a port held by the other engine a
+  second time, behind a hold of two flits or fewer, claims the port (brg_host_tx,
+  Port claims), but no test drives that case alone.
+- With more remote senders than the ack coalescer has slots, the ejection
+  target holds only while two ports take ack records in every cycle. With one
+  port usable for records, or an egress whose ack record queue is full,
+  records leave late, and after two late records each further one makes a
+  delivery wait a cycle (brg_e2e: end-to-end tracking, Ack coalescing). Unit
+  ``e2e_coal_sixteen`` counts 639 held deliveries with one port, and no
+  top-level test drives it.
+- The bounds of room claims for two waiting classes of one stream, for both
+  streams' waiters and with a port claim held (brg_host_tx, Room claims) are
+  derived and not measured. The tests drive one waiter and the waiters of
+  both streams, not the other cases.
 - A port whose link changes more often than its share of the event merge
   (one input for the four ports, served in turn with the other sources) can
   fill its fifteen held changes and lose events in pairs, counted in its

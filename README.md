@@ -17,10 +17,7 @@ sub-modules of the larger units (Layout). Every unit is
 instantiated in `brg_top` and has its own unit tests, and the two-instance
 top-level testbench carries traffic end to end through a fabric model with
 sixteen remote nodes, with acks back to the sender. No data corruption or
-hang is known to a test. One wait without a proven bound is known from
-reasoning: a 4 KiB packet that dispatch keeps failing for want of egress
-room while the other stream fills that port with short packets. The open
-points are under Known issues.
+hang is known to a test. The open points are under Known issues.
 
 ## Block diagram
 
@@ -103,6 +100,7 @@ the synthesis document, which are not part of CI.
 | ordered dispatch, every packet ordered, 32 flows shared by both streams | one packet per cycle (0.996 in the window) | 0.954 at the top, 0.961 to 0.986 in the unit over seeds 1 to 12 (missed) | `make test` (top dispatch_ordered, unit/host_tx ordered_flows) |
 | ordered dispatch, every packet ordered, 16 flows of each stream | one packet per cycle (0.996 in the window) | 0.978 (missed) | `make test` (top dispatch_ord_split) |
 | dispatch of a lone packet while the other stream keeps its only port busy | bounded | at most 1 packet of the busy stream ahead | `make test` (top dispatch_starve_s0, dispatch_starve_s1, unit/host_tx starve_port) |
+| dispatch of a 4 KiB packet while short packets of the other stream, of a response class or of both streams keep taking its egress room | bounded (brg_host_tx, Room claims) | left after 64 to 73 packets of the other stream on its port, most of them already in the egress buffer at its first beat (bound of the tests 96), 44 responses, and 65 to 67 with both streams waiting; at most 15 packets of other heads dispatched ahead in the unit tests | `make test` (top room_starve_*, unit/host_tx room_starve, room_ordered, room_class, room_response, room_review_*) |
 | match rate with masked posts and masked ANY_SOURCE posts over age lists of at most 2 | one decision per 4 cycles | one per 4.0 cycles | `make test` (unit/match mask_rate, top mask_rate) |
 | match rate with the ANY_TAG bank overflowed by masked posts | one decision per 4 cycles | 0.2493 per cycle in the unit, 0.248 at the top (missed) | `make test` (unit/match mask_overflow, top mask_overflow) |
 | matched ejection latency with masked ANY_SOURCE posts, chains and age lists of 2 | 16 cycles | 16 | `make test` (top mask_lat) |
@@ -114,7 +112,7 @@ the synthesis document, which are not part of CI.
 | ejection stream, two-beat packets, and with ack flits on every port | a beat in every cycle with a complete packet waiting, outside a started packet | 1.0000 beats per cycle on each stream, no idle cycle | `make test` (top eject_drain_two_port, eject_drain_two_all, eject_acks) |
 | ejection stream, backlog of one-beat MPI messages with their results present, from one port and from four | a beat in every cycle with a complete packet waiting, outside a started packet | 1.0000 beats per cycle on each stream | `make test` (top eject_msg_rate_port, eject_msg_rate_all) |
 | ejection stream, backlog of one-beat packets from eight remote nodes, on one port and on four | a beat in every cycle with a complete packet waiting, outside a started packet | 1.0000 beats per cycle on each stream, no idle cycle | `make test` (top eject_drain_senders, eject_drain_spread) |
-| ejection stream, backlog of one-beat packets from sixteen remote nodes | a beat in every cycle with a complete packet waiting, outside a started packet | 0.9344 and 0.9403 beats per cycle, 4 idle cycles on each stream (missed) | `make test` (top eject_drain_sixteen) |
+| ejection stream, backlog of one-beat packets from sixteen remote nodes on one port and on four, and from 64 on four | a beat in every cycle with a complete packet waiting, outside a started packet | no idle cycle on either stream (seeds 1 to 4 on four ports, 1 and 2 with 64 nodes) | `make test` (top eject_drain_sixteen, eject_drain_spread16, eject_drain_many) |
 | line coverage of the RTL (source lines of procedural blocks) | 90% | 100% of 2,236 | `make coverage` |
 | branch coverage of the RTL | 90% | 100%, 1,490 of 1,490, with 9 points excluded with reasons (6 of them on the three lines whose `if` arm returns from a function, which Verilator 5.052 does not count and covergroups count instead) | `make coverage` |
 | cover points of the test plan | all hit | 118 of 118 | `make coverage` |
@@ -192,12 +190,6 @@ in [Known issues](doc/known_issues.rst).
   0.986 in the unit (`ordered_flows`), all three listed as known failures.
   Two packets of the two streams decided in consecutive cycles cannot take
   one port.
-- The ejection streams idle 4 to 6 cycles per drain when sixteen remote
-  nodes send (`eject_drain_sixteen`, a known failure), because the ack
-  coalescer then flushes two records per cycle against one leaving.
-- A packet that dispatch fails for want of egress room claims no port, so
-  it has no proven bound on its wait while the other stream fills that port
-  with short packets. No test drives this.
 - The gate-level check (`make gate`) has not been run on the netlist of the
   current RTL.
 - Mutant rows 87 and 189 survive with neither a killing test nor a proof,
