@@ -354,7 +354,8 @@ the scoreboard. Run with a hidden MATCH (``match_exact``), PORT_UP
 (``smoke``) and ERROR (``errors``), each of these checks failed its test, as
 it should.
 With them every top-level test of the list passes except ``mask_overflow``,
-which is listed as known failing for its match rate.
+``dispatch_ordered`` and ``dispatch_ord_split``, which are listed as known
+failing for their match and dispatch rates.
 
 A test passes only when the scoreboard has no failure, has made at least one
 check, and every claim of the test was met (for example, that every port
@@ -787,6 +788,107 @@ expected to drop, STALE_ACK one higher, the earliest timeout one tick later,
 the earliest timer flush 200 cycles later), ord_word, ack_forged,
 timeout_race and cfg_traffic failed at seed 1, as they should, and the
 changes were taken back.
+
+Waits for egress room
+~~~~~~~~~~~~~~~~~~~~~
+
+The tests below drive the wait of a 4 KiB request (65 flits) that finds no
+egress room while two-flit packets keep the egress buffers of A full, as
+bounded in the Ordering and dispatch section of the interface specification.
+Unless a test says otherwise, PORT_ENABLE of A holds only port 0, whose link
+runs at the line rate of the fabric model and returns each credit one cycle
+after its flit arrives. The busy stream keeps at least 16 unordered class 0
+requests of 1 to 64 bytes queued for nodes 2 to 15, and 1,000 cycles later
+the other stream offers one 4 KiB request of class 0 to node 1. In the 400
+cycles before that request the busy stream must have sent at least 80% of
+the packets that the port can take (109 on one port). Every packet must be
+delivered once and acked.
+
+The ports do not show dispatch, so these tests bound the headers that leave
+the request's port between its first beat and its header. The bound is 96:
+the 127 request flits of the egress buffer ahead of the request and its own
+65 flits, in two-flit packets. The bound in cycles is the time the port
+needs to send those flits and the 4 of its output path, plus 100 cycles, and
+no less than 2,000. This is looser than the 14 packets of the specification,
+because the packets already in the egress buffer leave first. The count of
+14 is measured by the unit tests (brg_host_tx: host injection,
+Verification).
+
+=====================  ======================================================
+Test                   Stimulus and checks
+=====================  ======================================================
+room_starve_s1         Stream 0 is busy and stream 1 offers the request. At
+                       most 96 headers of stream 0 may leave port 0 ahead
+                       of it, within 2,000 cycles.
+room_starve_s0         As ``room_starve_s1`` with the streams swapped.
+room_starve_congested  As ``room_starve_s1`` with the four ports enabled and
+                       the fabric returning one credit per 20 cycles on
+                       each. The request is offered after 2,080 cycles,
+                       the time to fill the credits and egress buffers of
+                       the four ports, and at least 32 packets must leave in
+                       the 400 cycles before it. It must leave within 4,020
+                       cycles, behind at most 96 headers of stream 0 on its
+                       port.
+room_starve_ordered    As ``room_starve_s1``, after node 1 has started to
+                       hold its acks and stream 1 has sent two short ordered
+                       packets of class 0 to it on port 0. The request is
+                       ordered on that flow, so it is pinned to port 0. It
+                       must leave there while the two earlier packets are
+                       still unacked, and node 1 then acks them.
+room_starve_rsp        CLASS_VC of A is written to 0xF2, moving class 1 to
+                       the response VC, and must read back. Stream 0 keeps
+                       two-flit class 1 packets queued, each of which must
+                       leave on the response VC, and beyond their reserve
+                       they take the request room of the buffer. The class
+                       0 request of stream 1 must leave on the request VC
+                       within 2,000 cycles, behind at most 96 responses on
+                       port 0.
+room_starve_remap      The request of stream 1 is of class 1. From its first
+                       beat, port 0 takes a flit in at most one cycle of
+                       40, so that the request cannot get its room in 3,000
+                       cycles, and it must still wait then. Port 0 then
+                       runs at the line rate again and CLASS_VC is written
+                       to 0xF2, moving class 1 to the response VC while the
+                       request waits. The write must read back
+                       without CLASS_VC_BUSY. The request must leave on the
+                       response VC within 2,000 cycles of the write, behind
+                       at most 96 headers of either stream. At least 100
+                       packets of stream 0 must then leave in 2,000 cycles,
+                       so no room claim is left on the request VC.
+room_starve_both       The four ports are enabled with credits returned as
+                       in ``room_starve_congested``, and both streams are
+                       busy. After 2,080 cycles stream 0 offers a 4 KiB
+                       request of class 2 and stream 1 one of class 3, and
+                       at least 32 packets must leave in the 400 cycles
+                       before them. Each must leave within 8,040 cycles,
+                       behind at most 192 headers of either stream on its
+                       port, twice the bound of a single waiter.
+=====================  ======================================================
+
+The figures below are from ``make test`` at the seeds given. The wait is
+counted in cycles from the request's first beat to its header, and in
+``room_starve_remap`` from the CLASS_VC write. The headers are those that
+left the request's port meanwhile. In ``room_starve_both`` the first figure
+is the request of stream 0.
+
+=====================  ====  ===============  =========  ======
+Test                   Seed  Wait             Headers    Result
+=====================  ====  ===============  =========  ======
+room_starve_s1         1     227              73         pass
+room_starve_s1         2     218              70         pass
+room_starve_s0         1     227              73         pass
+room_starve_s0         2     218              70         pass
+room_starve_congested  1     2,592            64         pass
+room_starve_congested  2     2,593            64         pass
+room_starve_ordered    1     205              66         pass
+room_starve_ordered    2     199              64         pass
+room_starve_rsp        1     135              44         pass
+room_starve_rsp        2     137              44         pass
+room_starve_remap      1     16               5          pass
+room_starve_remap      2     17               4          pass
+room_starve_both       1     2,713 and 2,633  67 and 65  pass
+room_starve_both       2     2,712 and 2,632  67 and 65  pass
+=====================  ====  ===============  =========  ======
 
 Resume race at the unit level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1755,6 +1857,20 @@ eject_drain_senders    120 one-flit DATA packets from remote nodes 1 to 8 in
 eject_drain_sixteen    As ``eject_drain_senders`` with the sixteen remote
                        nodes, the third node among them.
 eject_drain_spread     As ``eject_drain_senders`` on the four ports in turn.
+eject_drain_spread16   200 one-flit DATA packets from the sixteen remote
+                       nodes, forged toward B in an order drawn from the
+                       seed, with each node's packets on the four ports in
+                       turn (50 on each port). B holds both streams low
+                       until 300 cycles after the last arrival. No stream
+                       may be idle with tready high while one of its packets
+                       has been complete at B for 10 cycles, each stream
+                       must take exactly its own packets, and each packet
+                       must be delivered once on its stream with its header
+                       unchanged and acked once to its node after its
+                       delivery.
+eject_drain_many       As ``eject_drain_spread16`` with 400 packets (100 on
+                       each port) from 64 senders, the sixteen remote nodes
+                       and 48 node IDs that no instance or node holds.
 =====================  ======================================================
 
 The figures below are from ``make test`` at the seeds given. A drain figure
@@ -1764,9 +1880,9 @@ which has no target, because A offers less than the two streams can take
 (one-beat packets) or exactly what they take (two-beat packets). Misses are
 counted over the whole run.
 
-=====================  ====  ================  ======  ============
+=====================  ====  ================  ======  ======
 Test                   Seed  Figure            Misses  Result
-=====================  ====  ================  ======  ============
+=====================  ====  ================  ======  ======
 eject_drain_one_port   1     1.0000, 1.0000    0       pass
 eject_drain_one_all    1     1.0000, 1.0000    0       pass
 eject_drain_two_port   1     1.0000, 1.0000    0       pass
@@ -1780,18 +1896,30 @@ eject_acks             1     1.0000, 1.0000    0       pass
 eject_acks             2     1.0000, 1.0000    0       pass
 eject_drain_senders    1     1.0000, 1.0000    0       pass
 eject_drain_spread     1     1.0000, 1.0000    0       pass
-eject_drain_sixteen    1     0.9344, 0.9403    8       known failure
-=====================  ====  ================  ======  ============
+eject_drain_sixteen    1     1.0000, 1.0000    0       pass
+eject_drain_spread16   1     1.0000, 1.0000    0       pass
+eject_drain_spread16   2     1.0000, 1.0000    0       pass
+eject_drain_spread16   3     1.0000, 1.0000    0       pass
+eject_drain_spread16   4     1.0000, 1.0000    0       pass
+eject_drain_many       1     1.0000, 1.0000    0       pass
+eject_drain_many       2     1.0000, 1.0000    0       pass
+=====================  ====  ================  ======  ======
 
 ``eject_tready`` passed at seeds 1 to 4 with no miss. At seed 1 the patterns
 were 00FF and 5555, then B5C3 and 5555, and at seed 2 00FF and 1111, then
 B5C3 and 5555. The beats per cycle that its log gives for a window are the
 share of cycles with tready high, not the target.
 
-With sixteen senders and eight coalescer slots, nearly every delivery of
-``eject_drain_sixteen`` flushes a record on a victim slot, so the ack
-coalescer writes up to two records per cycle while one leaves, and a
-delivery waits for its record queue (Known issues).
+With more senders than the eight slots of the ack coalescer, nearly every
+delivery in ``eject_drain_sixteen``, ``eject_drain_spread16`` and
+``eject_drain_many`` flushes a record on a victim slot, so the two streams
+flush up to two records per cycle. Two records also leave per cycle, on the
+two ports that port choice offers for ack records, so no delivery waits
+(brg_e2e: end-to-end tracking, Ack coalescing). B sent 80 ack flits for the
+120 packets of ``eject_drain_sixteen``, 95 to 114 for the 200 of
+``eject_drain_spread16`` and 349 and 352 for the 400 of ``eject_drain_many``.
+The streams of ``eject_drain_spread16`` took 89 to 111 beats each and those
+of ``eject_drain_many`` 195 to 205, each in as many cycles.
 
 The monitor also fails a packet whose header beat is taken before the last
 beat of the packet ahead of it from the same port, VC and stream.
