@@ -687,7 +687,7 @@ in Layout results.
    * - brg_adapt
      - whole
      - brg_adapt
-     - 3,863
+     - 4,000
      - none
    * - brg_csr
      - whole
@@ -1020,10 +1020,10 @@ synthesis step of ``make pnr UNIT=brg_eject_engine NUM_CORES=2``.
      - Slack (ps)
      - Worst path after repair
    * - brg_adapt
-     - 3,863
-     - 516
+     - 4,000
+     - 526
      - none
-     - 720
+     - 728
      - ``i_req_vc[0]`` to ``sel_ptr_r[1]``
    * - brg_csr
      - 38,536
@@ -1418,14 +1418,14 @@ nets.
      - Target
    * - brg_adapt
      - full
-     - 3,901
+     - 4,000
      - none
-     - 4,153 of 4,153
+     - 4,260 of 4,260
      - 0
-     - 474.58
-     - 38.89
-     - 983.04
-     - 29.51
+     - 505.79
+     - 37.27
+     - 991.83
+     - 33.75
      - ``make pnr UNIT=brg_adapt NUM_CORES=2``
    * - brg_csr
      - full
