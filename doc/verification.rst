@@ -2703,6 +2703,54 @@ a run with the row mapped to the top-level testbench instead, ``top
 resume_race`` killed it as well, and the unchanged design passed that test. The
 row keeps the unit tests, which need no top-level build.
 
+Rows 194 to 206 were written by hand for four later changes: the room waiters
+and the room claim of dispatch, the unused part of the response reserve that
+brg_egress_buf shows, the second ack port of brg_adapt and the pop of two ack
+records per cycle in brg_e2e_coal. The verdicts below come from ``make
+mutants`` with ``MUTANT_SELECT`` set to these rows, at seed 1. Row 198 shares
+its statement with row 196, so it was built alone.
+
+====  ====================  ===============================================  ====================
+Row   Unit                  Fault                                            Killed by
+====  ====================  ===============================================  ====================
+194   brg_host_tx_dispatch  a room claim holds no other class back in S3     room_review_serial
+195   brg_host_tx_dispatch  the count of a room waiter never rises           room_review_serial
+196   brg_host_tx_dispatch  a room claim does not end when its class         room_review_serial
+                            commits
+197   brg_host_tx_dispatch  S3 takes every response as fitting in the        survived
+                            unused response reserve
+198   brg_host_tx_dispatch  a map write that moves the claimant class        room_review_remap
+                            leaves the room claim standing
+199   brg_host_tx_dispatch  a port claim is set on the port of the other     random_backpressure
+                            stream's room claim
+200   brg_host_tx_dispatch  a stream that holds a port claim gives way to    survived
+                            the other stream's ready waiter
+201   brg_egress_buf        the unused response reserve follows request      egress
+                            allocations instead of response ones
+202   brg_adapt             the second ack port is the third cheapest        egress
+203   brg_adapt             a second ack port is offered with every first    egress
+204   brg_e2e_coal          the two port choices compared equal for a        e2e_coal_sixteen
+                            second pop
+205   brg_e2e_coal          no queue entry has the destination of the        e2e_coalesce
+                            entry before it
+206   brg_e2e_coal          the second port loaded with the oldest record    e2e_coal_dual
+====  ====================  ===============================================  ====================
+
+Rows 197 and 200 passed every test of ``unit/host_tx`` at seed 1 except
+``ordered_flows``, which the unchanged design fails as well, and in a run on
+the top-level testbench they passed ``room_starve_rsp`` and
+``room_starve_both`` (row 197) and ``room_starve_both``, ``room_starve_s0`` and
+``room_starve_s1`` (row 200). Both faults can be seen at the ports. Row 197
+matters only for a response that is in S2 in the cycle in which a request claim
+is set on its port, while the unused response reserve is below its size. It
+then starts past the reserve, which the assertion of dispatch on responses at a
+request claim reports. No test places a response there at that cycle. Row 200
+matters only when the stream that held the last room claim holds a port claim
+on the port for which the other stream's ready waiter waits. Neither stream
+then claims the room, and the long packet waits beyond its bound. No test
+builds that state. Row 199 is not reached by the room tests either, and
+``random_backpressure`` kills it.
+
 Rows that left the table
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2776,7 +2824,9 @@ brg_eject are rows 126 to 129, those of the matching stores rows 144 to 147,
 those of the host injection engine and the egress buffer rows 156 to 159, and
 those of brg_mctl_ctx kept their numbers. No row had its fault rewritten.
 Between any two versions of the table a row kept its old and new text, or
-moved with its line.
+moved with its line, except row 187. Its statement, the room term of an
+unordered head, gained the ready room waiter, and the row now makes the same
+change of ``&&`` to ``||`` in the new statement.
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
@@ -2791,8 +2841,9 @@ depth given. The times are the wall and processor time of the elaboration and
 proof steps of each row in ``build/mutants/times.tsv``, from ``make mutants``
 with ``MUTANT_SELECT`` set to the rows of this section and
 ``MUTANT_JOBS=2``, on the shared 8-core machine at a load average of 8 to 13.
-Rows 184 and 186 of the class map elaborate to the same netlist as the design
-(brg_csr and brg_host_tx_dispatch at full size).
+Row 184 of the class map elaborates to the same netlist as the design
+(brg_csr at full size), and row 186 is proved equal to the design by the
+equivalence check of Yosys (brg_host_tx_dispatch at full size).
 
 ====  ==================  =========================  =====  =====  =========
 Row   Module              Size                       Depth  Wall   Processor

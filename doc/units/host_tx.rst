@@ -225,9 +225,13 @@ predicted free at S3, it is not an ordered head behind the choice in S1 or
 predicted to be pinned to a port that the other stream claims or to the port
 of a room claim on its VC that is not its own (see below), and either it is
 ordered and holds the next speculative tag, or it is unordered, an ID was
-offered in the previous cycle and some port that is up showed room for it in
-the previous cycle. An unordered head that is its stream's ready room waiter
-can proceed without room while no room claim stands (see Room claims). The engine prediction assumes that
+offered in the previous cycle and some open port showed room for it in the
+previous cycle. A port is open to a head when it is up, the other stream
+holds no port claim on it, and no other class holds a room claim on it for
+the head's VC. An ordered head without a predicted pin waits while no port is
+open to it. An unordered head that is its stream's ready room waiter can
+proceed without room while no room claim stands and some port that is up is
+not claimed by the other stream (see Room claims). The engine prediction assumes that
 the choice of the same stream in S2 or S3, if any, is sent. Choices of one
 stream are at least two cycles apart, so the two streams alternate at full
 rate. When both streams have a head that can proceed, the stream that alone
@@ -238,7 +242,8 @@ only combines registered bits and picks. Each class queue shows, besides its
 head, the head it will show in the next cycle if the head is not taken now:
 the head itself, or the descriptor fetched or bypassed into an empty head
 register. From it dispatch registers the ordered bit, the room check against
-every port that is up, the predicted pin (below), the flow match with each head
+every open port, whether an open port exists for an ordered head without a
+predicted pin, the predicted pin (below), the flow match with each head
 of the other stream, the age order against each other head of its stream from
 the admission counts, and three compares of the order tag, with the speculative
 tag, with the speculative tag plus one and with the committed tag. In S0 a
@@ -310,12 +315,21 @@ the same way, because the result gives whether the flow is busy and not its
 count, so dispatch cannot tell whether the ack empties the flow.
 
 A choice that is neither sent nor dropped fails, and the failure is acted on
-from a register in the next cycle. Every younger choice of the same class in
-S1, S2 and S3 is killed, the class queue of each stream involved is rewound
-to its oldest killed or failed packet, the speculative tag of the class
-returns to the committed tag, and S0 does not select the class in that cycle.
-A failure therefore costs only the classes involved, and order within a class
-queue and within the ordered tags is kept.
+from a register in the next cycle. Every younger choice of the same class and
+stream in S1, S2 and S3 is killed, and its class queue is rewound to the
+failed packet. S0 selects the class on neither stream in that cycle.
+
+The other stream's choices of the class are killed as well only when the
+failed choice or a killed choice of its own stream is ordered. Only ordered
+choices carry order tags, and the speculative tag runs ahead of the committed
+tag by exactly the ordered choices of the class in S1, S2 and S3. Such a
+failure kills every younger choice of the class on both streams, rewinds the
+class queue of each stream involved to its oldest killed or failed packet,
+and returns the speculative tag to the committed tag. A failure that kills
+no ordered choice leaves the speculative tag and the other stream's choices
+as they are, because no order tag is taken back. Unordered packets of one
+class on different streams are not ordered against each other, so order
+within a class queue and within the ordered tags is kept in both cases.
 
 Port claims
 -----------
@@ -331,9 +345,15 @@ other engine's packet by a cycle goes at its retry, and a claim would cost the
 other stream's next choices on the port. A stream holds at most one claim, and
 a port that the other stream claims is not claimed again.
 
-While the claim stands, the other stream starts no packet on the port: S2
-does not find it usable for that stream, S3 does not send there, and S0 holds
-that stream's ordered heads that are predicted to be pinned to it. When both
+While the claim stands, the other stream starts no packet on the port. S2
+does not find it usable for that stream, S3 does not send there, and the port
+is not open to that stream's heads in S0 (see Dispatch pipeline). S0 therefore
+holds that stream's ordered heads that are predicted to be pinned to the port
+or have no other open port, and its unordered heads that find room on no
+other open port, instead of letting them fail on it again and again. A failure of an unordered choice of
+that stream does not kill the claimant's choices, and an ordered choice of
+that stream that is older than the claimant's and of its class has already
+committed, so the claimant is decided behind the other engine's packet. When both
 streams have a head that can proceed, the stream holding the only claim goes
 first. The claim ends when its class commits a packet, which is the packet
 that failed, because the class was rewound to it.
@@ -341,7 +361,11 @@ that failed, because the class was rewound to it.
 The claiming packet therefore waits for at most the packet that the other
 engine reads on the port when the claim is made, and the assertions check that
 the other engine reads no more than one maximum packet there while a claim
-stands. Without the claim, the stream on the port could select its next packet
+stands. They also check that, while every port that is up is claimed by the
+other stream, at most two unordered choices of a stream fail, which are the
+choices selected before the claim reached the head flags, and that the
+speculative tag of each class equals the committed tag plus its ordered
+choices in S1, S2 and S3 and a failed ordered choice under rewind. Without the claim, the stream on the port could select its next packet
 ahead of its engine's last flit, decide it in the cycle in which the port
 frees, and keep the port for as long as it has packets. A claim never blocks
 its own stream, so two claims never wait on each other.
@@ -365,7 +389,8 @@ is free, an ID is offered, its flow is neither frozen nor pinned to a down
 port, and its target port is up, is not held by the other engine, is not
 claimed by the other stream, and lacked room for the packet in S2. The target
 port is the pinned port of a busy flow, otherwise the port found in S2, and
-when S2 found none, the port that is up with the most room on the packet's VC.
+when S2 found none, the port that is up and not claimed by the other stream
+with the most room on the packet's VC.
 
 The count rises by one for every selection in S0 of another head, of either
 stream, on the waiter's VC. Responses take the shared space of the egress
@@ -384,8 +409,10 @@ the stream that held it holds a port claim.
 
 While the room claim stands on port P and VC V, no other class of either
 stream starts a packet on P with V. S2 does not find P usable for them, S3
-does not send there, the room flags of every other head leave P out for V,
-and S0 holds ordered heads of V that are predicted to be pinned to P. The
+does not send there, and P is not open for V to the heads of other classes,
+so their room flags leave it out. S0 holds ordered heads of V that are
+predicted to be pinned to P, and those without a predicted pin while P is
+the only port open to them. The
 claimant's class sees P as usual. While a request claim stands, a response
 starts on P only when it fits in the unused part of P's response reserve
 (``i_egr_rsp_spare``). The room flags and S2 take the smaller of P's response
@@ -992,6 +1019,10 @@ room_review_pair          one port at 0.68, both streams offering a 65-flit
                           packet of class 0 under floods of both streams,
                           the last claim with stream 0; at most 14 and 15
                           packets ahead
+one_port_shared           one port up at a time, both streams sending one- and
+                          two-flit packets of all classes, a quarter ordered;
+                          every packet leaves within the phase and headers
+                          leave each port in the order of the ID takes
 room_response             a shared egress buffer with the response reserve,
                           one port at 0.68, one stream flooding two-flit
                           requests and responses, or responses alone, and

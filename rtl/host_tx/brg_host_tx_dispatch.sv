@@ -117,6 +117,9 @@ module brg_host_tx_dispatch
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0][PORT_W-1:0] pin_port_nxt;
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] room_pin_r;
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] room_pin_nxt;
+  logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] shut_r;
+  logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] shut_nxt;
+  logic [NUM_STREAMS-1:0] open_any;
   logic s1_pin_valid_r;
   logic [PORT_W-1:0] s1_pin_port_r;
   logic [NUM_CLASSES-1:0] tag_adv_r;
@@ -264,6 +267,7 @@ module brg_host_tx_dispatch
   logic [STREAM_W-1:0] fail_stream_r;
   logic [SLOT_W-1:0] fail_hdr_r;
   logic fail_ord_r;
+  logic fail_tag;
   logic kill_s1;
   logic kill_s2;
   logic kill_s3;
@@ -357,12 +361,19 @@ module brg_host_tx_dispatch
         tag_next_nxt[s][c]   = i_next_desc[s][c].seq == seq_spec_inc[c];
         tag_commit_nxt[s][c] = i_next_desc[s][c].seq == seq_commit_r[c];
         room_ok_nxt[s][c]    = '0;
+        shut_nxt[s][c]       = head_ord_nxt[s][c];
         for (int v = 0; v < NUM_DATA_VCS; v++) begin
           for (int p = 0; p < NUM_PORTS; p++) begin
-            if (!i_port_down[p] && room_seen[p][v] >= 8'(i_next_desc[s][c].flits) &&
+            logic open;
+            open = !i_port_down[p] &&
+                !(claim_r[NUM_STREAMS-1-s] && claim_port_r[NUM_STREAMS-1-s] == PORT_W'(p)) &&
                 !(room_r && room_port_r == PORT_W'(p) && room_rsp_r == 1'(v) &&
-                !(room_stream_r == STREAM_W'(s) && room_cls_r == CLASS_W'(c)))) begin
+                !(room_stream_r == STREAM_W'(s) && room_cls_r == CLASS_W'(c)));
+            if (open && room_seen[p][v] >= 8'(i_next_desc[s][c].flits)) begin
               room_ok_nxt[s][c][v] = 1'b1;
+            end
+            if (open && class_map_r[c] == 1'(v)) begin
+              shut_nxt[s][c] = 1'b0;
             end
           end
         end
@@ -382,6 +393,9 @@ module brg_host_tx_dispatch
         room_pin_nxt[s][c] = head_ord_nxt[s][c] && pin_valid_nxt[s][c] && room_r &&
             pin_port_nxt[s][c] == room_port_r && class_map_r[c] == room_rsp_r &&
             !(room_stream_r == STREAM_W'(s) && room_cls_r == CLASS_W'(c));
+        if (pin_valid_nxt[s][c]) begin
+          shut_nxt[s][c] = 1'b0;
+        end
       end
     end
   end
@@ -398,6 +412,7 @@ module brg_host_tx_dispatch
       pin_valid_r    <= '0;
       pin_port_r     <= '0;
       room_pin_r     <= '0;
+      shut_r         <= '0;
       s1_pin_valid_r <= 1'b0;
       s1_pin_port_r  <= '0;
       tag_adv_r      <= '0;
@@ -413,11 +428,12 @@ module brg_host_tx_dispatch
       pin_valid_r    <= pin_valid_nxt;
       pin_port_r     <= pin_port_nxt;
       room_pin_r     <= room_pin_nxt;
+      shut_r         <= shut_nxt;
       s1_pin_valid_r <= s0.valid && s0.desc.ordered && pin_valid_r[s0.stream][s0.cls];
       s1_pin_port_r  <= pin_port_r[s0.stream][s0.cls];
       for (int c = 0; c < NUM_CLASSES; c++) begin
         tag_adv_r[c]   <= s0.valid && s0.desc.ordered && s0.cls == CLASS_W'(c);
-        tag_reset_r[c] <= fail_r && fail_cls_r == CLASS_W'(c);
+        tag_reset_r[c] <= fail_tag && fail_cls_r == CLASS_W'(c);
       end
     end
   end
@@ -453,7 +469,7 @@ module brg_host_tx_dispatch
         head_claimed[s][c] = head_ord_r[s][c] && pin_valid_r[s][c] &&
             claim_r[NUM_STREAMS-1-s] && pin_port_r[s][c] == claim_port_r[NUM_STREAMS-1-s];
         head_req[s][c] = i_head_valid[s][c] && path_ok && !head_behind[s][c] &&
-            !head_claimed[s][c] && !room_pin_r[s][c] &&
+            !head_claimed[s][c] && !room_pin_r[s][c] && !shut_r[s][c] &&
             engine_ok_pred[s] && !(s1_r.valid && s1_r.stream == STREAM_W'(s)) &&
             !(fail_r && fail_cls_r == CLASS_W'(c));
       end
@@ -575,7 +591,7 @@ module brg_host_tx_dispatch
   end
 
   // the port that a room claim would take when no port is usable: the one
-  // that is up with the most room on the VC
+  // that is up, not claimed by the other stream, with the most room on the VC
   always_comb begin
     logic [7:0] best;
     logic found;
@@ -583,7 +599,8 @@ module brg_host_tx_dispatch
     found = 1'b0;
     room_pick = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (!i_port_down[p] && (!found || i_egr_room[p][s2_r.desc.rsp] > best)) begin
+      if (!i_port_down[p] && !(claim_r[other] && claim_port_r[other] == PORT_W'(p)) &&
+          (!found || i_egr_room[p][s2_r.desc.rsp] > best)) begin
         found = 1'b1;
         best = i_egr_room[p][s2_r.desc.rsp];
         room_pick = PORT_W'(p);
@@ -844,11 +861,20 @@ module brg_host_tx_dispatch
       i_port_down[PORT_IDX_W'(room_port_r)] || class_map_r[room_cls_r] != room_rsp_r);
   assign room_nxt = room_set || (room_r && !room_end);
 
+  // A ready waiter is not selected without room while every port that is up
+  // is claimed by the other stream, because it could only fail there.
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
+      open_any[s] = 1'b0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (!i_port_down[p] &&
+            !(claim_r[NUM_STREAMS-1-s] && claim_port_r[NUM_STREAMS-1-s] == PORT_W'(p))) begin
+          open_any[s] = 1'b1;
+        end
+      end
       for (int c = 0; c < NUM_CLASSES; c++) begin
         wait_force_nxt[s][c] = wait_ready[s] && !wait_clear[s] &&
-            wait_cls_r[s] == CLASS_W'(c) && !room_nxt;
+            wait_cls_r[s] == CLASS_W'(c) && !room_nxt && open_any[s];
       end
     end
   end
@@ -917,10 +943,20 @@ module brg_host_tx_dispatch
     fail_ord_r    <= y.desc.ordered;
   end
 
-  // a failed choice returns every younger choice of its class to the queues
-  assign kill_s1 = fail_r && s1_r.valid && s1_r.cls == fail_cls_r;
-  assign kill_s2 = fail_r && s2_r.valid && s2_r.cls == fail_cls_r;
-  assign kill_s3 = fail_r && s3_r.valid && s3_r.cls == fail_cls_r;
+  // A failed choice returns every younger choice of its class and stream to
+  // the queue. The other stream's choices of the class are returned, and the
+  // speculative tag reset, only when an ordered choice of the failing stream
+  // is returned, because only ordered choices carry order tags. A failure of
+  // an unordered choice therefore leaves the other stream's choices in place.
+  assign fail_tag = fail_r && (fail_ord_r ||
+      (s1_r.valid && s1_r.desc.ordered && s1_r.stream == fail_stream_r && s1_r.cls == fail_cls_r) ||
+      (s2_r.valid && s2_r.desc.ordered && s2_r.stream == fail_stream_r && s2_r.cls == fail_cls_r));
+  assign kill_s1 = fail_r && s1_r.valid && s1_r.cls == fail_cls_r &&
+      (s1_r.stream == fail_stream_r || fail_tag);
+  assign kill_s2 = fail_r && s2_r.valid && s2_r.cls == fail_cls_r &&
+      (s2_r.stream == fail_stream_r || fail_tag);
+  assign kill_s3 = fail_r && s3_r.valid && s3_r.cls == fail_cls_r &&
+      (s3_r.stream == fail_stream_r || fail_tag);
 
   // the oldest killed choice of the other stream sets its rewind
   always_comb begin
@@ -987,7 +1023,7 @@ module brg_host_tx_dispatch
     if (commit && y.desc.ordered) begin
       seq_commit_nxt[y.cls] = seq_commit_r[y.cls] + SEQ_ONE;
     end
-    if (fail_r) begin
+    if (fail_tag) begin
       seq_spec_nxt[fail_cls_r] = seq_commit_r[fail_cls_r];
     end
   end
@@ -1360,6 +1396,54 @@ module brg_host_tx_dispatch
       room_held_r && room_r && !room_alloc_r && !i_port_down[PORT_IDX_W'(room_port_r)] |->
       room_now >= room_seen_r)
   else $error("brg_host_tx_dispatch: room taken from the port of a room claim");
+
+  // repeated failures on a claimed port
+  // While every port that is up is claimed by the other stream, no unordered
+  // head of a stream can be selected. Only the two choices of the stream
+  // selected before the claim or the port change reached the head flags can
+  // fail there.
+  logic [NUM_PORTS-1:0] shut_down_r;
+  logic [NUM_STREAMS-1:0][1:0] shut_fails_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shut_down_r  <= '0;
+      shut_fails_r <= '0;
+    end else begin
+      shut_down_r <= i_port_down;
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        if (open_any[s] || i_port_down != shut_down_r) begin
+          shut_fails_r[s] <= '0;
+        end else if (fail && y.stream == STREAM_W'(s) && !y.desc.ordered &&
+                     shut_fails_r[s] != '1) begin
+          shut_fails_r[s] <= shut_fails_r[s] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_shut_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) shut_fails_r[s] <= 2'd2)
+    else $error("brg_host_tx_dispatch: stream %0d fails again and again on a claimed port", s);
+  end
+
+  // order tags in flight
+  // The speculative tag of a class runs ahead of the committed one by its
+  // ordered choices in S1 to S3 and a failed ordered choice under rewind, so
+  // a failure that leaves the other stream's choices in place must leave the
+  // speculative tag too.
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_tag_check
+    logic [ORD_SEQ_W-1:0] tag_ahead;
+
+    assign tag_ahead = ORD_SEQ_W'(s1_r.valid && s1_r.desc.ordered && s1_r.cls == CLASS_W'(c)) +
+        ORD_SEQ_W'(s2_r.valid && s2_r.desc.ordered && s2_r.cls == CLASS_W'(c)) +
+        ORD_SEQ_W'(s3_r.valid && s3_r.desc.ordered && s3_r.cls == CLASS_W'(c)) +
+        ORD_SEQ_W'(fail_r && fail_ord_r && fail_cls_r == CLASS_W'(c));
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        seq_spec_r[c] == seq_commit_r[c] + tag_ahead)
+    else $error("brg_host_tx_dispatch: speculative tag of class %0d off its choices in flight", c);
+  end
 
   // claim wait
   // A claim waits for no more than the packet that the other engine reads on

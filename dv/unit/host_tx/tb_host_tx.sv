@@ -716,6 +716,7 @@ module tb_host_tx;
             end
           end
           in_egr_pkt[p] = 1;
+          hdr_seq[p].push_back(pk.num);
           egr_pkt[p] = pk.num;
           egr_flit[p] = 0;
           egr_flits_expected[p] = (int'(pk.cmd.len) + 63) / 64 + 1;
@@ -753,6 +754,8 @@ module tb_host_tx;
 
   // takes and order
   int last_order_taken[int];  // per class, first-beat order of the last ordered take
+  int take_seq[NP][$];  // per port, packets in the order of their takes
+  int hdr_seq[NP][$];  // per port, packets in the order of their headers at the egress
 
   task automatic sample_takes();
     if (id_take) begin
@@ -783,6 +786,7 @@ module tb_host_tx;
       end
       if (port < 0) fail($sformatf("packet %0d taken without an allocation", pk.num));
       pk.port = port;
+      if (port >= 0) take_seq[port].push_back(pk.num);
       if (pk.cmd.ordered) begin
         int c;
         c = int'(pk.cmd.cls);
@@ -1367,6 +1371,7 @@ module tb_host_tx;
       "room_starve": test_room_starve();
       "room_ordered": test_room_ordered();
       "room_class": test_room_class();
+      "one_port_shared": test_one_port_shared();
       "room_review_serial": test_room_review_serial();
       "room_review_remap": test_room_review_remap();
       "room_review_pair": test_room_review_pair();

@@ -200,14 +200,15 @@
       end
     end
 
-    // a rewind puts back every choice of its class still in the pipeline
+    // a rewind puts back every choice of its class and stream still in the pipeline
     if (u_dut.u_dispatch.o_rewind_valid != '0) begin
       int c;
       c = int'(u_dut.u_dispatch.o_rewind_cls);
       n_rewinds++;
       for (int i = inflight_pkt.size() - 1; i >= 0; i--) begin
         pk = pkts[inflight_pkt[i]];
-        if (int'(pk.cmd.cls) == c && inflight_cycle[i] < cyc) begin
+        if (int'(pk.cmd.cls) == c && u_dut.u_dispatch.o_rewind_valid[pk.stream] &&
+            inflight_cycle[i] < cyc) begin
           if (pk.cmd.ordered) class_event(cyc + 1, c, -1);
           inflight_pkt.delete(i);
           inflight_cycle.delete(i);

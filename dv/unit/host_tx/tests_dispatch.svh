@@ -320,3 +320,43 @@
     shared_egress = 0;
     for (int p = 0; p < NP; p++) port_down[p] = 0;
   endtask
+
+  // One port is up and both streams send packets of one and two flits on all
+  // classes, a quarter of them ordered, so that unordered choices of one
+  // stream keep meeting the other stream's port claim. Every packet must leave
+  // within the phase, and the headers must leave the port in the order of the
+  // takes.
+  task automatic test_one_port_shared();
+    full_rate_setup(250);
+    p_ack = 100;
+    ack_delay = 6;
+    for (int phase = 0; phase < NP; phase++) begin
+      int mismatch;
+      for (int p = 0; p < NP; p++) begin
+        port_down[p] = (p != phase);
+        take_seq[p].delete();
+        hdr_seq[p].delete();
+      end
+      for (int i = 0; i < 300; i++) begin
+        for (int s = 0; s < NS; s++) begin
+          void'(make_packet(s, rnd(NUM_CLASSES), rnd(4) == 0, 64 * rnd(2), 'h600 + rnd(4)));
+        end
+      end
+      run_until_done(40000);
+      mismatch = 0;
+      if (take_seq[phase].size() != hdr_seq[phase].size()) begin
+        fail($sformatf("one_port_shared: port %0d took %0d packets and sent %0d headers", phase,
+                       take_seq[phase].size(), hdr_seq[phase].size()));
+      end else begin
+        foreach (take_seq[phase][i]) begin
+          if (take_seq[phase][i] != hdr_seq[phase][i]) mismatch++;
+        end
+      end
+      $display("one_port_shared: port %0d, %0d packets", phase, hdr_seq[phase].size());
+      if (mismatch != 0) begin
+        fail($sformatf("one_port_shared: %0d headers on port %0d out of take order", mismatch,
+                       phase));
+      end
+    end
+    for (int p = 0; p < NP; p++) port_down[p] = 0;
+  endtask
