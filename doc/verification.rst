@@ -2799,6 +2799,10 @@ Row   Fault                            How it left                          Now
 58    port choice of dispatch          no verdict, and its line left with   not restored
       without the pin preference       the per-stream head selection in
                                        the next change
+85    ordered head held behind the     killed by the ordered throughput     not restored
+      other stream's choice in S1      tests, then its line left when the
+      without the flow term            port write merge let both engines
+                                       feed one port and the hold went
 110   complete-request guess of the    killed by ``tier_order``, its        not restored
       ejection engine with ``&&``      catching test, then its line left
       for ``||``                       with the late request select

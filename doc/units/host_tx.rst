@@ -15,7 +15,8 @@ The unit is split into the sub-modules below. The file list is
 ==========================  ===================================================
 Module                      Contents
 ==========================  ===================================================
-brg_host_tx                 stream instances, dispatch, events, port output mux
+brg_host_tx                 stream instances, dispatch, events, port write
+                            merges
 brg_host_tx_pkg             descriptor, beat, pipeline entry and release types
 brg_host_tx_front           skid buffer, command decode, header build, writer,
                             slot cache, space accounting, room bits, enqueue
@@ -24,6 +25,8 @@ brg_host_tx_queue           class queues: descriptor RAM, packet links,
                             prefetched heads, rewind (one per stream)
 brg_host_tx_engine          copy engine: buffer walk, slot free, header stamp,
                             egress write (one per stream)
+brg_host_tx_merge           port write merge: the flits of both engines for
+                            one egress port, in decision order (one per port)
 brg_host_tx_dispatch        order tags, head selection, flow lookup, port
                             choice, decision, flow table update, drop events
 brg_host_tx_events          merge of front-end and drop events into the event
@@ -221,8 +224,7 @@ S3       Decision on the flow lookup result, the ID and the engines: send,
 
 A head can proceed in S0 when its class queue shows it, no choice of its
 stream is in S1, its class did not fail in the previous cycle, its engine is
-predicted free at S3, it is not an ordered head behind the choice in S1 or
-predicted to be pinned to a port that the other stream claims or to the port
+predicted free at S3, it is not an ordered head predicted to be pinned to a port that the other stream claims or to the port
 of a room claim on its VC that is not its own (see below), and either it is
 ordered and holds the next speculative tag, or it is unordered, an ID was
 offered in the previous cycle and some open port showed room for it in the
@@ -243,8 +245,7 @@ head, the head it will show in the next cycle if the head is not taken now:
 the head itself, or the descriptor fetched or bypassed into an empty head
 register. From it dispatch registers the ordered bit, the room check against
 every open port, whether an open port exists for an ordered head without a
-predicted pin, the predicted pin (below), the flow match with each head
-of the other stream, the age order against each other head of its stream from
+predicted pin, the predicted pin (below), the age order against each other head of its stream from
 the admission counts, and three compares of the order tag, with the speculative
 tag, with the speculative tag plus one and with the committed tag. In S0 a
 select from registered bits applies the update of the speculative tag made in
@@ -257,11 +258,10 @@ Each stream takes the oldest of its heads that can proceed, by admission
 count, in two levels of preference. First come heads whose class has an
 ordered head on the other stream that waits for its tag, at most in every
 other grant of the stream while other heads can proceed, so that they cannot
-hold the others back, and then all others. An ordered head is behind when the
-ordered choice of the other stream in S1, of more than one flit, has its flow,
-or when both are predicted to be pinned to the same port. Its decision would
-come one cycle after that choice's on the port that the other engine is then
-reading and fail, so such a head does not proceed in that cycle.
+hold the others back, and then all others. A head whose pin or flow is that of
+the other stream's choice in S1 proceeds like any other. Its decision comes
+one cycle after that choice's, and when the other engine then reads its last
+flit of the port, the packet starts beside it through the port write merge.
 
 Dispatch predicts pins from a table of 32 flows with packets out. An ordered
 send enters its flow with its port and a count of one, or adds one to the
@@ -292,7 +292,10 @@ and is not claimed by the other stream or, on the packet's VC, by the room
 claim of another class. The port is the flow's pinned port for
 an ordered packet whose flow is busy, otherwise the port found in S2. When the
 other engine reads its last flit of that port in this cycle, the packet starts
-with a delay and its header is read a cycle late. An ordered packet of a frozen
+behind it. An idle engine then reads the header in the same cycle, beside that
+flit, and the port write merge holds one of the two back (see Port write
+merge). The packet starts with a delay instead, its header read a cycle late,
+when the merge of the port could otherwise overflow. An ordered packet of a frozen
 flow is dropped with FROZEN_DROP. One whose pinned port is down is dropped with
 PIN_DOWN_DROP and the flow is frozen. A drop needs a free engine, which walks
 the packet to free its slots and return its space, and a free drop event
@@ -597,16 +600,47 @@ packet is still being written is recorded at the start by comparing header
 slots, which is safe because the header slot is freed only by the engine's own
 header read, and the record is cleared when the writer leaves the packet.
 
-The read data goes to the egress port without a register, next to the
-sideband of the output stage, and the egress registers it. For the header
-flit, the packet ID, generation and ordered bit are filled in on the way. The
-egress computes the CRC. The sideband is ctrl 0, the packet's VC, head and
-tail, and pool 0 (the egress sets the pool). The two engines' outputs are
-multiplexed onto the port each one was given. A packet starts on a port only
-when the other engine has no flit of that port left to read after the current
-cycle, and it reads its header a cycle late when that engine reads its last
-flit of the port in the start cycle. The two engines therefore never write one
-port in one cycle and packets never interleave on a port.
+The read data goes to the write merge of the packet's port without a
+register, next to the sideband of the output stage. For the header flit, the
+packet ID, generation and ordered bit are filled in on the way. The egress
+computes the CRC. The sideband is ctrl 0, the packet's VC, head and tail, and
+pool 0 (the egress sets the pool). The output stage also carries the behind
+bit of the packet, which the merge reads with the header. A packet starts on
+a port only when the other engine has no flit of that port left to read after
+the current cycle, so the only flits of two packets that meet on a port are
+the last flit of one and the header of the next.
+
+Port write merge
+----------------
+
+Each egress port takes one host flit per cycle, so a merge per port stands
+between the two engines and ``o_egr_wr_*``. It takes up to one flit from each
+engine in a cycle and writes one to the egress. While it holds no flit, a lone
+flit passes straight through, unregistered as it comes from the buffer. Any
+other flit is written into a queue of ``MERGE_DEPTH`` (8) entries of flit and
+sideband, and the queue's oldest entry goes to the egress in every cycle.
+Eight entries keep every-packet-ordered traffic at one packet per cycle. With
+six, a start that could fill the merge was delayed often enough that 16 flows
+per stream took 0.994 packets per cycle at one seed of four at the top.
+
+Two flits of one cycle are ordered as their packets were decided. A flit that
+is not a header continues a packet already on the port and goes first. Two
+headers meet only when the earlier packet has one flit, and the later one,
+which started beside that flit, carries the behind bit and goes second.
+Dispatch sets the bit when it starts a packet on an idle engine while the
+other engine reads its last flit of the port, which is the only case in which
+a header is read in the same cycle as a flit of the other engine on one port.
+Packets therefore stay whole and in decision order on every port, on both VCs.
+
+The queue grows only in a cycle with two flits, one flit a cycle over the
+rate of the port, and shrinks by one in every cycle in which the port gets no
+new flit. The count of held flits, from a register, reaches dispatch. A
+header read beside the other engine's last flit enters the queue two cycles
+after its decision, and the count shows it a cycle later, so dispatch adds to
+the count the headers that it started beside another flit on the port in the
+two previous cycles. When that sum is ``MERGE_DEPTH`` or more, a packet that
+would start beside the other engine's last flit starts with a delay instead,
+so the queue never holds more than ``MERGE_DEPTH`` flits.
 
 Events
 ------
@@ -622,7 +656,8 @@ Latency and rate
 ----------------
 
 On an idle block the header flit of a packet whose first beat is accepted in
-cycle 0 is on ``o_egr_wr_valid`` in cycle 8, ordered or not. The cycles are:
+cycle 0 is on ``o_egr_wr_valid`` in cycle 8, ordered or not, because the
+port write merge passes a lone flit straight through. The cycles are:
 skid buffer (1), header write (1), enqueue register and head bypass (1), S0
 to S3 (3), read register (1), buffer read (1). This
 leaves 6 cycles of the unordered and 8 of the ordered injection target for the
@@ -642,25 +677,26 @@ throughput_ordered 1           half ordered, ack in the   999
 throughput_ordered 10          the same, seed 10          997
 throughput_ordered_ack4 1      the same, ack 4 cycles     999
                                after the update
-throughput_ordered_ack16 1     the same, ack 16 cycles    998
+throughput_ordered_ack16 1     the same, ack 16 cycles    999
                                after the update
-throughput_ordered_ack16 5     the same, seed 5           996
+throughput_ordered_ack16 5     the same, seed 5           999
 =============================  =========================  ==========
 
-While the engines copy back to back, two packets decided in consecutive
-cycles, which are of the two streams, cannot take one port, because their
-flits would be read in one cycle. An ordered packet of a busy flow must take
-its pinned port, so a head predicted to be pinned to the port of the other
-stream's choice in S1 waits a cycle (see Dispatch pipeline), and a choice
-still fails when a prediction is wrong, and its class is rewound. Over seeds
-1 to 12 the three ordered tests give 997 to 1,000, 997 to 1,000 and 996 to
-999 dispatches.
+Two packets decided in consecutive cycles, which are of the two streams, can
+take one port: the second starts beside the first one's last flit, and the
+port write merge holds one of the two flits back. A choice therefore fails only
+when its port has no room, is down or claimed, or its engine is late, and
+ordered packets of busy flows keep their pinned ports at full rate. Over seeds
+1 to 12 the three ordered tests give 997 to 1,000 dispatches each. With every
+packet ordered on 32 flows shared by both streams, ``ordered_flows`` gives
+2,996 to 3,000 of 3,000 at seeds 1 to 3, against the 2,988 that the target
+allows, and the merge of a port held at most 8 flits in ``merge_port``.
 
 With every packet ordered and 32 flows shared by both streams, a stream often
-has no head that is both eligible by its order tag and off the port of the
-other stream's choice. ``ordered_flows`` dispatches 2,884 to 2,959 of the
-3,000 packets of its window over seeds 1 to 12, below the 2,988 that the
-dispatch target needs (see Known issues).
+has no head that its order tag allows while the other stream's choice is in
+S1, or none off the port of that choice. ``ordered_flows`` dispatches 2,978 to
+2,991 of the 3,000 packets of its window over seeds 1 to 12, below the 2,988
+that the dispatch target needs in five of them (see Known issues).
 
 Design decisions
 ----------------
@@ -691,9 +727,16 @@ Design decisions
   holds it, or its room fell), the next usable port is used, so two engines
   that agree on the cheapest port do not halve the rate.
 * A packet may follow the other engine's packet on a port with its header read
-  a cycle late, so after a two-flit packet of one stream, a packet of the
-  other stream for the same port, such as the next ordered packet of the same
-  flow, can be dispatched in the next cycle.
+  beside that packet's last flit, so after a two-flit packet of one stream, a
+  packet of the other stream for the same port, such as the next ordered
+  packet of the same flow, can be dispatched in the next cycle without making
+  its engine late for the stream's next packet. The port write merge absorbs
+  the extra flit. Reading the header a cycle late, as is done when the merge
+  is nearly full, makes the next choice of the stream fail when it comes a
+  cycle after this one.
+* The merge lets a lone flit pass unregistered while it holds nothing, which
+  keeps the latency of the unit at 8 cycles. A registered merge would add a
+  cycle to every host flit.
 * ``tkeep`` is not used. Zero-length packets are one beat.
 * The event source of host injection errors is the stream number. The detail of
   a drop event is the destination NID.
@@ -741,9 +784,14 @@ engine waits for the next flit                 writer behind the spare, which
                                                decided
 Two engines on one port                        Port not usable while the other
                                                engine has more than its last
-                                               read left on it; a packet
-                                               behind that read starts with a
-                                               delay
+                                               read left on it; a header read
+                                               beside that read is put second
+                                               by the port write merge
+Port write merge full                          A start beside the other
+                                               engine's last flit is delayed
+                                               while the held count and the
+                                               two previous such starts on
+                                               the port reach MERGE_DEPTH
 Slot reused while its packet is still read     Slots freed only by the read;
                                                links written only behind a
                                                live tail
@@ -849,6 +897,15 @@ register into the next-head register of a class queue, has 325 ps, and the
 path from an engine's remaining count through the drop decision into the
 ordered count 368 ps. The select and the drop of the cycle pass only the last
 select of the count.
+
+The port write merge keeps off the decision path. Its count and the record
+of headers started beside another flit are registers. The full flag of each
+port is a short sum and compare of those registers, formed beside the pinned
+and chosen port, so S3 adds only its select by the port to the delay. The
+queue entries are written from the stamped read data through one select
+between the engines, with enables from registers, and the output passes one
+more select, between the head entry and the lone flit, on its way to
+``o_egr_wr_data``.
 
 Registered macro ports
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1030,6 +1087,12 @@ room_response             a shared egress buffer with the response reserve,
                           requests ahead, and in all at most 14 and half of
                           65 plus the response flits that the egress sent
                           while it waited
+merge_port                one port up in turn, both streams offering packets
+                          of one and two flits, a quarter ordered, each
+                          stream on four classes of its own; headers leave
+                          each port in the order of the takes, packets whole,
+                          and both engines write the port in one cycle at
+                          least once per port
 ========================  ====================================================
 
 The two resume tests and their checks are described in the Top-level

@@ -5,7 +5,7 @@ module brg_egress_buf
     parameter int RSP_RESERVE = brg_pkg::EGRESS_RSP_RESERVE,
     localparam int IDX_W = $clog2(BUF_FLITS),
     localparam int CNT_W = $clog2(BUF_FLITS + 1),
-    localparam int PEND_W = 3
+    localparam int PEND_W = 4
 ) (
     input  logic                          i_clk,
     input  logic                          i_rst_n,
@@ -75,7 +75,8 @@ module brg_egress_buf
   logic alloc_r;
   logic alloc_down_r;
 
-  // packets allocated and not yet complete
+  // Packets allocated and not yet complete. Up to eight one-flit packets can
+  // wait in the host's port write merge behind those in the engines.
   logic [PEND_W-1:0] keep_pkts_r;
   logic [PEND_W-1:0] keep_pkts_nxt;
   logic [PEND_W-1:0] keep_eff;

@@ -94,7 +94,9 @@ module brg_host_tx
   logic [NUM_STREAMS-1:0] out_valid;
   logic [NUM_STREAMS-1:0][FLIT_W-1:0] out_data;
   side_t [NUM_STREAMS-1:0] out_side;
+  logic [NUM_STREAMS-1:0] out_behind;
   logic [NUM_STREAMS-1:0][PORT_W-1:0] out_port;
+  logic [NUM_PORTS-1:0][MERGE_COUNT_W-1:0] merge_count;
 
   // dispatch
   logic [NUM_STREAMS-1:0] pop_valid;
@@ -259,6 +261,7 @@ module brg_host_tx
         .o_out_valid  (out_valid[s]),
         .o_out_data   (out_data[s]),
         .o_out_side   (out_side[s]),
+        .o_out_behind (out_behind[s]),
         .o_out_port   (out_port[s])
     );
   end
@@ -295,6 +298,7 @@ module brg_host_tx
       .i_eng_port       (eng_port),
       .o_start_valid    (start_valid),
       .o_start          (start),
+      .i_merge_count    (merge_count),
       .i_id_valid       (i_id_valid),
       .i_id             (i_id),
       .i_id_gen         (i_id_gen),
@@ -349,26 +353,28 @@ module brg_host_tx
   assign o_class_map = class_map;
 
   // engine outputs to the egress ports
-  always_comb begin
-    o_egr_wr_valid = '0;
-    o_egr_wr_data  = '0;
-    o_egr_wr_side  = '0;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      for (int s = NUM_STREAMS - 1; s >= 0; s--) begin
-        if (out_valid[s] && out_port[s] == PORT_W'(p)) begin
-          o_egr_wr_valid[p] = 1'b1;
-          o_egr_wr_data[p]  = out_data[s];
-          o_egr_wr_side[p]  = out_side[s];
-        end
-      end
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    logic [NUM_STREAMS-1:0] merge_valid;
+
+    for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_source
+      assign merge_valid[s] = out_valid[s] && (out_port[s] == PORT_W'(p));
     end
+
+    brg_host_tx_merge u_merge (
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_valid   (merge_valid),
+        .i_data    (out_data),
+        .i_side    (out_side),
+        .i_behind  (out_behind),
+        .o_count   (merge_count[p]),
+        .o_wr_valid(o_egr_wr_valid[p]),
+        .o_wr_data (o_egr_wr_data[p]),
+        .o_wr_side (o_egr_wr_side[p])
+    );
   end
 
   // assertions
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(out_valid[0] && out_valid[1] && out_port[0] == out_port[1]))
-  else $error("brg_host_tx: both engines write one port");
-
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_id_take |-> $onehot(o_egr_alloc_valid))
   else $error("brg_host_tx: id taken without an egress reservation");
 

@@ -37,6 +37,8 @@ module brg_host_tx_dispatch
     input  logic     [NUM_STREAMS-1:0][      PORT_W-1:0]      i_eng_port,
     output logic     [NUM_STREAMS-1:0]                        o_start_valid,
     output start_t                                            o_start,
+    // flits that the port write merges hold back
+    input  logic     [  NUM_PORTS-1:0][MERGE_COUNT_W-1:0]     i_merge_count,
     // packet ids
     input  logic                                              i_id_valid,
     input  logic     [   PKT_ID_W-1:0]                        i_id,
@@ -102,14 +104,12 @@ module brg_host_tx_dispatch
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] tag_next_r;
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] tag_commit_r;
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0][NUM_DATA_VCS-1:0] room_ok_r;
-  logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0][NUM_CLASSES-1:0] pair_flow_r;
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0][NUM_CLASSES-1:0] older_r;
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] head_ord_nxt;
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] tag_same_nxt;
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] tag_next_nxt;
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] tag_commit_nxt;
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0][NUM_DATA_VCS-1:0] room_ok_nxt;
-  logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0][NUM_CLASSES-1:0] pair_flow_nxt;
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0][NUM_CLASSES-1:0] older_nxt;
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] pin_valid_r;
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0][PORT_W-1:0] pin_port_r;
@@ -120,8 +120,6 @@ module brg_host_tx_dispatch
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] shut_r;
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] shut_nxt;
   logic [NUM_STREAMS-1:0] open_any;
-  logic s1_pin_valid_r;
-  logic [PORT_W-1:0] s1_pin_port_r;
   logic [NUM_CLASSES-1:0] tag_adv_r;
   logic [NUM_CLASSES-1:0] tag_reset_r;
 
@@ -130,8 +128,6 @@ module brg_host_tx_dispatch
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] tag_ok;
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] head_wait;
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] head_req;
-  logic s1_long;
-  logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] head_behind;
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] head_claimed;
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] head_urgent;
   logic [NUM_STREAMS-1:0] urgent_used;
@@ -212,7 +208,14 @@ module brg_host_tx_dispatch
   logic [PORT_W-1:0] send_port;
   logic port_held;
   logic port_last;
+  logic own_idle;
+  logic [NUM_PORTS-1:0] merge_full;
   logic delay;
+  logic behind;
+  logic beside_r;
+  logic beside_2_r;
+  logic [PORT_W-1:0] beside_port_r;
+  logic [PORT_W-1:0] beside_port_2_r;
   logic send;
   logic drop;
   logic commit;
@@ -378,8 +381,6 @@ module brg_host_tx_dispatch
           end
         end
         for (int k = 0; k < NUM_CLASSES; k++) begin
-          pair_flow_nxt[s][c][k] = i_next_desc[s][c].flow[FLOW_W-1:0] ==
-              i_head_desc[NUM_STREAMS-1-s][k].flow[FLOW_W-1:0];
           older_nxt[s][c][k] = older(i_next_desc[s][c].age, i_next_desc[s][k].age);
         end
         pin_valid_nxt[s][c] = 1'b0;
@@ -407,14 +408,11 @@ module brg_host_tx_dispatch
       tag_next_r     <= '0;
       tag_commit_r   <= '0;
       room_ok_r      <= '0;
-      pair_flow_r    <= '0;
       older_r        <= '0;
       pin_valid_r    <= '0;
       pin_port_r     <= '0;
       room_pin_r     <= '0;
       shut_r         <= '0;
-      s1_pin_valid_r <= 1'b0;
-      s1_pin_port_r  <= '0;
       tag_adv_r      <= '0;
       tag_reset_r    <= '0;
     end else begin
@@ -423,14 +421,11 @@ module brg_host_tx_dispatch
       tag_next_r     <= tag_next_nxt;
       tag_commit_r   <= tag_commit_nxt;
       room_ok_r      <= room_ok_nxt;
-      pair_flow_r    <= pair_flow_nxt;
       older_r        <= older_nxt;
       pin_valid_r    <= pin_valid_nxt;
       pin_port_r     <= pin_port_nxt;
       room_pin_r     <= room_pin_nxt;
       shut_r         <= shut_nxt;
-      s1_pin_valid_r <= s0.valid && s0.desc.ordered && pin_valid_r[s0.stream][s0.cls];
-      s1_pin_port_r  <= pin_port_r[s0.stream][s0.cls];
       for (int c = 0; c < NUM_CLASSES; c++) begin
         tag_adv_r[c]   <= s0.valid && s0.desc.ordered && s0.cls == CLASS_W'(c);
         tag_reset_r[c] <= fail_tag && fail_cls_r == CLASS_W'(c);
@@ -455,8 +450,6 @@ module brg_host_tx_dispatch
   end
 
   // heads whose path can proceed; the class of a failed choice waits for its rewind
-  assign s1_long = s1_r.valid && s1_r.desc.ordered && (s1_r.desc.flits != FLITS_W'(1));
-
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -464,23 +457,19 @@ module brg_host_tx_dispatch
         path_ok = head_ord_r[s][c] ? (tag_ok[s][c] && !ord_full[c]) :
             (id_hint_r && (room_ok_r[s][c][class_map_r[c]] || wait_force_r[s][c]));
         head_wait[s][c] = i_head_valid[s][c] && head_ord_r[s][c] && !tag_ok[s][c];
-        head_behind[s][c] = head_ord_r[s][c] && s1_long && (pair_flow_r[s][c][s1_r.cls] ||
-            (pin_valid_r[s][c] && s1_pin_valid_r && pin_port_r[s][c] == s1_pin_port_r));
         head_claimed[s][c] = head_ord_r[s][c] && pin_valid_r[s][c] &&
             claim_r[NUM_STREAMS-1-s] && pin_port_r[s][c] == claim_port_r[NUM_STREAMS-1-s];
-        head_req[s][c] = i_head_valid[s][c] && path_ok && !head_behind[s][c] &&
-            !head_claimed[s][c] && !room_pin_r[s][c] && !shut_r[s][c] &&
+        head_req[s][c] = i_head_valid[s][c] && path_ok && !head_claimed[s][c] &&
+            !room_pin_r[s][c] && !shut_r[s][c] &&
             engine_ok_pred[s] && !(s1_r.valid && s1_r.stream == STREAM_W'(s)) &&
             !(fail_r && fail_cls_r == CLASS_W'(c));
       end
     end
   end
 
-  // An ordered head behind the other stream's ordered choice in S1, on its flow
-  // or its predicted pin, would be decided on the port that the other engine
-  // is then reading and fail, so it waits. A head that the other stream's
-  // ordered head of its class waits behind goes first, but at most in every
-  // other grant of its stream while other heads can proceed.
+  // A head that the other stream's ordered head of its class waits behind goes
+  // first, but at most in every other grant of its stream while other heads
+  // can proceed.
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
       head_urgent[s] = head_req[s] & head_wait[NUM_STREAMS-1-s];
@@ -568,9 +557,9 @@ module brg_host_tx_dispatch
     end
   end
 
-  // a port can be taken behind the other engine when that one has at most
-  // one flit of it left to read in the next cycle; the engine then reads the
-  // header a cycle late
+  // A port can be taken behind the other engine when that one has at most
+  // one flit of it left to read in the next cycle. A start that is delayed
+  // holds the port a cycle longer.
   assign y_blocks = send && y.stream == other &&
       !((y.desc.flits == FLITS_W'(1)) ||
       (y.desc.flits == FLITS_W'(2) && i_eng_rem[other] == '0 && !delay));
@@ -715,7 +704,36 @@ module brg_host_tx_dispatch
   assign port_held = (i_eng_rem[y_other] != '0) && !i_eng_drop[y_other] &&
       (i_eng_port[y_other] == send_port);
   assign port_last = (i_eng_rem[y_other] == FLITS_W'(1)) && i_eng_go[y_other];
-  assign delay = port_held;
+  assign own_idle = i_eng_rem[y.stream] == '0;
+
+  // An idle engine reads the header beside the other engine's last flit, and
+  // the port write merge holds one of the two back. Its count leaves out the
+  // headers so started in the two cycles before, so a start that could fill
+  // the merge reads its header a cycle late instead.
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      merge_full[p] = 32'(i_merge_count[p]) + 32'(beside_r && beside_port_r == PORT_W'(p)) +
+          32'(beside_2_r && beside_port_2_r == PORT_W'(p)) >= MERGE_DEPTH;
+    end
+  end
+
+  assign delay = port_held && merge_full[PORT_IDX_W'(send_port)];
+  assign behind = port_held && own_idle && !delay;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beside_r   <= 1'b0;
+      beside_2_r <= 1'b0;
+    end else begin
+      beside_r   <= send && behind;
+      beside_2_r <= beside_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    beside_port_r   <= send_port;
+    beside_port_2_r <= beside_port_r;
+  end
 
   // every port is checked before the lookup result picks one
   assign other_holds = (i_eng_rem[y_other] != '0) && !i_eng_drop[y_other] && !port_last;
@@ -990,6 +1008,7 @@ module brg_host_tx_dispatch
     o_start.cls = y.cls;
     o_start.drop = drop;
     o_start.delay = delay;
+    o_start.behind = behind;
     o_start.port = send_port;
     o_start.pkt_id = i_id;
     o_start.gen = i_id_gen;
@@ -1296,7 +1315,7 @@ module brg_host_tx_dispatch
   else $error("brg_host_tx_dispatch: two choices of one stream in adjacent stages");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      send |-> !port_held || (port_last && delay))
+      send |-> !port_held || port_last)
   else $error("brg_host_tx_dispatch: packet sent to a port the other engine still reads");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

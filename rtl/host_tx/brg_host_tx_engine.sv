@@ -31,6 +31,7 @@ module brg_host_tx_engine
     output logic                   o_out_valid,
     output logic     [ FLIT_W-1:0] o_out_data,
     output side_t                  o_out_side,
+    output logic                   o_out_behind,
     output logic     [ PORT_W-1:0] o_out_port
 );
 
@@ -61,7 +62,7 @@ module brg_host_tx_engine
   logic [SLOT_W-1:0] rd_slot;
   logic rd_en_r;
   logic [SLOT_W-1:0] rd_slot_r;
-  // the delay bit acts at the start only
+  // the delay and behind bits act at the header only
   /* verilator lint_off UNUSEDSIGNAL */
   start_t rd_pkt;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -85,6 +86,7 @@ module brg_host_tx_engine
   logic [PORT_W-1:0] rd_port_r;
   logic rd_rsp_r;
   logic rd_ordered_r;
+  logic rd_behind_r;
   logic [PKT_ID_W-1:0] rd_pkt_id_r;
   logic [GEN_W-1:0] rd_gen_r;
 
@@ -93,6 +95,7 @@ module brg_host_tx_engine
   side_t out_side_r;
   logic [PORT_W-1:0] out_port_r;
   logic out_ordered_r;
+  logic out_behind_r;
   logic [PKT_ID_W-1:0] out_pkt_id_r;
   logic [GEN_W-1:0] out_gen_r;
   logic [FLIT_W-1:0] stamped;
@@ -240,12 +243,13 @@ module brg_host_tx_engine
       rd_port_r    <= rd_pkt.port;
       rd_rsp_r     <= rd_pkt.desc.rsp;
       rd_ordered_r <= rd_pkt.desc.ordered;
+      rd_behind_r  <= rd_pkt.behind;
       rd_pkt_id_r  <= rd_pkt.pkt_id;
       rd_gen_r     <= rd_pkt.gen;
     end
   end
 
-  // header stamp on the read data, which goes to the egress port unregistered
+  // header stamp on the read data, which goes to the port write merge unregistered
   always_comb begin
     stamp_hdr         = hdr_t'(i_rd_data[HDR_FIELDS_W-1:0]);
     stamp_hdr.pkt_id  = out_pkt_id_r;
@@ -276,6 +280,7 @@ module brg_host_tx_engine
   always_ff @(posedge i_clk) begin
     if (rd_valid_r) begin
       out_ordered_r <= rd_ordered_r;
+      out_behind_r  <= rd_behind_r;
       out_pkt_id_r  <= rd_pkt_id_r;
       out_gen_r     <= rd_gen_r;
     end
@@ -284,6 +289,7 @@ module brg_host_tx_engine
   assign o_out_valid = out_valid_r;
   assign o_out_data = stamped;
   assign o_out_side = out_side_r;
+  assign o_out_behind = out_behind_r;
   assign o_out_port = out_port_r;
 
   assign o_rem = rem_r;

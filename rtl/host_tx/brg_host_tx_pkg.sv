@@ -13,6 +13,9 @@ package brg_host_tx_pkg;
   localparam int STREAM_W = $clog2(NUM_STREAMS);
   // a stream holds fewer than HOSTTX_FLITS packets, so one more bit orders them
   localparam int AGE_W = SLOT_W + 1;
+  // flits a port holds back while both engines write it
+  localparam int MERGE_DEPTH = 8;
+  localparam int MERGE_COUNT_W = $clog2(MERGE_DEPTH + 2);
 
   // packet descriptor, one per queued packet
   typedef struct packed {
@@ -48,12 +51,15 @@ package brg_host_tx_pkg;
     desc_t               desc;
   } cand_t;
 
-  // packet handed to an engine; with delay set the header is read a cycle late
+  // Packet handed to an engine. With delay set the header is read a cycle
+  // late. With behind set the header is read beside the other engine's last
+  // flit on the port, and the port write merge puts it second.
   typedef struct packed {
     desc_t               desc;
     logic [CLASS_W-1:0]  cls;
     logic                drop;
     logic                delay;
+    logic                behind;
     logic [PORT_W-1:0]   port;
     logic [PKT_ID_W-1:0] pkt_id;
     logic [GEN_W-1:0]    gen;

@@ -1372,6 +1372,7 @@ module tb_host_tx;
       "room_ordered": test_room_ordered();
       "room_class": test_room_class();
       "one_port_shared": test_one_port_shared();
+      "merge_port": test_merge_port();
       "room_review_serial": test_room_review_serial();
       "room_review_remap": test_room_review_remap();
       "room_review_pair": test_room_review_pair();

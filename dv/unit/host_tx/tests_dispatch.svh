@@ -360,3 +360,69 @@
     end
     for (int p = 0; p < NP; p++) port_down[p] = 0;
   endtask
+
+  // port write merges, cycles in which both engines wrote a port and the most
+  // flits held back
+  int merge_both[NP];
+  int merge_held_max[NP];
+
+  for (genvar p = 0; p < NP; p++) begin : g_merge_probe
+    always @(posedge clk) begin
+      if (rst_n) begin
+        if (u_dut.g_port[p].u_merge.both) merge_both[p]++;
+        if (int'(u_dut.g_port[p].u_merge.o_count) > merge_held_max[p]) begin
+          merge_held_max[p] = int'(u_dut.g_port[p].u_merge.o_count);
+        end
+      end
+    end
+  end
+
+  // One port is up and both streams write it with packets of one and two
+  // flits, a quarter of them ordered, so that an idle engine often reads its
+  // header beside the other engine's last flit. The headers must leave the port
+  // in the order of the takes, and the packets whole, which the egress monitor
+  // checks. Each stream has four classes of its own.
+  task automatic test_merge_port();
+    string name;
+    name = "merge_port";
+    full_rate_setup(250);
+    p_ack = 100;
+    ack_delay = 6;
+    for (int phase = 0; phase < NP; phase++) begin
+      int both_before;
+      int mismatch;
+      for (int p = 0; p < NP; p++) begin
+        port_down[p] = (p != phase);
+        take_seq[p].delete();
+        hdr_seq[p].delete();
+      end
+      both_before = merge_both[phase];
+      for (int i = 0; i < 300; i++) begin
+        for (int s = 0; s < NS; s++) begin
+          int cls;
+          cls = s * (NUM_CLASSES / NS) + rnd(NUM_CLASSES / NS);
+          void'(make_packet(s, cls, rnd(4) == 0, 64 * rnd(2), 'h600 + rnd(4)));
+        end
+      end
+      run_until_done(40000);
+      mismatch = 0;
+      if (take_seq[phase].size() != hdr_seq[phase].size()) begin
+        fail($sformatf("%s: port %0d took %0d packets and sent %0d headers", name, phase,
+                       take_seq[phase].size(), hdr_seq[phase].size()));
+      end else begin
+        foreach (take_seq[phase][i]) begin
+          if (take_seq[phase][i] != hdr_seq[phase][i]) mismatch++;
+        end
+      end
+      $display("%s: port %0d, %0d packets, %0d cycles with both engines, %0d held at most", name,
+               phase, hdr_seq[phase].size(), merge_both[phase] - both_before,
+               merge_held_max[phase]);
+      if (mismatch != 0) begin
+        fail($sformatf("%s: %0d headers on port %0d out of take order", name, mismatch, phase));
+      end
+      if (merge_both[phase] == both_before) begin
+        fail($sformatf("%s: both engines never wrote port %0d in one cycle", name, phase));
+      end
+    end
+    for (int p = 0; p < NP; p++) port_down[p] = 0;
+  endtask
