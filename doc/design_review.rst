@@ -9,7 +9,9 @@ table, row 26 from a top-level run, and row 27 from the progress rule of the
 matching engine's purge. Rows 28 to 31 come from the review of the tag ignore
 masks, made the same way on the plan of that feature and the matching
 specification, and rows 32 to 35 from the review of the rule for CLASS_VC
-writes while ordered packets are in flight. The last column names the tests by their folder below ``dv`` and their name
+writes while ordered packets are in flight. Rows 36 to 42 come from runs at
+the top-level ports and from a review of the room claims of dispatch, made
+the same way on the design. The last column names the tests by their folder below ``dv`` and their name
 (``top`` is the two-instance top-level testbench); ``make test`` runs them.
 
 .. list-table::
@@ -379,3 +381,78 @@ writes while ordered packets are in flight. The last column names the tests by t
      - top classvc_v1 (ordered and unordered class 3 packets to another node
        acked while P1 is held), classvc_sequence (unordered packets of the
        class sent during the drain)
+   * - 36
+     - One port is usable and stream 0 keeps its egress buffer full with
+       two-flit packets. Stream 1's 4 KiB packet is selected only when a port
+       shows room for 65 flits, which never happens while each freed pair is
+       taken, so it never fails, never claims and waits without bound. Ordered
+       packets and other classes of the same stream meet the same wait.
+     - critical
+     - Room waiters and one room claim (brg_host_tx, Room claims). A waiter is
+       selected without room after 8 selections of other heads, its failure
+       for room claims the port's room on its VC, and no other class starts
+       there until it commits.
+     - unit/host_tx room_starve, room_ordered, room_class; top room_starve_s1,
+       room_starve_s0, room_starve_congested, room_starve_ordered
+   * - 37
+     - A CLASS_VC write moves the claimant class to the other VC. The claim
+       stays on the old VC, which no other class can then use on that port,
+       and the class cannot claim on its new VC while a claim stands.
+     - major
+     - The claim and the waiter end when their class changes VC, and a claim
+       is set only for a choice whose VC is the map's.
+     - unit/host_tx room_review_remap; top room_starve_remap
+   * - 38
+     - Stream A held the last room claim and gives way to stream B's ready
+       waiter, an ordered class pinned to a port that A claims. B's head is
+       never selected, A never claims, and A's other classes keep taking the
+       room that A's port claimant needs.
+     - major
+     - A stream that holds a port claim does not give way, and takes only the
+       port claim's class as its next waiter.
+     - reasoned, no test drives it; unit/host_tx room_review_pair covers the
+       two waiters without a port claim
+   * - 39
+     - A request holds the room claim of a port while the other stream floods
+       it with two-flit responses. Responses beyond their reserve take the
+       shared egress space, so the request room never reaches 65 flits.
+     - major
+     - brg_egress shows the unused part of each port's response reserve.
+       While a request claim stands, a response starts on the port only
+       within it, and request waiters count response selections. Responses
+       never wait beyond their reserve, so they still make progress.
+     - unit/host_tx room_response; top room_starve_rsp
+   * - 40
+     - More remote nodes send than the ack coalescer has slots, so nearly
+       every delivery flushes a record. Both streams push two records per
+       cycle while one leaves on one port, and deliveries wait for queue room
+       with complete packets ready.
+     - major
+     - brg_adapt chooses a second ack port and the coalescer sends up to two
+       records per cycle on two ports, in flush order and never two of one
+       destination in one cycle.
+     - unit/e2e e2e_coal_sixteen; top eject_drain_sixteen,
+       eject_drain_spread16, eject_drain_many
+   * - 41
+     - One port is up and both streams send unordered packets of the same
+       classes. Stream 0's choices fail again and again on the port that
+       stream 1 claims, and each failure kills stream 1's claimant choice of
+       the same class in S3, so the claim never commits.
+     - critical
+     - Room flags count only ports open to the head, an ordered head without
+       a predicted pin waits while none is open, and a failure kills the other
+       stream's choices of its class only when an ordered choice is taken
+       back. Assertions check the repeat and the order tag invariant.
+     - unit/host_tx one_port_shared (seeds 1 to 4)
+   * - 42
+     - Every packet is ordered and 32 flows are spread over the ports. Two
+       packets of the two streams decided in consecutive cycles could not
+       take one port, so a head pinned to the port of the other stream's
+       choice in S1 waited and a wrong pin prediction failed, and dispatch
+       took 0.954 packets per cycle against one.
+     - major
+     - A port write merge per port of eight flits lets both engines write one
+       port in one cycle, a packet starts beside the other engine's last flit,
+       and the hold of such heads is gone.
+     - unit/host_tx merge_port, ordered_flows; top dispatch_ordered,
+       dispatch_ord_split

@@ -71,25 +71,6 @@ Missed targets
   the last header beat at B (0.248 decisions per cycle, with a message
   waiting at B in every cycle), and the other two took 508. Its single
   messages met the latency target (worst 16 cycles against 16).
-- Dispatch misses the target of one packet per cycle when most packets are
-  ordered and their flows are spread over the ports. While the engines copy
-  back to back, two packets decided in consecutive cycles, which are of the
-  two streams, cannot take one port, and an ordered packet of a busy flow
-  must take its pinned port. Each stream takes its oldest head that its
-  order tag allows and that is not predicted to meet the other stream's
-  choice on one port, but with 32 flows shared by both streams a stream
-  often has no such head, and a choice also fails when the pin prediction
-  is wrong (it does not see the sends of the last few cycles). Top
-  ``dispatch_ordered`` (32 flows shared by the streams) dispatches 0.954
-  packets per cycle at seed 1 and ``dispatch_ord_split`` (16 flows of each
-  stream) 0.978, against 0.996. ``unit/host_tx ordered_flows`` dispatches
-  2,884 to 2,959 of 3,000 packets over seeds 1 to 12, against 2,988. The
-  three are listed as known failing. A select that looks one step ahead, so
-  that a stream leaves the other a usable choice, reached 0.996 to 0.999 in
-  a behavioral model of dispatch and has not been built. With half the
-  packets ordered, ``unit/host_tx throughput_ordered``,
-  ``throughput_ordered_ack4`` and ``throughput_ordered_ack16`` dispatch 997
-  to 1,000, 997 to 1,000 and 996 to 999 of 1,000 packets over seeds 1 to 12.
 
 Formal proofs
 -------------

@@ -354,8 +354,7 @@ the scoreboard. Run with a hidden MATCH (``match_exact``), PORT_UP
 (``smoke``) and ERROR (``errors``), each of these checks failed its test, as
 it should.
 With them every top-level test of the list passes except ``mask_overflow``,
-``dispatch_ordered`` and ``dispatch_ord_split``, which are listed as known
-failing for their match and dispatch rates.
+which is listed as known failing for its match rate.
 
 A test passes only when the scoreboard has no failure, has made at least one
 check, and every claim of the test was met (for example, that every port
@@ -2736,8 +2735,8 @@ Row   Unit                  Fault                                            Kil
 206   brg_e2e_coal          the second port loaded with the oldest record    e2e_coal_dual
 ====  ====================  ===============================================  ====================
 
-Rows 197 and 200 passed every test of ``unit/host_tx`` at seed 1 except
-``ordered_flows``, which the unchanged design fails as well, and in a run on
+Rows 197 and 200 passed every test of ``unit/host_tx`` at seed 1 that the
+unchanged design passed, and in a run on
 the top-level testbench they passed ``room_starve_rsp`` and
 ``room_starve_both`` (row 197) and ``room_starve_both``, ``room_starve_s0`` and
 ``room_starve_s1`` (row 200). Both faults can be seen at the ports. Row 197

@@ -692,12 +692,6 @@ packet ordered on 32 flows shared by both streams, ``ordered_flows`` gives
 2,996 to 3,000 of 3,000 at seeds 1 to 3, against the 2,988 that the target
 allows, and the merge of a port held at most 8 flits in ``merge_port``.
 
-With every packet ordered and 32 flows shared by both streams, a stream often
-has no head that its order tag allows while the other stream's choice is in
-S1, or none off the port of that choice. ``ordered_flows`` dispatches 2,978 to
-2,991 of the 3,000 packets of its window over seeds 1 to 12, below the 2,988
-that the dispatch target needs in five of them (see Known issues).
-
 Design decisions
 ----------------
 
@@ -1049,8 +1043,7 @@ starve_port               one port up and held by maximum packets of one
 ordered_flows             both streams at full rate in two-flit ordered
                           packets over 32 flows that both share, acked 13 to
                           48 cycles after the take; at least 2,988
-                          dispatches in a 3,000-cycle window (listed as
-                          known failing)
+                          dispatches in a 3,000-cycle window
 room_starve               one port drained at 0.68 flits per cycle, or four at
                           0.05, one stream flooding two-flit unordered packets
                           of class 0 and the other offering one 65-flit

@@ -97,8 +97,8 @@ the synthesis document, which are not part of CI.
 | match rate over 64 contexts, chains of at most 2 | one decision per 4 cycles | one per 4.0 cycles | `make test` (unit/match match_rate) |
 | dispatch, two-flit packets at full host rate | one packet per cycle | 6,000 packets in 6,000 cycles | `make test` (top dispatch_rate) |
 | ordered dispatch at full host rate, half the packets ordered, unit rate tests | 996 of 1,000 packets | 996 to 1,000 over seeds 1 to 12 | `make test` (unit/host_tx throughput_ordered, throughput_ordered_ack4, throughput_ordered_ack16) |
-| ordered dispatch, every packet ordered, 32 flows shared by both streams | one packet per cycle (0.996 in the window) | 0.954 at the top, 0.961 to 0.986 in the unit over seeds 1 to 12 (missed) | `make test` (top dispatch_ordered, unit/host_tx ordered_flows) |
-| ordered dispatch, every packet ordered, 16 flows of each stream | one packet per cycle (0.996 in the window) | 0.978 (missed) | `make test` (top dispatch_ord_split) |
+| ordered dispatch, every packet ordered, 32 flows shared by both streams | one packet per cycle (0.996 in the window) | 1.0000 at the top (seeds 1 and 2), 2,996 to 3,000 of 3,000 in the unit (seeds 1 to 3) | `make test` (top dispatch_ordered, unit/host_tx ordered_flows) |
+| ordered dispatch, every packet ordered, 16 flows of each stream | one packet per cycle (0.996 in the window) | 0.9993 and 0.9990 (seeds 1 and 2) | `make test` (top dispatch_ord_split) |
 | dispatch of a lone packet while the other stream keeps its only port busy | bounded | at most 1 packet of the busy stream ahead | `make test` (top dispatch_starve_s0, dispatch_starve_s1, unit/host_tx starve_port) |
 | dispatch of a 4 KiB packet while short packets of the other stream, of a response class or of both streams keep taking its egress room | bounded (brg_host_tx, Room claims) | left after 64 to 73 packets of the other stream on its port, most of them already in the egress buffer at its first beat (bound of the tests 96), 44 responses, and 65 to 67 with both streams waiting; at most 15 packets of other heads dispatched ahead in the unit tests | `make test` (top room_starve_*, unit/host_tx room_starve, room_ordered, room_class, room_response, room_review_*) |
 | match rate with masked posts and masked ANY_SOURCE posts over age lists of at most 2 | one decision per 4 cycles | one per 4.0 cycles | `make test` (unit/match mask_rate, top mask_rate) |
@@ -184,12 +184,6 @@ in [Known issues](doc/known_issues.rst).
   proved by induction. `make formal_long`, outside CI, proves the age walk
   hand-off of masked posts (bounded) and the ingress buffer at 8 slots by
   induction, in 644 and 815 seconds of its 1,800-second limit.
-- Ordered dispatch misses one packet per cycle when every packet is ordered
-  and 16 or 32 flows are spread over the ports: 0.954 and 0.978 packets per
-  cycle at the top (`dispatch_ordered`, `dispatch_ord_split`) and 0.961 to
-  0.986 in the unit (`ordered_flows`), all three listed as known failures.
-  Two packets of the two streams decided in consecutive cycles cannot take
-  one port.
 - The gate-level check (`make gate`) has not been run on the netlist of the
   current RTL.
 - Mutant rows 87 and 189 survive with neither a killing test nor a proof,
