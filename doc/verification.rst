@@ -2617,6 +2617,17 @@ lookup_ordered            and then unordered packets alone. A flow lookup
                           the last ordered packet, because S1 requests a
                           lookup for ordered packets only (host injection
                           document, Dispatch pipeline). It kills row 42.
+unit/host_tx room_spare   One port in a shared egress buffer that frees
+                          nothing. One stream floods two-flit responses until
+                          they hold 130 flits, past the response reserve, and
+                          a 65-flit request of the other stream waits and
+                          claims the room while a response choice is in S2.
+                          While a request claim stands, no response may start
+                          on its port beyond the unused part of the reserve
+                          (host injection document, Room claims). The test
+                          fails unless a response choice meets the setting of
+                          a claim with the reserve used up. Each stream floods
+                          in turn. It kills row 197.
 ========================  ====================================================
 
 Rows 126 to 143 were written by hand for the result lookup of the flit behind
@@ -2716,7 +2727,7 @@ Row   Unit                  Fault                                            Kil
 195   brg_host_tx_dispatch  the count of a room waiter never rises           room_review_serial
 196   brg_host_tx_dispatch  a room claim does not end when its class         room_review_serial
                             commits
-197   brg_host_tx_dispatch  S3 takes every response as fitting in the        survived
+197   brg_host_tx_dispatch  S3 takes every response as fitting in the        room_spare
                             unused response reserve
 198   brg_host_tx_dispatch  a map write that moves the claimant class        room_review_remap
                             leaves the room claim standing
@@ -2735,20 +2746,54 @@ Row   Unit                  Fault                                            Kil
 206   brg_e2e_coal          the second port loaded with the oldest record    e2e_coal_dual
 ====  ====================  ===============================================  ====================
 
-Rows 197 and 200 passed every test of ``unit/host_tx`` at seed 1 that the
-unchanged design passed, and in a run on
-the top-level testbench they passed ``room_starve_rsp`` and
-``room_starve_both`` (row 197) and ``room_starve_both``, ``room_starve_s0`` and
-``room_starve_s1`` (row 200). Both faults can be seen at the ports. Row 197
-matters only for a response that is in S2 in the cycle in which a request claim
-is set on its port, while the unused response reserve is below its size. It
-then starts past the reserve, which the assertion of dispatch on responses at a
-request claim reports. No test places a response there at that cycle. Row 200
-matters only when the stream that held the last room claim holds a port claim
-on the port for which the other stream's ready waiter waits. Neither stream
-then claims the room, and the long packet waits beyond its bound. No test
-builds that state. Row 199 is not reached by the room tests either, and
-``random_backpressure`` kills it.
+Row 197 matters only for a response that is in S2 in the cycle in which a
+request claim is set on its port, while the unused response reserve is below
+its size. It then starts past the reserve. ``room_spare`` builds that state in
+both of its phases and kills the row, which passed every other test of
+``unit/host_tx`` at seed 1 and, in a run on the top-level testbench,
+``room_starve_rsp`` and ``room_starve_both``. Row 200 still survives. It
+passed every test of ``unit/host_tx`` at seed 1 that the unchanged design
+passed, and ``room_starve_both``, ``room_starve_s0`` and ``room_starve_s1`` on
+the top-level testbench. It matters only when the stream that held the last
+room claim holds a port claim on the port for which the other stream's ready
+waiter waits. Neither stream then claims the room, and the long packet waits
+beyond its bound. No test builds that state. Row 199 is not reached by the
+room tests either, and ``random_backpressure`` kills it.
+
+Rows 207 to 213 were written by hand for the port write merge
+(brg_host_tx_merge) and for the dispatch logic that feeds it, the behind bit
+and the sum that decides whether a start beside the other engine's last flit
+is delayed (host injection document, Port write merge). Their catching tests
+are ``merge_port``, ``one_port_shared``, ``ordered_flows``,
+``throughput_ordered`` and ``random``. The verdicts below come from ``make
+mutants`` with ``MUTANT_SELECT`` set to these rows, at seed 1. Rows 211 and
+213 share their line, so row 213 was built alone.
+
+====  ====================  ===============================================  ====================
+Row   Unit                  Fault                                            Killed by
+====  ====================  ===============================================  ====================
+207   brg_host_tx_merge     two headers of one cycle ordered by the behind   one_port_shared
+                            bit of engine 0
+208   brg_host_tx_merge     a lone flit of engine 1 does not pass through    random
+                            while the queue is empty
+209   brg_host_tx_merge     the count falls on a pass-through instead of a   random
+                            read of the queue
+210   brg_host_tx_merge     the second flit of a cycle is written to the     one_port_shared
+                            entry of the first while the queue holds flits
+211   brg_host_tx_dispatch  the behind bit set only when the other engine    survived
+                            reads its last flit of the port in this cycle
+212   brg_host_tx_dispatch  the merge-full sum leaves out the start beside   one_port_shared
+                            another flit in the previous cycle
+213   brg_host_tx_dispatch  a delayed start carries the behind bit           survived
+====  ====================  ===============================================  ====================
+
+Row 211 differs from the design only when the other engine on the port has
+two flits left, or has one left that it does not read in the decision cycle.
+Row 213 differs only for a start that is delayed because the merge could
+fill, which is then counted in the merge-full sum of the next two cycles and
+marked behind although its header is read after the other engine's last flit.
+Neither was shown to be observable or equivalent, and both are listed as known
+survivors.
 
 Rows that left the table
 ~~~~~~~~~~~~~~~~~~~~~~~~

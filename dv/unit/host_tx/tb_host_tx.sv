@@ -1288,6 +1288,7 @@ module tb_host_tx;
   `include "tests_resume.svh"
   `include "tests_dispatch.svh"
   `include "tests_room_review.svh"
+  `include "tests_room_more.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
@@ -1377,6 +1378,7 @@ module tb_host_tx;
       "room_review_remap": test_room_review_remap();
       "room_review_pair": test_room_review_pair();
       "room_response": test_room_response();
+      "room_spare": test_room_spare();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     final_checks();
