@@ -1094,10 +1094,10 @@ synthesis step of ``make pnr UNIT=brg_eject_engine NUM_CORES=2``.
      - 340
      - the response pool counter to ``o_room``
    * - brg_host_tx_engine
-     - 1,296
-     - not recorded
+     - 1,324
+     - 151
      - none
-     - 790
+     - 809
      - ``i_cur_count`` to ``o_go``
    * - brg_ingress_mreq
      - 1,892
@@ -1583,15 +1583,15 @@ nets.
      -
    * - brg_host_tx_engine
      - full
-     - 1,296
+     - 1,324
      - none
-     - 3,013 of 3,013
+     - 3,046 of 3,046
      - 0
-     - 582.83
-     - 45.62
-     - 825.33
-     - 31.67
-     - ``make pnr UNIT=brg_host_tx_engine NUM_CORES=4``
+     - 640.32
+     - 46.68
+     - 857.56
+     - 30.56
+     - ``make pnr UNIT=brg_host_tx_engine NUM_CORES=2``
    * - brg_ingress_parse
      - full
      - 2,837

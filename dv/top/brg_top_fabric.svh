@@ -131,7 +131,8 @@ class brg_fab_link;
   bit down_next;
 
   // INIT repeats and held returns: the next INIT_ACK to Bergamo leaves hold_ack cycles
-  // late, the next INIT_ACK from Bergamo is lost, and no credit returns while held
+  // late, INIT_ACKs from Bergamo are lost until the fabric repeats its INIT, and no
+  // credit returns while held
   int hold_ack;
   bit lose_init_ack;
   bit hold_returns;
@@ -416,10 +417,11 @@ class brg_fab_link;
       end
     end
 
-    if (c.init_ack && lose_init_ack && in_wait_ack && in_init_out && c.init_ack_seq == in_seq) begin
-      lose_init_ack = 0;
+    // Every control flit of the fabric carries its INIT while it waits, so Bergamo
+    // answers the INIT again with each one. All those INIT_ACKs are lost, so that the
+    // repeat after 1,024 cycles is certain whatever the answer delays.
+    if (c.init_ack && lose_init_ack && in_wait_ack && in_init_out && c.init_ack_seq == in_seq)
       c.init_ack = 0;
-    end
 
     // the INIT_ACK is confirmed by the next control flit without INIT
     if (c.init_ack && in_wait_ack && in_init_out && c.init_ack_seq == in_seq) begin
@@ -621,7 +623,10 @@ class brg_fab_link;
         ret_vc.delete();
         ret_pool.delete();
         if (in_init_due) begin
-          if (in_init_out) fabric_repeats++;
+          if (in_init_out) begin
+            fabric_repeats++;
+            lose_init_ack = 0;
+          end
           in_init_due  = 0;
           in_init_out  = 1;
           in_init_sent = cycle;

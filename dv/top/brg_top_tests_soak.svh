@@ -561,6 +561,7 @@
           soak_run($urandom_range(400, 100));
           env.fab.set_link(side, port, 1, env.cycle);
           soak_run(2000);
+          l.lose_init_ack = 0;
           need(l.fabric_repeats > repeats_before, $sformatf(
                "link %0d/%0d: the fabric never repeated its INIT", side, port));
           what = $sformatf("INIT repeat of the fabric on link %0d/%0d", side, port);
