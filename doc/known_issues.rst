@@ -19,7 +19,7 @@ Features not yet built
   reduced brg_ingress has not been laid out.
 - The units above 40,000 cells (brg_host_tx, brg_egress, brg_ingress,
   brg_eject, brg_match) cannot be laid out by the target. ``make pnr`` passes
-  on brg_adapt, brg_csr and eight sub-modules of those units. brg_e2e has not
+  on brg_adapt, brg_csr and nine sub-modules of those units. brg_e2e has not
   been laid out, brg_ord_tbl has no routed result (Missed targets),
   brg_mctl_write has no flop to take the port clock from, and the other
   sub-modules have no finished layout. The logic of the large units' own

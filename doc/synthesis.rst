@@ -778,8 +778,13 @@ in Layout results.
      - none
    * -
      -
+     - brg_host_tx_merge, 4 instances
+     - 29,063 each, from ``make synth UNIT=brg_host_tx_merge``
+     - none
+   * -
+     -
      - brg_host_tx itself
-     - 24,742
+     - 24,742, before the port write merges took its engine output select
      - none, not covered
    * - brg_ingress
      - sub-modules, incomplete
@@ -1592,6 +1597,17 @@ nets.
      - 857.56
      - 30.56
      - ``make pnr UNIT=brg_host_tx_engine NUM_CORES=2``
+   * - brg_host_tx_merge
+     - full
+     - 29,063
+     - none
+     - 29,926 of 29,926
+     - 0
+     - 293.15
+     - 62.38
+     - 627.69
+     - 34.47
+     - ``make pnr UNIT=brg_host_tx_merge NUM_CORES=2``
    * - brg_ingress_parse
      - full
      - 2,837
@@ -1736,15 +1752,16 @@ nets.
      -
      - ``make pnr UNIT=brg_mctl_write NUM_CORES=3``
 
-Ten tops pass ``make pnr``: brg_adapt and brg_csr of the units laid out whole,
-and brg_host_tx_front, brg_host_tx_events, brg_host_tx_engine,
-brg_ingress_parse, brg_ingress_link, brg_ingress_evt, brg_mctl_decide and
-brg_mctl_purge of the units laid out by sub-modules. The layout of
+Eleven tops pass ``make pnr``: brg_adapt and brg_csr of the units laid out
+whole, and brg_host_tx_front, brg_host_tx_events, brg_host_tx_engine,
+brg_host_tx_merge, brg_ingress_parse, brg_ingress_link, brg_ingress_evt,
+brg_mctl_decide and brg_mctl_purge of the units laid out by sub-modules. The layout of
 brg_eject_engine was stopped in the floorplan, because a top of that size is
-not laid out beside another layout on a shared machine. brg_csr,
-brg_host_tx_front, brg_ingress_link and brg_ingress_parse, whose RTL changed
-last, were laid out again on the current RTL and pass. The RTL of the other six
-has not changed since their layouts. Detailed routing took
+not laid out beside another layout on a shared machine. brg_adapt,
+brg_host_tx_engine and brg_host_tx_merge were laid out on the current RTL, and
+brg_csr, brg_host_tx_front, brg_ingress_link and brg_ingress_parse on RTL that
+has not changed since. The RTL of the other four has not changed since their
+layouts. Detailed routing took
 63 minutes with three threads at up to 15.9 GB for brg_csr, 54 minutes at up
 to 3.2 GB for brg_mctl_decide, 17 minutes at up to 4.7 GB for
 brg_host_tx_front and 8.5 minutes at up to 6.1 GB for brg_mctl_purge.

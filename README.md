@@ -12,7 +12,7 @@ This is version 1.1 of the RTL, which adds tag ignore masks to the matching
 engine, with the class map rule that keeps ordered flows in order across a
 CLASS_VC write and its registers CLASS_BUSY and ORD_COUNT0..7. Its VERSION register reads 0x00010001, given as `BRG_VERSION_VALUE`
 in the register header. It is not a release: a release needs every unit to
-pass `make pnr`, and only brg_adapt and brg_csr do as a whole, with eight
+pass `make pnr`, and only brg_adapt and brg_csr do as a whole, with nine
 sub-modules of the larger units (Layout). Every unit is
 instantiated in `brg_top` and has its own unit tests, and the two-instance
 top-level testbench carries traffic end to end through a fabric model with
@@ -118,7 +118,7 @@ the synthesis document, which are not part of CI.
 | cover points of the test plan | all hit | 118 of 118 | `make coverage` |
 | mutants, deliberate one-line test bugs | every row killed, at most two waived | 184 rows: 161 killed, 19 proved equivalent, 2 waived, 2 known survivors without a killing test or proof (missed) | `make mutants` |
 | worst setup slack of the full design at 575 MHz, slow corner, after synthesis | 0 ps or more | +105.64 ps after fanout repair, reset paths included (+122.40 ps from `i_rst_n`), no failing endpoint, with ideal clocks and no wires | `make synth` |
-| layout, routed, no DRC violation, setup and hold met at both corners | each unit | brg_adapt and brg_csr pass; brg_ord_tbl has no routed layout in three attempts, the furthest meeting setup after global routing (112 ps, estimated parasitics) before its detailed routing ran out of memory; of the sub-modules of the large units, brg_mctl_decide, brg_mctl_purge, brg_ingress_parse, brg_ingress_link, brg_ingress_evt, brg_host_tx_front, brg_host_tx_events and brg_host_tx_engine pass (brg_csr, brg_ingress_parse, brg_ingress_link and brg_host_tx_front laid out again on the current RTL; brg_csr at +6.40 ps of setup slack at the slow corner); the others not laid out (missed) | `make pnr UNIT=<unit>` |
+| layout, routed, no DRC violation, setup and hold met at both corners | each unit | brg_adapt and brg_csr pass; brg_ord_tbl has no routed layout in three attempts, the furthest meeting setup after global routing (112 ps, estimated parasitics) before its detailed routing ran out of memory; of the sub-modules of the large units, brg_mctl_decide, brg_mctl_purge, brg_ingress_parse, brg_ingress_link, brg_ingress_evt, brg_host_tx_front, brg_host_tx_events, brg_host_tx_engine and brg_host_tx_merge pass (brg_adapt, brg_host_tx_engine and brg_host_tx_merge laid out on the current RTL; brg_csr at +6.40 ps of setup slack at the slow corner); the others not laid out (missed) | `make pnr UNIT=<unit>` |
 | gate-level check of the synthesized top | passes | not run on the netlist of the current RTL; on the netlist of the RTL before the repairs of link-down transmission, port events, dispatch claims and the ack coalescer, `smoke` and `data_random` passed against an RTL peer, and from X every control output was known from reset through 6,000 idle cycles (`make gate_top` and `make gate_xcheck`, run apart after the X check's command width was corrected) | `make gate` |
 | proofs at the formal configuration | each passes at its stated depth | 6 of 6 pass, the ingress buffer by induction (unbounded) and the others bounded (depths in the verification document) | `make formal` |
 
@@ -144,7 +144,7 @@ top.
 | brg_ord_tbl | whole | 0 of 1: no routed result in three layouts |
 | brg_egress | 3 sub-modules, 6,275 cells of its own not covered | 0 of 3: not laid out |
 | brg_eject | 2 sub-modules, 19,065 cells of its own not covered | 0 of 2: brg_eject_engine stopped in the floorplan |
-| brg_host_tx | 7 sub-modules, 24,742 cells of its own not covered | 3 of 7: brg_host_tx_front, brg_host_tx_events, brg_host_tx_engine |
+| brg_host_tx | 8 sub-modules, its own logic not covered | 4 of 8: brg_host_tx_front, brg_host_tx_events, brg_host_tx_engine, brg_host_tx_merge |
 | brg_ingress | 7 sub-modules; brg_ingress_buf holds 63,214 cells of its own, above the limit | 3 of 7: brg_ingress_parse, brg_ingress_link, brg_ingress_evt |
 | brg_match | 7 sub-modules, 5,603 cells of brg_mctl not covered | 2 of 7: brg_mctl_decide, brg_mctl_purge; brg_mctl_write has no flop and cannot be laid out alone |
 
@@ -155,10 +155,10 @@ limits of each proof, the weaknesses found in review and the failing tests, is
 in [Known issues](doc/known_issues.rst).
 
 - Not a release. `make pnr` passes on the units brg_adapt and brg_csr
-  and on eight sub-modules, brg_mctl_decide and brg_mctl_purge of brg_match,
+  and on nine sub-modules, brg_mctl_decide and brg_mctl_purge of brg_match,
   brg_ingress_parse, brg_ingress_link and brg_ingress_evt of brg_ingress, and
-  brg_host_tx_front, brg_host_tx_events and brg_host_tx_engine of
-  brg_host_tx, and on nothing else.
+  brg_host_tx_front, brg_host_tx_events, brg_host_tx_engine and
+  brg_host_tx_merge of brg_host_tx, and on nothing else.
   brg_ord_tbl, which now writes its tables from registers with
   four flows to a word (44 macros), has no routed layout in three attempts.
   The furthest met setup after global routing (112 ps at the slow corner with
