@@ -29,6 +29,9 @@ NUM_PORTS     4        ingress ports
 PF_DEPTH      3        prefetch entries per port and engine
 REQ_WAIT      4        responses an engine starts while a complete request
                        waits, before it holds responses back for a request
+ARRIVE_WAIT   4        packets an engine starts while a response that can only
+                       complete by being read waits, before it starts only
+                       such responses
 ============  =======  ========================================================
 
 Packet choice
@@ -109,6 +112,29 @@ starts while requests wait and bounds a request's wait at 16 responses with
 four ports. The count is zero on an idle stream, so the latency figures below
 do not change.
 
+A response still arriving sits in the third tier, and a steady supply of
+complete packets on other ports could hold it back without limit. This matters
+when its own stream's response queue on its port holds at least the VC
+reserve (16 flits). The other stream can then hold every shared credit of the
+port, and the response reaches its tail only as it is read. The responses
+behind it on the fabric wait as well. Such a response is stuck when it is at a
+queue head, is not complete, may be cut through under the rule above, and its
+own queue holds at least the reserve (``i_q_below_reserve`` low for its own
+stream). Each engine counts the packets it starts while a stuck response
+waits, with or without its grant and room, and clears the count when it starts
+a stuck response or when none waits. Once the count reaches ARRIVE_WAIT, only
+the stuck responses are candidates. No other packet arrives on the VC before
+the tail of an incomplete head, so its queue then holds only that packet's
+flits, and only a response longer than the reserve can be stuck. Shorter
+packets never start the count.
+
+A stuck response that is the only one of its stream therefore starts after
+at most ARRIVE_WAIT packets, or ARRIVE_WAIT + 1 when the request wait bound
+is reached as well. In that case a request starts first, which clears the
+request bound, and the stuck response starts next. Several stuck responses of
+one stream are chosen by the response round-robin, and each start of one
+clears the count.
+
 Once started, a packet is read to its tail, one flit per granted cycle, as its
 flits arrive. An engine requests a port only when its prefetch buffer for that
 port has room for one more flit, counting the flit in flight, and only while
@@ -172,7 +198,9 @@ the synthetic tail is removed in the cycle its beat is taken.
 A complete packet waits for its stream in a cycle in which its head flit is
 at the head of its queue, its tail is written in the buffer, the valid bit of
 its ticket is set when it is a request-VC MSG, and the read port of its port
-is granted, unless it is a response held back by the request wait bound. An
+is granted, unless it is held back by a wait bound: a response while the
+request bound is reached, and any packet other than a stuck response while
+the arrival bound is reached and the request bound is not. An
 assertion in brg_eject_engine fails in any cycle in which tready is high, no
 beat is valid, and a complete packet waited three cycles before, the time from
 the header read to the header beat. These cycles are exempt:
@@ -240,9 +268,10 @@ select into the queue state. Two changes keep it within one cycle:
 - The ingress grant comes from registers, so the request no longer waits for
   a grant that depends on it.
 
-The request wait bound keeps off the path. The flag that holds responses
-back is a register and is merged into the prefetch room of the response
-candidates, and the wait count is updated from the packet start.
+The wait bounds keep off the path. The flags that hold packets back are
+registers, and so is the set of ports with a stuck response. They are merged
+into the prefetch room of the candidates, and the wait counts are updated
+from the packet start.
 
 .. list-table:: ``make synth UNIT=brg_eject``
    :header-rows: 1
@@ -255,6 +284,7 @@ candidates, and the wait count is updated from the packet start.
      - Request wait bound
      - Late result select
      - Registered lookup
+     - Arrival wait bound
    * - cells
      - 75,222
      - 77,620
@@ -263,6 +293,7 @@ candidates, and the wait count is updated from the packet start.
      - 79,075
      - 78,697
      - 81,790
+     - 82,170
    * - area (um2)
      - 13,201
      - 15,646
@@ -271,8 +302,10 @@ candidates, and the wait count is updated from the packet start.
      - 15,808
      - 15,775
      - 16,010
+     - 16,055
    * - macros (fakeregfile_128x64)
      - 8
+     - 16
      - 16
      - 16
      - 16
@@ -287,12 +320,14 @@ candidates, and the wait count is updated from the packet start.
      - 355
      - 201
      - 421
+     - 395
    * - slack from ``i_rd_grant`` to ``o_rd_req`` (ps)
      -
      -
      -
      - 402
      - 457
+     - not reported
      - not reported
      - not reported
    * - worst path after repair
@@ -303,6 +338,7 @@ candidates, and the wait count is updated from the packet start.
      - ``i_q_meta`` to ``o_rd_req``
      - ``i_q_meta`` to ``o_rd_vc``
      - ``i_q_head_app`` to ``o_rd_vc``
+     - ``i_q_valid`` to ``o_rd_vc``
 
 The earlier figures were measured on an earlier version of the block. The
 second result table copy per port doubles the macros. The compare of an arriving result sits in the lookup stage and
@@ -327,7 +363,7 @@ the loop from an ingress queue head register through that select into the
 queue head registers of the ingress buffers. The late select was replaced
 by the registered lookup of the flit behind the head described above.
 
-The registered lookup (last column, ``make synth UNIT=brg_eject
+The registered lookup (``make synth UNIT=brg_eject
 NUM_CORES=2``, same flow) gives 421 ps after fanout repair, the same as
 before repair, with no failing endpoint. The run was made on a machine
 shared with a full-design synthesis and layouts. The worst path still runs
@@ -336,6 +372,12 @@ registered result bits, to ``o_rd_vc``, and takes about 620 ps inside the
 block. The worst register-to-register path has 775 ps, from a prefetch count
 of engine 1 to a registered result valid bit. The target no longer reports
 the grant path on its own.
+
+The arrival wait bound (last column, same command and flow) gives 395 ps
+after fanout repair with no failing endpoint, 26 ps less than the registered
+lookup. The worst path still runs from input to output, from ``i_q_valid``
+to ``o_rd_vc``. The worst output path of each engine starts at a wait bound
+flag (``arrive_first_r`` or ``req_first_r``) and has about 640 ps of slack.
 
 Reset
 -----
@@ -394,6 +436,10 @@ req_wait        three ports keep complete responses coming for stream 0 while
                 and released and once at link rate: at most 4 responses start
                 after the request is complete at its queue head, and its header
                 beat follows at most those and the packets already started
+arrive_wait     stream 0 holds every shared credit of port 0 with requests, a
+                4 KiB response for stream 1 fills port 0's response reserve
+                while complete responses on the other ports drain to stream 1:
+                at most 4 packets start after the response is stuck
 latency         readable within 4 cycles, header beat within 10
 throughput      two full host streams, one beat per cycle each
 eject_rate      all four buffers full of complete packets of 1 to 8 payload

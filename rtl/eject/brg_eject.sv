@@ -5,6 +5,7 @@ module brg_eject
     parameter int NUM_PORTS    = brg_pkg::NUM_PORTS,
     parameter int PF_DEPTH     = 3,
     parameter int REQ_WAIT     = 4,
+    parameter int ARRIVE_WAIT  = 4,
     parameter int RESULT_IDX_W = brg_pkg::TICKET_W
 ) (
     input  logic                                                          i_clk,
@@ -184,12 +185,14 @@ module brg_eject
     rx_meta_t [NUM_PORTS-1:0][NUM_DATA_VCS-1:0] q_meta;
     logic [NUM_PORTS-1:0][NUM_DATA_VCS-1:0] q_other;
     logic [NUM_PORTS-1:0] other_below_reserve;
+    logic [NUM_PORTS-1:0] own_at_reserve;
     logic [NUM_PORTS-1:0] present;
     logic [NUM_PORTS-1:0] rd_grant;
 
     always_comb begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         other_below_reserve[p] = 1'b1;
+        own_at_reserve[p] = !i_q_below_reserve[p][s];
         for (int o = 0; o < NUM_STREAMS; o++) begin
           if (o != s) begin
             other_below_reserve[p] = other_below_reserve[p] && i_q_below_reserve[p][o];
@@ -212,9 +215,10 @@ module brg_eject
     end
 
     brg_eject_engine #(
-        .NUM_PORTS(NUM_PORTS),
-        .PF_DEPTH (PF_DEPTH),
-        .REQ_WAIT (REQ_WAIT)
+        .NUM_PORTS  (NUM_PORTS),
+        .PF_DEPTH   (PF_DEPTH),
+        .REQ_WAIT   (REQ_WAIT),
+        .ARRIVE_WAIT(ARRIVE_WAIT)
     ) u_engine (
         .i_clk                (i_clk),
         .i_rst_n              (i_rst_n),
@@ -223,6 +227,7 @@ module brg_eject
         .i_q_meta             (q_meta),
         .i_q_other            (q_other),
         .i_other_below_reserve(other_below_reserve),
+        .i_own_at_reserve     (own_at_reserve),
         .i_res_present        (present),
         .o_rd_req             (engine_rd_req[s]),
         .o_rd_vc              (engine_rd_vc[s]),

@@ -5,17 +5,20 @@ module brg_eject_engine
     parameter  int NUM_PORTS  = brg_pkg::NUM_PORTS,
     parameter  int PF_DEPTH   = 3,
     parameter  int REQ_WAIT   = 4,
+    parameter  int ARRIVE_WAIT = 4,
     localparam int PORT_IDX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1
 ) (
     input  logic                                       i_clk,
     input  logic                                       i_rst_n,
     // queue heads of the own stream, whether the other stream has flits queued,
-    // and whether its response queue holds fewer flits than the VC reserve
+    // whether its response queue holds fewer flits than the VC reserve, and
+    // whether the own response queue holds at least the reserve
     input  logic     [NUM_PORTS-1:0][NUM_DATA_VCS-1:0] i_q_valid,
     input  logic     [NUM_PORTS-1:0][NUM_DATA_VCS-1:0] i_q_done,
     input  rx_meta_t [NUM_PORTS-1:0][NUM_DATA_VCS-1:0] i_q_meta,
     input  logic     [NUM_PORTS-1:0][NUM_DATA_VCS-1:0] i_q_other,
     input  logic     [NUM_PORTS-1:0]                   i_other_below_reserve,
+    input  logic     [NUM_PORTS-1:0]                   i_own_at_reserve,
     // result of each request queue head, from registers
     input  logic     [NUM_PORTS-1:0]                   i_res_present,
     // reads from the ingress ports; a grant is known before the request
@@ -46,6 +49,7 @@ module brg_eject_engine
   localparam int DLV_DEPTH = 2;
   localparam int DLV_COUNT_W = $clog2(DLV_DEPTH + 1);
   localparam int REQ_WAIT_W = $clog2(REQ_WAIT + 1);
+  localparam int ARRIVE_WAIT_W = $clog2(ARRIVE_WAIT + 1);
 
   // lowest request at or above the pointer, else the lowest overall
   function automatic logic [NUM_PORTS-1:0] rr_first(input logic [NUM_PORTS-1:0] req,
@@ -76,6 +80,9 @@ module brg_eject_engine
   logic [NUM_PORTS-1:0] inflight_err_r;
   logic [NUM_PORTS-1:0] room;
   logic [NUM_PORTS-1:0] rsp_room;
+  logic [NUM_PORTS-1:0] req_room;
+  logic [NUM_PORTS-1:0] rsp_open;
+  logic req_open;
 
   // packet choice
   logic [NUM_PORTS-1:0][NUM_DATA_VCS-1:0] early;
@@ -105,6 +112,11 @@ module brg_eject_engine
   logic req_waiting;
   logic [REQ_WAIT_W-1:0] req_wait_count_r;
   logic req_first_r;
+  logic [NUM_PORTS-1:0] stuck;
+  logic [NUM_PORTS-1:0] stuck_r;
+  logic arrive_start;
+  logic [ARRIVE_WAIT_W-1:0] arrive_wait_count_r;
+  logic arrive_first_r;
 
   // fetch
   logic busy_r;
@@ -185,12 +197,23 @@ module brg_eject_engine
     );
 
     assign room[p] = (32'(pf_count[p]) + 32'(inflight_r[p])) < PF_DEPTH;
-    assign rsp_room[p] = room[p] && !req_first_r;
+    assign rsp_room[p] = room[p] && rsp_open[p];
+    assign req_room[p] = room[p] && req_open;
   end
+
+  // wait bounds, from registers only
+  // When both bounds are reached, requests go first. Starting one clears the
+  // request bound, so the stuck response starts next.
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_open
+    assign rsp_open[p] = !req_first_r && (!arrive_first_r || stuck_r[p]);
+  end
+  assign req_open = !arrive_first_r || req_first_r;
 
   // packet choice: complete responses, complete requests, then responses and
   // requests still arriving, each round-robin over ports. After REQ_WAIT
   // responses started past a complete request, responses wait for a request.
+  // After ARRIVE_WAIT packets started past a response that can only complete
+  // by being read, only such responses compete.
   // A response may start before its tail while the other stream's response
   // queue on the port is below the VC reserve. No other packet arrives on the
   // VC until its tail, so it keeps a reserved credit that only it uses.
@@ -199,7 +222,7 @@ module brg_eject_engine
       for (int v = 0; v < NUM_DATA_VCS; v++) begin
         early[p][v] = !i_q_other[p][v] || ((DVC_W'(v) == DVC_RSP) && i_other_below_reserve[p]);
         ready[p][v] = i_q_valid[p][v] && i_q_meta[p][v].head && i_rd_grant[p] &&
-            ((DVC_W'(v) == DVC_REQ) ? room[p] : rsp_room[p]) &&
+            ((DVC_W'(v) == DVC_REQ) ? req_room[p] : rsp_room[p]) &&
             (i_q_done[p][v] || early[p][v]);
         cand[p][v] = ready[p][v] &&
             ((DVC_W'(v) != DVC_REQ) || !i_q_meta[p][v].msg || i_res_present[p]);
@@ -281,6 +304,36 @@ module brg_eject_engine
     end else if (pick_start) begin
       req_wait_count_r <= req_wait_count_r + 1'b1;
       req_first_r <= (32'(req_wait_count_r) == REQ_WAIT - 1);
+    end
+  end
+
+  // arrival wait bound
+  // A response still arriving whose own queue holds the reserve can only reach
+  // its tail by being read, because the other stream may hold every shared
+  // credit. Grant and room are not required, as for the request bound.
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      stuck[p] = i_q_valid[p][DVC_RSP] && i_q_meta[p][DVC_RSP].head &&
+          !i_q_done[p][DVC_RSP] && i_own_at_reserve[p] && early[p][DVC_RSP];
+    end
+  end
+
+  assign arrive_start = pick_start && pick_rsp && stuck[rsp_idx];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stuck_r <= '0;
+      arrive_wait_count_r <= '0;
+      arrive_first_r <= 1'b0;
+    end else begin
+      stuck_r <= stuck;
+      if (stuck == '0 || arrive_start) begin
+        arrive_wait_count_r <= '0;
+        arrive_first_r <= 1'b0;
+      end else if (pick_start && !arrive_first_r) begin
+        arrive_wait_count_r <= arrive_wait_count_r + 1'b1;
+        arrive_first_r <= (32'(arrive_wait_count_r) == ARRIVE_WAIT - 1);
+      end
     end
   end
 
@@ -473,6 +526,15 @@ module brg_eject_engine
       32'(req_wait_count_r) <= REQ_WAIT && (req_first_r == (32'(req_wait_count_r) == REQ_WAIT)))
   else $error("brg_eject_engine: request wait count out of step");
 
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      arrive_first_r && !req_first_r && pick_start |-> pick_rsp && stuck_r[pick_port])
+  else $error("brg_eject_engine: packet started past a response at its arrival wait bound");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(arrive_wait_count_r) <= ARRIVE_WAIT &&
+      (arrive_first_r == (32'(arrive_wait_count_r) == ARRIVE_WAIT)))
+  else $error("brg_eject_engine: arrival wait count out of step");
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_rd_req & i_rd_grant))
   else $error("brg_eject_engine: more than one read granted");
 
@@ -521,7 +583,7 @@ module brg_eject_engine
       for (int v = 0; v < NUM_DATA_VCS; v++) begin
         if (i_q_valid[p][v] && i_q_meta[p][v].head && i_q_done[p][v] && i_rd_grant[p] &&
             ((DVC_W'(v) != DVC_REQ) || !i_q_meta[p][v].msg || i_res_present[p]) &&
-            !((DVC_W'(v) == DVC_RSP) && req_first_r)) begin
+            ((DVC_W'(v) == DVC_REQ) ? req_open : rsp_open[p])) begin
           waiting = 1'b1;
         end
       end

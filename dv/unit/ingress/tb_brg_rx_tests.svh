@@ -1080,6 +1080,75 @@ task automatic test_req_wait();
   m.final_checks(link_up);
 endtask
 
+// A response that can only complete by being read starts after at most
+// ARRIVE_WAIT packet starts, counted from the first cycle in which it is stuck:
+// at its queue head, incomplete, its own response queue at or above the
+// reserve, and the other stream with no response flits on its port.
+localparam int ARRIVE_WAIT = 4;
+
+task automatic watch_arrive_wait(int r, string name);
+  int p;
+  int s;
+  int guard;
+  int ahead;
+  bit stuck;
+  bit started;
+  p = m.pk[r].port;
+  s = m.pk[r].stream;
+  guard = 0;
+  ahead = 0;
+  stuck = 1'b0;
+  started = 1'b0;
+  while (!started && guard < 20000) begin
+    @(negedge clk);
+    guard++;
+    if (!stuck && q_valid[p][VC_RSP][s] && q_meta[p][VC_RSP][s].head &&
+        !q_done[p][VC_RSP][s] && !q_below_reserve[p][s] && !q_valid[p][VC_RSP][1-s])
+      stuck = 1'b1;
+    for (int q = 0; q < P; q++) begin
+      if (rd_req[q][s] && rd_grant[q][s] && q_meta[q][rd_vc[q][s]][s].head) begin
+        if (q == p && rd_vc[q][s] == VC_RSP) started = 1'b1;
+        else if (stuck) ahead++;
+      end
+    end
+  end
+  $display("%s: %0d packets started past the stuck response", name, ahead);
+  if (!stuck) m.fail($sformatf("%s: response never stuck at its queue head", name));
+  if (!started) m.fail($sformatf("%s: response never started", name));
+  if (ahead > ARRIVE_WAIT)
+    m.fail($sformatf("%s: %0d packets started past the stuck response, bound %0d", name, ahead,
+                     ARRIVE_WAIT));
+endtask
+
+// Stream 0 is held and its requests take every shared credit of port 0. A
+// 4 KiB response for stream 1 on port 0 fills the response reserve while a
+// backlog of complete responses on ports 1 to 3 drains to stream 1.
+task automatic test_arrive_wait();
+  int r;
+  int stable;
+  start();
+  m.tready_hold[0] = 1'b1;
+  m.tready_hold[1] = 1'b1;
+  for (int i = 0; i < 5; i++) m.send_pkt(0, VC_REQ, 0, 0, MAX_PAYLOAD_BYTES);
+  for (int i = 0; i < 30; i++) begin
+    for (int p = 1; p < P; p++) m.send_pkt(p, VC_RSP, 1, 0, 64 * (1 + $urandom % 3));
+  end
+  stable = 0;
+  while (stable < 60) begin
+    @(posedge clk);
+    stable = (m.crd_rsv[0][VC_REQ] == 0 && m.crd_shr[0] == 0) ? stable + 1 : 0;
+  end
+
+  m.tready_hold[1] = 1'b0;
+  wait_cycles(20);
+  r = m.new_pkt(0, VC_RSP, 1, 0, MAX_PAYLOAD_BYTES);
+  m.push_flits(r);
+  watch_arrive_wait(r, "arrive_wait");
+  m.tready_hold[0] = 1'b0;
+  drain(40000);
+  m.final_checks(link_up);
+endtask
+
 // brg_mctl holds off the match requests of port 0 while 200 single-flit
 // messages arrive, in two rounds: the requests wait in the RAM of the match
 // request queue, its pointers wrap, and every request leaves once, in order
@@ -1131,6 +1200,7 @@ task automatic run_test(string name);
     "restart_wrap": test_restart_wrap();
     "ack_checks": test_ack_checks();
     "req_wait": test_req_wait();
+    "arrive_wait": test_arrive_wait();
     "mreq_hold": test_mreq_hold();
     "mreq_pair": test_mreq_pair();
     "ack_rate": test_ack_rate();
