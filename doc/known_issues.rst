@@ -146,6 +146,12 @@ Weaknesses
   delivery wait a cycle (brg_e2e: end-to-end tracking, Ack coalescing). Unit
   ``e2e_coal_sixteen`` counts 639 held deliveries with one port, and no
   top-level test drives it.
+- When several responses of one ejection stream are stuck on different ports
+  (each longer than the response reserve, arriving while the other stream's
+  held requests take the shared pool), they share the response round-robin
+  after ARRIVE_WAIT starts, and no strict bound is derived for the last of
+  them (brg_eject: ejection, Packet choice). ``arrive_wait`` drives one stuck
+  response.
 - The bounds of room claims for two waiting classes of one stream, for both
   streams' waiters and with a port claim held (brg_host_tx, Room claims) are
   derived and not measured. The tests drive one waiter and the waiters of
