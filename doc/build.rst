@@ -260,9 +260,11 @@ was then 300 s.
 
 The last run of ``.ci/run`` on a clean clone with an empty home folder, on 8
 cores with 8 jobs, beside a full-design synthesis, gave the times below.
-It ran 366 test lines, 184 mutant rows and 6 proofs, and passed. The aim is
-about half an hour on two cores. Its processor time of about 4,310 s suggests
-at least 36 minutes there (known issues). The run before it, with 336 test
+It ran 409 test lines, 203 mutant rows and 6 proofs, and passed. The aim is
+about half an hour on two cores. Its processor time of about 5,370 s suggests
+at least 45 minutes there (known issues). The run before it, with 366 test
+lines and 184 rows, took 761 s with 4,307 s of processor time. The one before
+that, with 336 test
 lines and 184 rows on an idle machine, took 651 s with 3,571 s of processor
 time. The run before that, with 314 test lines and 162 rows on 4 jobs beside
 a layout, took 1,042 s with 4,144 s of processor time. The 8-core run before the changes to the mutant step and to the
@@ -274,12 +276,12 @@ with 2,018 s of processor time.
 =================  =========  ==============
 Step               Wall time  Processor time
 =================  =========  ==============
-lint               5 s        5 s
-test and coverage  236 s      1,739 s
-elab               9 s        9 s
-mutants            348 s      1,998 s
-formal             163 s      556 s
-whole script       761 s      4,307 s
+lint               7 s        7 s
+test and coverage  300 s      1,998 s
+elab               11 s       12 s
+mutants            495 s      2,570 s
+formal             220 s      778 s
+whole script       1,033 s    5,365 s
 =================  =========  ==============
 
 Two-core figures
@@ -466,7 +468,8 @@ cores. The six proofs with Bitwuzla in the table above took 994 s together
 when run one or two at a time, as ``make -j 2 formal`` runs them. The last run
 of ``.ci/run`` (Continuous integration), with the 314 test lines of the
 present list, took 4,144 s of processor time, at least 35 minutes on two
-cores. The last run, with 366 test lines and 184 rows, took 4,307 s, at least
-36 minutes on two cores. The aim of half an hour is not met. Most of what remains is the
+cores. A run with 366 test lines and 184 rows took 4,307 s, at least 36
+minutes on two cores, and the last run, with 409 test lines and 203 rows,
+5,365 s, at least 45 minutes. The aim of half an hour is not met. Most of what remains is the
 test step, whose builds took 1,039 s of processor time in its two-core run,
 and the proofs, of which match, ingress and credit take the most.

@@ -35,11 +35,11 @@ Missed targets
 --------------
 
 - ``.ci/run`` aims at about half an hour on two cores, and the whole script
-  has not been run on two cores. Its last run took 761 s on 8 cores with 8
-  jobs, with 4,307 s of processor time, which suggests at least 36 minutes
-  on two cores (Build and test flow, Continuous integration). The tests
-  (1,739 s of processor time for 366 runs), the mutants (1,998 s for 184
-  rows) and the proofs (556 s) take
+  has not been run on two cores. Its last run took 1,033 s on 8 cores with 8
+  jobs beside a full-design synthesis, with 5,365 s of processor time, which
+  suggests at least 45 minutes on two cores (Build and test flow, Continuous
+  integration). The tests (1,998 s of processor time for 409 runs), the
+  mutants (2,570 s for 203 rows) and the proofs (778 s) take
   nearly all of it, and the testbench builds, made once for the tests and
   once for the mutants, take more than half of the first two.
 - ``make pnr UNIT=brg_ord_tbl NUM_CORES=2`` has no routed result after three
@@ -323,14 +323,20 @@ Weaknesses
 - Rows 86 and 123 are waived (``dv/mutants/waivers.tsv``). Each differs from
   the design only on stimulus that the design's own rules forbid (an access
   to the flow table during its init sweep, and updates that the assertions
-  of brg_mctl_ctx exclude), which the miter does not assume. Rows 87 and 189
-  survive with neither a test nor a proof (``dv/mutants/known_survivors.tsv``).
+  of brg_mctl_ctx exclude), which the miter does not assume. Rows 87, 189,
+  200, 211 and 213 survive with neither a test nor a proof (``dv/mutants/known_survivors.tsv``).
   Row 87 reads two bits that the language leaves undefined, which Verilator
   reads as zero, and a four-state simulation of the flow table could show it
   but has not been run. Row 189 changes the reset value of the refused
   classes that dispatch sends with the decision of a CLASS_VC write, which
   the register block reads only with the decision, and no proof harness
-  joins the two units. Rows 80 and 84, listed as survivors before,
+  joins the two units. Row 200 lets a stream that holds a port claim give
+  way to the other stream's ready room waiter, which matters only when that
+  waiter waits for the port claim, a state that no test builds. Rows 211 and
+  213 change the behind bit that orders two headers in the port write merge,
+  only in cycles in which the other engine is not reading its last flit of
+  the port; neither is shown observable or proved equivalent. Rows 80 and 84,
+  listed as survivors before,
   are killed by ``unit/host_tx stream_rate`` and ``unit/host_tx
   pin_table``.
 - Of the rows added with the tag ignore masks and the rate work, rows 61 to

@@ -2469,14 +2469,15 @@ points not hit per file.
 =============  ==========  ======  ======  ======
 Measure        Hit         Total   Figure  Target
 =============  ==========  ======  ======  ======
-line points    2,236       2,236   100%    90%
-branch points  1,490       1,490   100%    90%
+line points    2,339       2,339   100%    90%
+branch points  1,568       1,568   100%    90%
 cover points   118         118     all     all
 =============  ==========  ======  ======  ======
 
 The figures are from the last run of ``.ci/run``, whose ``make test coverage``
-ran in a clean clone. Of the 366 test runs of the two lists, 360 passed, and
-all 366 wrote their data, the six known failures included. A line point is a source line of a block that
+ran in a clean clone. Of the 409 test runs of the two lists, 407 passed, and
+407 wrote their data. The two known failures, the ``mask_overflow`` runs,
+wrote none. A line point is a source line of a block that
 Verilator counts. Nine points are excluded, on the five lines listed below.
 
 Three of those lines hold an ``if`` whose body returns from a function: the

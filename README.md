@@ -113,10 +113,10 @@ the synthesis document, which are not part of CI.
 | ejection stream, backlog of one-beat MPI messages with their results present, from one port and from four | a beat in every cycle with a complete packet waiting, outside a started packet | 1.0000 beats per cycle on each stream | `make test` (top eject_msg_rate_port, eject_msg_rate_all) |
 | ejection stream, backlog of one-beat packets from eight remote nodes, on one port and on four | a beat in every cycle with a complete packet waiting, outside a started packet | 1.0000 beats per cycle on each stream, no idle cycle | `make test` (top eject_drain_senders, eject_drain_spread) |
 | ejection stream, backlog of one-beat packets from sixteen remote nodes on one port and on four, and from 64 on four | a beat in every cycle with a complete packet waiting, outside a started packet | no idle cycle on either stream (seeds 1 to 4 on four ports, 1 and 2 with 64 nodes) | `make test` (top eject_drain_sixteen, eject_drain_spread16, eject_drain_many) |
-| line coverage of the RTL (source lines of procedural blocks) | 90% | 100% of 2,236 | `make coverage` |
-| branch coverage of the RTL | 90% | 100%, 1,490 of 1,490, with 9 points excluded with reasons (6 of them on the three lines whose `if` arm returns from a function, which Verilator 5.052 does not count and covergroups count instead) | `make coverage` |
+| line coverage of the RTL (source lines of procedural blocks) | 90% | 100% of 2,339 | `make coverage` |
+| branch coverage of the RTL | 90% | 100%, 1,568 of 1,568, with 9 points excluded with reasons (6 of them on the three lines whose `if` arm returns from a function, which Verilator 5.052 does not count and covergroups count instead) | `make coverage` |
 | cover points of the test plan | all hit | 118 of 118 | `make coverage` |
-| mutants, deliberate one-line test bugs | every row killed, at most two waived | 184 rows: 161 killed, 19 proved equivalent, 2 waived, 2 known survivors without a killing test or proof (missed) | `make mutants` |
+| mutants, deliberate one-line test bugs | every row killed, at most two waived | 203 rows: 177 killed, 19 proved equivalent, 2 waived, 5 known survivors without a killing test or proof (missed) | `make mutants` |
 | worst setup slack of the full design at 575 MHz, slow corner, after synthesis | 0 ps or more | +105.64 ps after fanout repair, reset paths included (+122.40 ps from `i_rst_n`), no failing endpoint, with ideal clocks and no wires | `make synth` |
 | layout, routed, no DRC violation, setup and hold met at both corners | each unit | brg_adapt and brg_csr pass; brg_ord_tbl has no routed layout in three attempts, the furthest meeting setup after global routing (112 ps, estimated parasitics) before its detailed routing ran out of memory; of the sub-modules of the large units, brg_mctl_decide, brg_mctl_purge, brg_ingress_parse, brg_ingress_link, brg_ingress_evt, brg_host_tx_front, brg_host_tx_events, brg_host_tx_engine and brg_host_tx_merge pass (brg_adapt, brg_host_tx_engine and brg_host_tx_merge laid out on the current RTL; brg_csr at +6.40 ps of setup slack at the slow corner); the others not laid out (missed) | `make pnr UNIT=<unit>` |
 | gate-level check of the synthesized top | passes | not run on the netlist of the current RTL; on the netlist of the RTL before the repairs of link-down transmission, port events, dispatch claims and the ack coalescer, `smoke` and `data_random` passed against an RTL peer, and from X every control output was known from reset through 6,000 idle cycles (`make gate_top` and `make gate_xcheck`, run apart after the X check's command width was corrected) | `make gate` |
@@ -186,11 +186,13 @@ in [Known issues](doc/known_issues.rst).
   induction, in 644 and 815 seconds of its 1,800-second limit.
 - The gate-level check (`make gate`) has not been run on the netlist of the
   current RTL.
-- Mutant rows 87 and 189 survive with neither a killing test nor a proof,
-  and rows 86 and 123 are waived, because they differ from the design only
-  on stimulus that its own rules forbid.
-- `.ci/run` took 4,307 s of processor time in its last run, on 8 cores, so
-  at least 36 minutes on two cores against an aim of about half an hour. It
+- Mutant rows 87, 189, 200, 211 and 213 survive with neither a killing test
+  nor a proof, and rows 86 and 123 are waived, because they differ from the
+  design only on stimulus that its own rules forbid. Row 200 needs a state
+  that no test builds (brg_host_tx, Room claims), and rows 211 and 213 change
+  the behind bit of the port write merge only where no test reaches.
+- `.ci/run` took 5,365 s of processor time in its last run, on 8 cores, so
+  at least 45 minutes on two cores against an aim of about half an hour. It
   has not been run on two cores.
 
 ## Build and test
