@@ -959,50 +959,56 @@ Full design
    * - Figure
      - Value
    * - worst setup slack after fanout repair, reset paths included
-     - +105.64 ps
+     - +13.14 ps
    * - worst setup slack before repair
-     - -79.31 ps
+     - -88.67 ps
    * - failing endpoints
      - none
    * - worst path
-     - the adapt request register of the host dispatch to the head
-       descriptor register of a class queue of stream 0
-   * - worst path from ``i_rst_n``
-     - +122.40 ps
+     - ``i_rst_n`` to the room register of the egress buffer of port 0
+   * - worst register-to-register path
+     - +80.60 ps, the remaining-flit count of the stream 0 injection engine
+       to the head descriptor register of a class queue of stream 1
    * - cells
-     - 1,076,200
+     - 1,200,144
    * - area
-     - 563,257 um2
+     - 579,775 um2
    * - macros
      - 769 (68 fakeram7_2048x39, 1 fakeram7_256x32, 700 fakeregfile_128x64)
    * - run time and memory
-     - about 50 minutes of Yosys on one core, then the flow's report and
-       the timing after repair side by side
+     - about 45 minutes of Yosys on one core beside other jobs, then the
+       flow's report and the timing after repair side by side
 
 The worst register-to-register slack per instance was:
 
 ================================  ==========  ======  =====================
 Instance                          Cells       Macros  Slack (ps)
 ================================  ==========  ======  =====================
-``u_host_tx``                     166,795     40      106
-``u_match``                       104,231     313     241
-``u_match/u_mctl``                72,757      3       241
-``u_match/u_mpost``               19,235      152     328
-``u_match/u_munexp``              12,239      158     514
-``u_eject``                       86,080      16      345
-``g_port[0..3].u_ingress``        102,169 to  42      161 to 221
-                                  102,455
-``g_port[0..3].u_egress``         53,563 to   16      161 to 265
-                                  53,647
-``u_e2e``                         39,412      100     148
-``u_csr``                         39,900      24      246
-``u_ord_tbl``                     11,526      44      610
-``u_adapt``                       4,134       0       703
+``u_host_tx``                     285,333     40      81
+``u_match``                       104,049     313     278
+``u_match/u_mctl``                72,672      3       278
+``u_match/u_mpost``               19,322      152     331
+``u_match/u_munexp``              12,055      158     539
+``u_eject``                       86,427      16      311
+``g_port[0..3].u_ingress``        102,033 to  42      87 to 152
+                                  102,466
+``g_port[0..3].u_egress``         53,616 to   16      87 to 152
+                                  53,828
+``u_e2e``                         44,621      100     194
+``u_csr``                         39,784      24      181
+``u_ord_tbl``                     11,494      44      616
+``u_adapt``                       4,069       0       634
 ================================  ==========  ======  =====================
 
+The four port write merges of ``u_host_tx`` hold about 116,000 of its cells
+(29,063 each in ``make synth UNIT=brg_host_tx_merge``). The paths with the
+least slack of the egress instances end at the room registers of their
+buffers, from ``i_rst_n`` and from the credit return count of the ingress
+link.
+
 The worst path of ``u_csr`` runs from its run flag to the room register of an
-egress buffer, and that of ``u_eject`` from a result-present flag into the
-read bypass of an ingress buffer. The worst path of ``u_match`` runs from the
+egress buffer, and that of ``u_eject`` from the arrival-wait flag of an
+ejection engine into the read bypass of an ingress buffer. The worst path of ``u_match`` runs from the
 context update register of brg_mctl_ctx into the event queue of brg_mctl.
 
 Units and sub-modules
