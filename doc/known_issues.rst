@@ -133,9 +133,6 @@ ejection proofs have no strengthening invariants.
 Weaknesses
 ----------
 
-- The gate-level check (``make gate``) was last run on the netlist of the
-  RTL before the repairs of link-down transmission, port events, dispatch
-  claims and the ack coalescer, and not on the current one.
 - A packet that fails at dispatch on a port held by the other engine a
   second time, behind a hold of two flits or fewer, claims the port (brg_host_tx,
   Port claims), but no test drives that case alone.

@@ -621,9 +621,9 @@ so the check also covers the outputs once it has ended. The build fails on a
 port whose width differs from the testbench. The control outputs are
 ``o_inj_tready``, ``o_inj_room``, ``o_ej_tvalid``, ``o_cmd_tready``,
 ``o_evt_tvalid``, ``o_irq``, ``o_tx_valid`` and the AXI4-Lite ``awready``,
-``wready``, ``bvalid``, ``arready`` and ``rvalid``. Icarus needs about 10 kB
-per cell to build and 3.5 kB per cell to run, which comes to about 11 GB of
-free memory for the full design.
+``wready``, ``bvalid``, ``arready`` and ``rvalid``. Icarus needs about 11 kB
+per cell to build and 3.5 kB per cell to run, which came to 13.6 GB of
+memory for the full design.
 
 ``make gate_top`` runs one test of the top-level testbench, ``GATE_TEST``
 with seed ``GATE_SEED`` (``smoke`` and 1 by default), with instance
@@ -1373,12 +1373,10 @@ Target                                    Result
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-The netlist is that of the full design (Full design). ``make gate`` stopped
-in the build of the X check, because the testbench gave ``i_cmd_tdata`` 128
-bits instead of the 256 of the current command. With the width corrected in
-the testbench, ``make gate_xcheck`` and ``make gate_top`` were each run on
-their own on the same netlist and passed. ``make gate`` as a whole has not
-been run since.
+The netlist is that of the full design (Full design). ``make gate_xcheck``
+and ``make gate_top`` were run side by side on it, each on its own, in place
+of ``make gate``, which runs them one after the other, so ``make gate`` as a
+whole was not run on this netlist. Both passed.
 
 .. list-table:: Gate-level check on the full-design netlist
    :header-rows: 1
@@ -1388,18 +1386,18 @@ been run since.
      - Run
      - Result
    * - ``make gate_top``, ``smoke`` seed 1
-     - 16 libraries in 1,298 s, two at a time, at most 2.8 GB each, then the
-       testbench in 149 s and 1.1 GB
-     - 97 s, 73 MB
+     - 16 libraries in 1,265 s, two at a time, at most 5.3 GB each, then the
+       testbench in 110 s and 1.1 GB
+     - 58 s, 81 MB
      - passed
    * - ``make gate_top GATE_TEST=data_random``, seed 1
-     - testbench in 84 s and 1.1 GB
-     - 145 s, 75 MB
+     - testbench again, the libraries reused
+     - 118 s, 83 MB
      - passed, 600 packets in both directions delivered and acked
    * - ``make gate_xcheck`` (6,000 idle cycles)
-     - 296 s, 11.9 GB
-     - 1,915 s, 3.8 GB
-     - passed, 27 control output bits unknown before the first edge and none
+     - 243 s, 13.6 GB
+     - 1,520 s, 4.3 GB
+     - passed, 23 control output bits unknown before the first edge and none
        in the last 16 cycles of reset or after it
 
 Layout results

@@ -119,7 +119,7 @@ the synthesis document, which are not part of CI.
 | mutants, deliberate one-line test bugs | every row killed, at most two waived | 203 rows: 177 killed, 19 proved equivalent, 2 waived, 5 known survivors without a killing test or proof (missed) | `make mutants` |
 | worst setup slack of the full design at 575 MHz, slow corner, after synthesis | 0 ps or more | +13.14 ps after fanout repair, reset paths included (worst register-to-register +80.60 ps), no failing endpoint, 1,200,144 cells, with ideal clocks and no wires | `make synth` |
 | layout, routed, no DRC violation, setup and hold met at both corners | each unit | brg_adapt and brg_csr pass; brg_ord_tbl has no routed layout in three attempts, the furthest meeting setup after global routing (112 ps, estimated parasitics) before its detailed routing ran out of memory; of the sub-modules of the large units, brg_mctl_decide, brg_mctl_purge, brg_ingress_parse, brg_ingress_link, brg_ingress_evt, brg_host_tx_front, brg_host_tx_events, brg_host_tx_engine and brg_host_tx_merge pass (brg_adapt, brg_host_tx_engine and brg_host_tx_merge laid out on the current RTL; brg_csr at +6.40 ps of setup slack at the slow corner); the others not laid out (missed) | `make pnr UNIT=<unit>` |
-| gate-level check of the synthesized top | passes | not run on the netlist of the current RTL; on the netlist of the RTL before the repairs of link-down transmission, port events, dispatch claims and the ack coalescer, `smoke` and `data_random` passed against an RTL peer, and from X every control output was known from reset through 6,000 idle cycles (`make gate_top` and `make gate_xcheck`, run apart after the X check's command width was corrected) | `make gate` |
+| gate-level check of the synthesized top | passes | on the netlist of the current RTL, `smoke` and `data_random` passed against an RTL peer, and from X every control output was known from reset through 6,000 idle cycles (`make gate_top` and `make gate_xcheck`, run side by side) | `make gate` |
 | proofs at the formal configuration | each passes at its stated depth | 6 of 6 pass, the ingress buffer by induction (unbounded) and the others bounded (depths in the verification document) | `make formal` |
 
 ## Layout
@@ -184,8 +184,6 @@ in [Known issues](doc/known_issues.rst).
   proved by induction. `make formal_long`, outside CI, proves the age walk
   hand-off of masked posts (bounded) and the ingress buffer at 8 slots by
   induction, in 644 and 815 seconds of its 1,800-second limit.
-- The gate-level check (`make gate`) has not been run on the netlist of the
-  current RTL.
 - Mutant rows 87, 189, 200, 211 and 213 survive with neither a killing test
   nor a proof, and rows 86 and 123 are waived, because they differ from the
   design only on stimulus that its own rules forbid. Row 200 needs a state
