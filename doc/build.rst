@@ -259,10 +259,11 @@ loaded machine, the ingress and matching proofs ran past their limit, which
 was then 300 s.
 
 The last run of ``.ci/run`` on a clean clone with an empty home folder, on 8
-cores with 8 jobs, beside a full-design synthesis, gave the times below.
-It ran 409 test lines, 203 mutant rows and 6 proofs, and passed. The aim is
-about half an hour on two cores. Its processor time of about 5,370 s suggests
-at least 45 minutes there (known issues). The run before it, with 366 test
+cores with 8 jobs, gave the times below. It ran 409 test lines, 203 mutant
+rows and 6 proofs, and passed. The aim is about half an hour on two cores. Its
+processor time of about 5,140 s suggests at least 43 minutes there (known
+issues). The run before it, on the same lists beside a full-design synthesis,
+took 1,033 s with 5,365 s of processor time. The one before that, with 366 test
 lines and 184 rows, took 761 s with 4,307 s of processor time. The one before
 that, with 336 test
 lines and 184 rows on an idle machine, took 651 s with 3,571 s of processor
@@ -276,12 +277,12 @@ with 2,018 s of processor time.
 =================  =========  ==============
 Step               Wall time  Processor time
 =================  =========  ==============
-lint               7 s        7 s
-test and coverage  300 s      1,998 s
-elab               11 s       12 s
-mutants            495 s      2,570 s
-formal             220 s      778 s
-whole script       1,033 s    5,365 s
+lint               9 s        9 s
+test and coverage  262 s      2,004 s
+elab               12 s       12 s
+mutants            454 s      2,421 s
+formal             202 s      699 s
+whole script       939 s      5,144 s
 =================  =========  ==============
 
 Two-core figures
@@ -470,6 +471,6 @@ of ``.ci/run`` (Continuous integration), with the 314 test lines of the
 present list, took 4,144 s of processor time, at least 35 minutes on two
 cores. A run with 366 test lines and 184 rows took 4,307 s, at least 36
 minutes on two cores, and the last run, with 409 test lines and 203 rows,
-5,365 s, at least 45 minutes. The aim of half an hour is not met. Most of what remains is the
+5,144 s, at least 43 minutes. The aim of half an hour is not met. Most of what remains is the
 test step, whose builds took 1,039 s of processor time in its two-core run,
 and the proofs, of which match, ingress and credit take the most.

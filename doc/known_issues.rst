@@ -35,11 +35,11 @@ Missed targets
 --------------
 
 - ``.ci/run`` aims at about half an hour on two cores, and the whole script
-  has not been run on two cores. Its last run took 1,033 s on 8 cores with 8
-  jobs beside a full-design synthesis, with 5,365 s of processor time, which
-  suggests at least 45 minutes on two cores (Build and test flow, Continuous
-  integration). The tests (1,998 s of processor time for 409 runs), the
-  mutants (2,570 s for 203 rows) and the proofs (778 s) take
+  has not been run on two cores. Its last run took 939 s on 8 cores with 8
+  jobs, with 5,144 s of processor time, which suggests at least 43 minutes on
+  two cores (Build and test flow, Continuous integration). The tests (2,004 s
+  of processor time for 409 runs), the mutants (2,421 s for 203 rows) and the
+  proofs (699 s) take
   nearly all of it, and the testbench builds, made once for the tests and
   once for the mutants, take more than half of the first two.
 - ``make pnr UNIT=brg_ord_tbl NUM_CORES=2`` has no routed result after three

@@ -189,8 +189,8 @@ in [Known issues](doc/known_issues.rst).
   design only on stimulus that its own rules forbid. Row 200 needs a state
   that no test builds (brg_host_tx, Room claims), and rows 211 and 213 change
   the behind bit of the port write merge only where no test reaches.
-- `.ci/run` took 5,365 s of processor time in its last run, on 8 cores, so
-  at least 45 minutes on two cores against an aim of about half an hour. It
+- `.ci/run` took 5,144 s of processor time in its last run, on 8 cores, so
+  at least 43 minutes on two cores against an aim of about half an hour. It
   has not been run on two cores.
 
 ## Build and test
