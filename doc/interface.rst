@@ -351,9 +351,16 @@ other packet is started on that port with that VC until the packet is
 dispatched. While a request holds it, a response is started on that port only
 when it fits in the unused part of the port's response reserve, so the packet
 is dispatched once the port's egress buffer has sent the requests and the
-responses beyond the reserve that it held. The bounds when packets of both
-streams or of two classes of one stream wait are given in brg_host_tx, Room
-claims.
+responses beyond the reserve that it held.
+
+When packets of both streams wait for room, the one that claims second waits
+for at most 23 packets, and a packet waits for at most 44 while a packet of
+the other stream holds a port as described above and waits for room itself.
+The second of two waiting classes of one stream waits for at most 29 packets,
+and with more waiting classes each waits in turn for the claims of the classes
+that waited before it. These counts include the packets of the claims waited
+for; packets dispatched on other ports while an earlier claim on the VC stands
+are not counted. brg_host_tx, Room claims shows how the counts are made up.
 
 Each ordered flow maps to one entry of the flow table by
 ``brg_pkg::flow_hash``: ``nid[11:0] ^ {4'b0, nid[19:12]} ^ {cls, 9'b0}``. Flows
@@ -987,7 +994,11 @@ ejection stream                          a beat in every cycle in which tready
                                          stream waits, outside a packet
                                          started before its tail, which the
                                          stream follows at the pace of its
-                                         flits
+                                         flits; with more remote senders than
+                                         the eight ack coalescing slots, only
+                                         while two ports that are not masked
+                                         for ack records each take an ack
+                                         record in the cycle it is offered
 adaptive injection                       at least 95% of 588.8 Gb/s offered
                                          (uniform, unordered) delivered over
                                          20,000 cycles with one port's credit

@@ -136,23 +136,16 @@ Weaknesses
 - A packet that fails at dispatch on a port held by the other engine a
   second time, behind a hold of two flits or fewer, claims the port (brg_host_tx,
   Port claims), but no test drives that case alone.
-- With more remote senders than the ack coalescer has slots, the ejection
-  target holds only while two ports take ack records in every cycle. With one
-  port usable for records, or an egress whose ack record queue is full,
-  records leave late, and after two late records each further one makes a
-  delivery wait a cycle (brg_e2e: end-to-end tracking, Ack coalescing). Unit
-  ``e2e_coal_sixteen`` counts 639 held deliveries with one port, and no
-  top-level test drives it.
 - When several responses of one ejection stream are stuck on different ports
   (each longer than the response reserve, arriving while the other stream's
   held requests take the shared pool), they share the response round-robin
   after ARRIVE_WAIT starts, and no strict bound is derived for the last of
   them (brg_eject: ejection, Packet choice). ``arrive_wait`` drives one stuck
   response.
-- The bounds of room claims for two waiting classes of one stream, for both
-  streams' waiters and with a port claim held (brg_host_tx, Room claims) are
-  derived and not measured. The tests drive one waiter and the waiters of
-  both streams, not the other cases.
+- The bounds of room waits for two waiting classes of one stream, for both
+  streams' waiters and with a port claim held (interface specification,
+  Ordering and dispatch) are derived and not measured. The tests drive one
+  waiter and the waiters of both streams, not the other cases.
 - A port whose link changes more often than its share of the event merge
   (one input for the four ports, served in turn with the other sources) can
   fill its fifteen held changes and lose events in pairs, counted in its
