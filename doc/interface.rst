@@ -341,7 +341,7 @@ exactly once.
 A host packet that finds the egress port it needs held by a packet of the
 other stream with more than two flits left to send, or held by that stream a
 second time, is dispatched before that stream starts another packet on the
-port.
+port. Such a packet claims the port.
 
 A host packet that finds no egress port with room for it waits for at most
 14 packets of other classes or of the other stream on its VC to be
@@ -353,14 +353,16 @@ when it fits in the unused part of the port's response reserve, so the packet
 is dispatched once the port's egress buffer has sent the requests and the
 responses beyond the reserve that it held.
 
-When packets of both streams wait for room, the one that claims second waits
-for at most 23 packets, and a packet waits for at most 44 while a packet of
-the other stream holds a port as described above and waits for room itself.
-The second of two waiting classes of one stream waits for at most 29 packets,
-and with more waiting classes each waits in turn for the claims of the classes
-that waited before it. These counts include the packets of the claims waited
-for; packets dispatched on other ports while an earlier claim on the VC stands
-are not counted. brg_host_tx, Room claims shows how the counts are made up.
+When packets of both streams wait for room and neither stream claims a port,
+the packet whose class is second to hold the room of a port waits for at most
+23 packets. While the other stream claims a port and has packets waiting for
+room, a packet waits for room for at most 44 packets. While no packet of the
+other stream waits for room, the second of two waiting classes of one stream
+waits for at most 29 packets, and with more waiting classes each waits in turn
+for the classes that held the room before it. These counts include the packet
+of each class that held the room before the waiting one. They leave out
+packets dispatched on other ports while another class holds the room of a port
+for the same VC. brg_host_tx, Room claims shows how the counts are made up.
 
 Each ordered flow maps to one entry of the flow table by
 ``brg_pkg::flow_hash``: ``nid[11:0] ^ {4'b0, nid[19:12]} ^ {cls, 9'b0}``. Flows
@@ -390,18 +392,21 @@ over VCs against the last INIT, and hint is the last congestion hint received
 on the port. The weights are in ADAPT_WEIGHT. Ties go to a rotating pointer. A
 port is masked while its link is down, it is disabled in PORT_ENABLE, its
 credits have not been initialized, or its egress buffer cannot take the whole
-packet. Ack flits use the same choice among ports whose ack record queue has
-room. Two ack records can be sent per cycle, to the best such port and to the
-next best.
+packet. Ack flits use the same choice, in which a port is masked while its
+link is down, it is disabled in PORT_ENABLE, its credits have not been
+initialized, or its ack record queue is full. Two ack records can be sent per
+cycle, to the best such port and to the next best.
 
 End-to-end tracking
 ~~~~~~~~~~~~~~~~~~~
 
-Every dispatched packet gets a packet ID and generation. The receiver acks each
-delivered packet (after its last beat is accepted by the host) to the sender
-NID, coalescing up to eight IDs per ack flit; a record is sent when it is
-full, when ACK_TIMER cycles have passed since its first ID, or when its slot is
-needed. A packet delivered with a framing error is not acked.
+Every dispatched packet gets a packet ID and generation. The receiver acks
+each delivered packet (after its last beat is accepted by the host) to the
+sender NID, coalescing up to eight IDs per ack flit. It keeps a record for at
+most eight sender NIDs at a time, one per ack coalescing slot. A record is
+sent when it is full, when ACK_TIMER cycles have passed since its first ID, or
+when its slot is needed for another sender. A packet delivered with a framing
+error is not acked.
 
 An ack whose ID is live with the same generation frees the ID, decrements the
 flow count of an ordered packet and reports the cookie in an ACK event, when
@@ -994,11 +999,14 @@ ejection stream                          a beat in every cycle in which tready
                                          stream waits, outside a packet
                                          started before its tail, which the
                                          stream follows at the pace of its
-                                         flits; with more remote senders than
-                                         the eight ack coalescing slots, only
+                                         flits, while ack records can leave;
+                                         with more remote senders than the
+                                         eight ack coalescing slots, only
                                          while two ports that are not masked
                                          for ack records each take an ack
-                                         record in the cycle it is offered
+                                         record in the cycle it is offered and
+                                         no two ack records sent one after the
+                                         other are for one sender
 adaptive injection                       at least 95% of 588.8 Gb/s offered
                                          (uniform, unordered) delivered over
                                          20,000 cycles with one port's credit

@@ -144,8 +144,14 @@ Weaknesses
   response.
 - The bounds of room waits for two waiting classes of one stream, for both
   streams' waiters and with a port claim held (interface specification,
-  Ordering and dispatch) are derived and not measured. The tests drive one
-  waiter and the waiters of both streams, not the other cases.
+  Ordering and dispatch) are derived and not reached by a test. The unit tests
+  drive one waiter, three waiting classes of one stream and the waiters of
+  both streams, with at most 15 packets ahead, and no test drives a room wait
+  while the other stream claims a port.
+- No top-level test drives the ejection stream with more remote senders than
+  the ack coalescing slots and one port usable for ack records, the case
+  outside the ejection-stream target. Unit ``e2e_coal_sixteen`` drives it and
+  counts 639 held deliveries.
 - A port whose link changes more often than its share of the event merge
   (one input for the four ports, served in turn with the other sources) can
   fill its fifteen held changes and lose events in pairs, counted in its

@@ -292,10 +292,11 @@ Records therefore reach the egress ports in the order in which they were
 flushed, and two records taken in one cycle are for different destinations.
 No record is loaded while lane 0 is not valid.
 
-With both lanes valid in every cycle and every egress taking its record in
-the cycle it is offered, two records leave per cycle, and a record flushed in
-one cycle leaves the queue in the next. No delivery then waits, whatever the
-number of sources. A record leaves later than that when:
+With both lanes valid in every cycle, every egress taking its record in the
+cycle it is offered and the two oldest records always for different
+destinations, two records leave per cycle, and a record flushed in one cycle
+leaves the queue in the next. No delivery then waits, whatever the number of
+sources. A record leaves later than that when:
 
 - only one port is usable with ack record room, so lane 1 is not valid and one
   record leaves per cycle,
@@ -318,8 +319,8 @@ Deliveries that wait fill the two-entry delivery queue of their stream in
 brg_eject, after which the last beat of the next packet waits on the ejection
 stream. The ejection stream target (interface specification, Performance
 targets) is therefore met with more sources than slots only while two ports
-are usable with ack record room and every egress takes its record in the
-cycle it is offered.
+are usable with ack record room, every egress takes its record in the cycle
+it is offered and the two oldest records are for different destinations.
 
 Decisions
 ---------

@@ -100,7 +100,7 @@ the synthesis document, which are not part of CI.
 | ordered dispatch, every packet ordered, 32 flows shared by both streams | one packet per cycle (0.996 in the window) | 1.0000 at the top (seeds 1 and 2), 2,996 to 3,000 of 3,000 in the unit (seeds 1 to 3) | `make test` (top dispatch_ordered, unit/host_tx ordered_flows) |
 | ordered dispatch, every packet ordered, 16 flows of each stream | one packet per cycle (0.996 in the window) | 0.9993 and 0.9990 (seeds 1 and 2) | `make test` (top dispatch_ord_split) |
 | dispatch of a lone packet while the other stream keeps its only port busy | bounded | at most 1 packet of the busy stream ahead | `make test` (top dispatch_starve_s0, dispatch_starve_s1, unit/host_tx starve_port) |
-| dispatch of a 4 KiB packet while short packets of the other stream, of a response class or of both streams keep taking its egress room | bounded (interface specification, Ordering and dispatch) | left after 64 to 73 packets of the other stream on its port, most of them already in the egress buffer at its first beat (bound of the tests 96), 44 responses, and 65 to 67 with both streams waiting; at most 15 packets of other heads dispatched ahead in the unit tests | `make test` (top room_starve_*, unit/host_tx room_starve, room_ordered, room_class, room_response, room_review_*) |
+| dispatch of a 4 KiB packet while short packets of the other stream, of a response class or of both streams keep taking its egress room | bounded (interface specification, Ordering and dispatch) | left after 64 to 73 packets of the other stream on its port, most of them already in the egress buffer at its first beat (bound of the tests 96), 44 responses, and 65 to 67 with both streams waiting (bound of the tests 192); at most 15 packets of other heads dispatched ahead in the unit tests | `make test` (top room_starve_*, unit/host_tx room_starve, room_ordered, room_class, room_response, room_review_*) |
 | match rate with masked posts and masked ANY_SOURCE posts over age lists of at most 2 | one decision per 4 cycles | one per 4.0 cycles | `make test` (unit/match mask_rate, top mask_rate) |
 | match rate with the ANY_TAG bank overflowed by masked posts | one decision per 4 cycles | 0.2493 per cycle in the unit, 0.248 at the top (missed) | `make test` (unit/match mask_overflow, top mask_overflow) |
 | matched ejection latency with masked ANY_SOURCE posts, chains and age lists of 2 | 16 cycles | 16 | `make test` (top mask_lat) |
@@ -112,7 +112,7 @@ the synthesis document, which are not part of CI.
 | ejection stream, two-beat packets, and with ack flits on every port | a beat in every cycle with a complete packet waiting, outside a started packet | 1.0000 beats per cycle on each stream, no idle cycle | `make test` (top eject_drain_two_port, eject_drain_two_all, eject_acks) |
 | ejection stream, backlog of one-beat MPI messages with their results present, from one port and from four | a beat in every cycle with a complete packet waiting, outside a started packet | 1.0000 beats per cycle on each stream | `make test` (top eject_msg_rate_port, eject_msg_rate_all) |
 | ejection stream, backlog of one-beat packets from eight remote nodes, on one port and on four | a beat in every cycle with a complete packet waiting, outside a started packet | 1.0000 beats per cycle on each stream, no idle cycle | `make test` (top eject_drain_senders, eject_drain_spread) |
-| ejection stream, backlog of one-beat packets from sixteen remote nodes on one port and on four, and from 64 on four | a beat in every cycle with a complete packet waiting, outside a started packet, while two ports take ack records | no idle cycle on either stream (seeds 1 to 4 on four ports, 1 and 2 with 64 nodes) | `make test` (top eject_drain_sixteen, eject_drain_spread16, eject_drain_many) |
+| ejection stream, backlog of one-beat packets from sixteen remote nodes on one port and on four, and from 64 on four | a beat in every cycle with a complete packet waiting, outside a started packet, while two ports each take an ack record in the cycle it is offered | no idle cycle on either stream (seeds 1 to 4 on four ports, 1 and 2 with 64 nodes) | `make test` (top eject_drain_sixteen, eject_drain_spread16, eject_drain_many) |
 | line coverage of the RTL (source lines of procedural blocks) | 90% | 100% of 2,339 | `make coverage` |
 | branch coverage of the RTL | 90% | 100%, 1,568 of 1,568, with 9 points excluded with reasons (6 of them on the three lines whose `if` arm returns from a function, which Verilator 5.052 does not count and covergroups count instead) | `make coverage` |
 | cover points of the test plan | all hit | 118 of 118 | `make coverage` |
