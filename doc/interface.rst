@@ -340,8 +340,9 @@ exactly once.
 
 A host packet that finds the egress port it needs held by a packet of the
 other stream with more than two flits left to send, or held by that stream a
-second time, is dispatched before that stream starts another packet on the
-port. Such a packet claims the port.
+second time, claims the port, unless its stream already claims a port or the
+other stream holds the room of that port (see below). A packet that claims a
+port is dispatched before the other stream starts another packet on it.
 
 A host packet that finds no egress port with room for it waits for at most
 14 packets of other classes or of the other stream on its VC to be
@@ -356,13 +357,14 @@ responses beyond the reserve that it held.
 When packets of both streams wait for room and neither stream claims a port,
 the packet whose class is second to hold the room of a port waits for at most
 23 packets. While the other stream claims a port and has packets waiting for
-room, a packet waits for room for at most 44 packets. While no packet of the
-other stream waits for room, the second of two waiting classes of one stream
-waits for at most 29 packets, and with more waiting classes each waits in turn
-for the classes that held the room before it. These counts include the packet
-of each class that held the room before the waiting one. They leave out
-packets dispatched on other ports while another class holds the room of a port
-for the same VC. brg_host_tx, Room claims shows how the counts are made up.
+room, a packet whose class is the only one of its stream waiting for room
+waits for at most 44 packets. While no packet of the other stream waits for
+room, the second of two waiting classes of one stream waits for at most 29
+packets, and with more waiting classes each waits in turn for the classes that
+held the room before it. These counts include the packet of each class that
+held the room before the waiting one. They leave out packets dispatched on
+other ports while another class holds the room of a port for the same VC.
+brg_host_tx, Room claims shows how the counts are made up.
 
 Each ordered flow maps to one entry of the flow table by
 ``brg_pkg::flow_hash``: ``nid[11:0] ^ {4'b0, nid[19:12]} ^ {cls, 9'b0}``. Flows

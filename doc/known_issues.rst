@@ -149,9 +149,9 @@ Weaknesses
   both streams, with at most 15 packets ahead, and no test drives a room wait
   while the other stream claims a port.
 - No top-level test drives the ejection stream with more remote senders than
-  the ack coalescing slots and one port usable for ack records, the case
-  outside the ejection-stream target. Unit ``e2e_coal_sixteen`` drives it and
-  counts 639 held deliveries.
+  the ack coalescing slots and one port usable for ack records, a case outside
+  the ejection-stream target. Unit ``e2e_coal_sixteen`` drives it and fails
+  unless deliveries are held there.
 - A port whose link changes more often than its share of the event merge
   (one input for the four ports, served in turn with the other sources) can
   fill its fifteen held changes and lose events in pairs, counted in its

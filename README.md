@@ -112,7 +112,7 @@ the synthesis document, which are not part of CI.
 | ejection stream, two-beat packets, and with ack flits on every port | a beat in every cycle with a complete packet waiting, outside a started packet | 1.0000 beats per cycle on each stream, no idle cycle | `make test` (top eject_drain_two_port, eject_drain_two_all, eject_acks) |
 | ejection stream, backlog of one-beat MPI messages with their results present, from one port and from four | a beat in every cycle with a complete packet waiting, outside a started packet | 1.0000 beats per cycle on each stream | `make test` (top eject_msg_rate_port, eject_msg_rate_all) |
 | ejection stream, backlog of one-beat packets from eight remote nodes, on one port and on four | a beat in every cycle with a complete packet waiting, outside a started packet | 1.0000 beats per cycle on each stream, no idle cycle | `make test` (top eject_drain_senders, eject_drain_spread) |
-| ejection stream, backlog of one-beat packets from sixteen remote nodes on one port and on four, and from 64 on four | a beat in every cycle with a complete packet waiting, outside a started packet, while two ports each take an ack record in the cycle it is offered | no idle cycle on either stream (seeds 1 to 4 on four ports, 1 and 2 with 64 nodes) | `make test` (top eject_drain_sixteen, eject_drain_spread16, eject_drain_many) |
+| ejection stream, backlog of one-beat packets from sixteen remote nodes on one port and on four, and from 64 on four | a beat in every cycle with a complete packet waiting, outside a started packet, while two ports each take an ack record in the cycle it is offered and no two ack records in a row are for one sender | no idle cycle on either stream (seeds 1 to 4 on four ports, 1 and 2 with 64 nodes) | `make test` (top eject_drain_sixteen, eject_drain_spread16, eject_drain_many) |
 | line coverage of the RTL (source lines of procedural blocks) | 90% | 100% of 2,339 | `make coverage` |
 | branch coverage of the RTL | 90% | 100%, 1,568 of 1,568, with 9 points excluded with reasons (6 of them on the three lines whose `if` arm returns from a function, which Verilator 5.052 does not count and covergroups count instead) | `make coverage` |
 | cover points of the test plan | all hit | 118 of 118 | `make coverage` |
