@@ -32,8 +32,9 @@ format     Formats the SystemVerilog files in ``rtl/`` and ``dv/`` in place
 ``make formal_long`` runs the proofs that take too long for CI (Top-level
 verification, Formal proofs), and ``make model`` runs the Murphi models with
 Rumur (brg_e2e: end-to-end tracking, Murphi models). The synthesis, layout and
-gate-level targets (``synth``, ``synth_cells``, ``pnr``, ``pnr_report``,
-``ram_equiv``, ``dff_map_equiv``, ``gate``, ``gate_xcheck`` and ``gate_top``)
+gate-level targets (``synth``, ``synth_cells``, ``pnr``, ``pnr_top``,
+``pnr_list``, ``pnr_report``, ``ram_equiv``, ``dff_map_equiv``, ``gate``,
+``gate_xcheck`` and ``gate_top``)
 are described in the Synthesis and layout document. None of these is part of
 CI.
 

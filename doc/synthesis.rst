@@ -5,9 +5,10 @@ Bergamo-RTR is synthesized and laid out with the OpenROAD flow on the ASAP7
 PDK at one clock of 575 MHz (1,739 ps). The flow reads the same RTL as
 simulation, except that the two RAM wrappers are replaced by versions that
 place the PDK's memory macros. The full design is synthesized and timed as a
-whole. Layout is run on one unit at a time, or on the sub-modules of a unit
-of more than 40,000 cells, because ``make pnr`` refuses a larger top and the
-full design has about a million cells. All runs use the same configuration
+whole. Layout takes one top at a time, a unit or, for a unit of more than
+40,000 cells, each of its sub-modules, because a layout run refuses a larger
+top and the full design has about a million cells. ``make pnr`` lays out
+every top of a committed list in turn. All runs use the same configuration
 and constraint file. Synthesis and layout run outside CI and need the flow
 installed, with ``FLOW_HOME`` pointing to its ``flow`` folder.
 
@@ -21,9 +22,13 @@ File                            Contents
                                 ``UNIT``
 ``syn/constraint.sdc``          clock and port delays
 ``syn/syn.mk``                  the ``synth``, ``synth_cells``, ``pnr``,
-                                ``pnr_report``, ``ram_equiv``,
-                                ``dff_map_equiv`` and ``gate`` targets,
-                                included by the top ``Makefile``
+                                ``pnr_top``, ``pnr_list``, ``pnr_report``,
+                                ``ram_equiv``, ``dff_map_equiv`` and
+                                ``gate`` targets, included by the top
+                                ``Makefile``
+``syn/layout_tops.txt``         the layout tops that cover the design
+``syn/layout_tops.py``          coverage check of the layout tops and the
+                                summary of their layouts
 ``syn/brg_dff_map.v``           flop mapping with the reset gate at the D pin
 ``syn/synth_timing.tcl``        timing after synthesis with high-fanout nets
                                 buffered, per instance of the top, and the
@@ -58,7 +63,9 @@ its folder, and can therefore be run before it joins ``rtl/brg.f``. A top in
 Variable            Default                       Use
 ==================  ============================  ==============================
 ``UNIT``            ``brg_top``                   top module, in ``rtl/*/`` or
-                                                  ``syn/test/``
+                                                  ``syn/test/``. For ``make
+                                                  pnr``, ``brg_top`` stands
+                                                  for the list of layout tops.
 ``PARAMS``          none                          top-level parameters as name
                                                   and value pairs, for a run at
                                                   reduced size or a library
@@ -70,14 +77,19 @@ Variable            Default                       Use
 ``SYNTH_TIMEOUT``   3,600 s, 7,200 s for          limit of each synthesis step
                     ``brg_top``
 ``PNR_TIMEOUT``     21,600 s                      limit of the layout steps
-``PNR_CELL_LIMIT``  40,000                        largest top that ``make pnr``
-                                                  lays out
+``PNR_CELL_LIMIT``  40,000                        largest top that ``make
+                                                  pnr_top`` lays out
+``PNR_LIST``        ``syn/layout_tops.txt``       list of layout tops
+``PNR_JOBS``        1                             layout tops that ``make pnr``
+                                                  runs at a time
 ==================  ============================  ==============================
 
 .. code-block:: none
 
    make synth UNIT=brg_csr NUM_CORES=2
    make synth_cells UNIT=brg_mctl NUM_CORES=2
+   make pnr_list
+   make pnr NUM_CORES=2
    make pnr UNIT=brg_adapt NUM_CORES=2
    make pnr UNIT=brg_fifo PARAMS="WIDTH 152 DEPTH 8" NUM_CORES=2
    make ram_equiv
@@ -97,13 +109,23 @@ Variable            Default                       Use
      - the flow's Yosys steps with every module kept
      - a Yosys failure or time-out, module rows that do not add up to the whole
    * - ``make pnr``
+     - for ``brg_top``, ``make pnr_list`` and then ``make pnr_top`` on every
+       layout top of the list (Layout), and for any other top ``make
+       pnr_top``
+     - as ``make pnr_list``, before any layout runs, then a layout top that
+       fails or is not run, a missing summary file or figure
+   * - ``make pnr_top``
      - ``make synth``, the flow to its final report, and the layout report
      - a top above ``PNR_CELL_LIMIT``, an unrouted net, no net counted, a
        router DRC violation, a missing figure, a line of the timing report that
        it cannot read, negative setup or hold slack at either corner
+   * - ``make pnr_list``
+     - the coverage check of the list of layout tops, which it prints
+     - a unit of ``brg_top`` in no line, a top without a source file, a line
+       that it cannot read
    * - ``make pnr_report``
      - the layout report of a finished layout
-     - as ``make pnr``
+     - as ``make pnr_top``
    * - ``make ram_equiv``
      - the RAM wrappers against the behavioral ones (RAM mapping)
      - a mismatch, too few compared reads
@@ -185,9 +207,11 @@ target takes no timing and writes below ``build/syn/<run>_cells``.
 Layout
 ~~~~~~
 
-``make pnr`` runs ``make synth`` and then the whole flow to its final
-report. It refuses a top of more than ``PNR_CELL_LIMIT`` cells, as counted by
-its own synthesis step. Negative slack after synthesis does not stop it,
+``make pnr_top`` lays out the top that ``UNIT`` and ``PARAMS`` name, and
+``make pnr`` does the same for any top other than ``brg_top``. The target
+runs ``make synth`` and then the whole flow to its final report. It refuses a
+top of more than ``PNR_CELL_LIMIT`` cells, as counted by its own synthesis
+step. Negative slack after synthesis does not stop it,
 because placement buffers and resizes the paths on which that estimate is
 based. After layout, ``syn/pnr_report.tcl`` loads the routed design with its
 extracted parasitics and propagated clocks, counts the signal nets with two
@@ -195,6 +219,38 @@ or more pins that carry wires, and reports the worst setup and hold slack at
 each corner over all path groups. The router DRC count is the last count in
 the detailed route log. ``make pnr_report`` takes the same report again from
 a finished layout.
+
+Plain ``make pnr`` lays out the full design as the tops listed in
+``syn/layout_tops.txt``, which follows Layout forms. Each line gives the unit
+that it covers, the top module and its parameters as name and value pairs in
+the form of ``PARAMS``, or ``-`` for none. A ``#`` starts a comment.
+
+.. code-block:: none
+
+   brg_egress      brg_egress_buf          -
+   brg_egress      brg_fifo                WIDTH 518 DEPTH 4
+
+Before any layout runs, the target checks that every module instantiated in
+``brg_top`` is the unit of at least one line and that every top has a source
+file in ``rtl/*/`` or ``syn/test/``. A unit that is missing, an unknown top or
+a line that cannot be read fails the target at once. ``make pnr_list`` prints
+the list with this check and runs nothing.
+
+Each top is then laid out by ``make pnr_top`` with its parameters, in its own
+run folder and with its output in ``pnr_all.log`` there. A top and parameters
+that several lines share are laid out once. ``PNR_JOBS`` tops run at a time,
+one by default, because the detailed routing of a single top has taken more
+than 16 GB (Layout of brg_ord_tbl). ``NUM_CORES`` is passed to every run. A
+top that fails does not stop the others.
+
+The target ends with one table, which is also written to
+``build/syn/pnr_all.txt``. It has a row for each line of the list with the
+unit, top, parameters, cells, routed nets, router DRC count, setup and hold
+slack at both corners and the verdict, and the cause of each failure follows
+it. The figures are read from the ``synth_summary.txt`` and
+``pnr_summary.txt`` of each run, and a figure that is missing is shown as
+``?``. A line passes only when its run exited without an error and both files
+give every figure. The target fails when any line failed or was not run.
 
 Settings
 --------

@@ -23,7 +23,7 @@ SYN_FLOW := $(MAKE) --no-print-directory -C $(FLOW_HOME) \
 
 export TMPDIR := /tmp
 
-.PHONY: synth pnr pnr_report ram_equiv
+.PHONY: synth pnr pnr_top pnr_list pnr_report ram_equiv
 
 # worst of the paths in a report, one per path group
 SYN_WORST_PATH := on && /^Startpoint:/ { start = $$2 } on && /^Endpoint:/ { end = $$2 } \
@@ -34,10 +34,11 @@ SYN_WORST_PATH := on && /^Startpoint:/ { start = $$2 } on && /^Endpoint:/ { end 
 # The area and cell count come from the flow's Yosys statistics. The setup slack is
 # taken twice with ideal clocks and no wires: from the flow's post-synthesis report,
 # and after high-fanout nets are buffered, which decides the result. The two read the
-# same netlist and run side by side.
+# same netlist and run side by side. The run folder is emptied first, except for the
+# log that make pnr over the list of layout tops writes to it.
 define SYN_SYNTH
 	@if [ -z "$(FLOW_HOME)" ] || [ ! -f "$(FLOW_HOME)/Makefile" ]; then echo "synth: FLOW_HOME is not set"; exit 1; fi
-	@rm -rf $(SYN_WORK); mkdir -p $(SYN_WORK)
+	@mkdir -p $(SYN_WORK); find $(SYN_WORK) -mindepth 1 -maxdepth 1 ! -name pnr_all.log -exec rm -rf {} +
 	@echo "synth: $(SYN_RUN), log $(SYN_WORK)/synth.log"
 	@status=0; \
 	timeout $(SYNTH_TIMEOUT) $(SYN_FLOW) synth > $(SYN_WORK)/synth.log 2>&1 || \
@@ -135,7 +136,7 @@ synth_cells:
 # Layout goes ahead when the estimate before placement misses, because placement
 # buffers and resizes the paths it is based on.
 SYN_SLACK_CHECK := 1
-pnr: SYN_SLACK_CHECK := 0
+pnr_top: SYN_SLACK_CHECK := 0
 
 # layout
 # Setup and hold are read at both corners from the routed design with extracted
@@ -165,7 +166,7 @@ define SYN_PNR_REPORT
 	exit $$status
 endef
 
-pnr:
+pnr_top:
 	@if [ -z "$(FLOW_HOME)" ] || [ ! -f "$(FLOW_HOME)/Makefile" ]; then echo "pnr: FLOW_HOME is not set"; exit 1; fi
 	$(SYN_SYNTH)
 	@cells=$$(awk '$$1 == "cells" { print $$2 }' $(SYN_WORK)/synth_summary.txt); \
@@ -178,6 +179,33 @@ pnr:
 
 pnr_report:
 	$(SYN_PNR_REPORT)
+
+# layout of every unit
+# Plain make pnr runs make pnr_top on each line of the list, PNR_JOBS at a time, once
+# for a top and parameters that several lines share. A run that fails does not stop
+# the others. Each run ends its log with the exit code, which the summary reads.
+PNR_LIST ?= syn/layout_tops.txt
+PNR_JOBS ?= 1
+SYN_TOPS := python3 syn/layout_tops.py
+SYN_TOPS_ARGS := $(PNR_LIST) rtl/top/brg_top.sv
+
+pnr_list:
+	@$(SYN_TOPS) list $(SYN_TOPS_ARGS)
+
+ifeq ($(UNIT),brg_top)
+pnr: pnr_list
+	@mkdir -p $(SYN_BUILD_DIR); rm -f $(SYN_BUILD_DIR)/pnr_all.txt
+	@runs=$$($(SYN_TOPS) runs $(SYN_TOPS_ARGS)) || exit 1; \
+	for run in $$(cut -d ' ' -f 1 <<< "$$runs"); do rm -f $(SYN_BUILD_DIR)/$$run/pnr_all.log; done; \
+	xargs -L 1 -P $(PNR_JOBS) sh -c 'run=$$1 top=$$2; shift 2; log=$(SYN_BUILD_DIR)/$$run/pnr_all.log; \
+	  mkdir -p $(SYN_BUILD_DIR)/$$run; echo "pnr: $$run started, log $$log"; \
+	  $(MAKE) --no-print-directory pnr_top UNIT=$$top PARAMS="$$*" NUM_CORES=$(NUM_CORES) > $$log 2>&1; \
+	  status=$$?; echo "exit $$status" >> $$log; echo "pnr: $$run ended with exit code $$status"' sh <<< "$$runs"; \
+	$(SYN_TOPS) summary $(SYN_TOPS_ARGS) $(SYN_BUILD_DIR) | tee $(SYN_BUILD_DIR)/pnr_all.txt; \
+	exit $${PIPESTATUS[0]}
+else
+pnr: pnr_top
+endif
 
 # equivalence of the tiled RAM wrappers with the behavioral ones
 # The behavioral wrappers are renamed in the build folder so that both can be built

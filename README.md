@@ -207,10 +207,13 @@ Verilog and the Yices and Boolector solvers are installed. `make -j` builds
 testbenches and runs tests in parallel. `make model` runs the Murphi models of the link protocol
 and the free pipeline (needs the Debian package rumur). `make synth` runs the
 OpenROAD flow's synthesis on ASAP7 for the whole design or one unit
-(`UNIT=<module>`), and `make pnr` lays out one unit, since the whole design is
-far above the 40,000 cells a layout run takes. None of these three is part of
-CI. The targets, the test list, the pass rules and the CI times are described
-in [Build and test flow](doc/build.rst).
+(`UNIT=<module>`). The whole design is far above the 40,000 cells a layout
+run takes, so `make pnr` lays it out as the layout tops of
+`syn/layout_tops.txt`, each unit whole or by its sub-modules, in runs of their
+own, and prints a table of the results. `make pnr UNIT=<module>` lays out one
+top, and `make pnr_list` checks that the list covers every unit. None of these
+is part of CI. The targets, the test list, the pass rules and the CI times are
+described in [Build and test flow](doc/build.rst).
 
 ## Documents
 
