@@ -42,19 +42,6 @@ Missed targets
   proofs (699 s) take
   nearly all of it, and the testbench builds, made once for the tests and
   once for the mutants, take more than half of the first two.
-- ``make pnr UNIT=brg_ord_tbl NUM_CORES=2`` has no routed result after three
-  layouts of the RTL with registered write ports and 44 macros, so its
-  routed-net count, router DRC count and routed slack are missing. At the
-  present 30% utilization detailed routing grew past 9 GB at 10% of its first
-  pass and was stopped, at 22% it was killed for lack of memory at 16.2 GB,
-  and at 40% a repair buffer found no legal site. After global routing at 30%
-  the fast corner had -29 ps of hold slack (estimated parasitics), on a macro
-  whose clock leaf is shared by four macros.
-  A 44-macro test top shows both problems. One clock leaf per 1R1W macro
-  reduces the late macro clock there but does not remove it, and it is not in
-  the common settings because no layout of a project unit with it has
-  finished. No setting was found that avoids the growth of routing memory
-  (Synthesis and layout, Layout of brg_ord_tbl and Clock tree and power grid).
 - The match rate misses one decision per 4 cycles when masked posts overflow
   the ANY_TAG bank. The unit test mask_overflow (``make test``, 2,560 masked
   posts over 64 contexts, every chain at most 2, an exact post behind each of
@@ -285,15 +272,25 @@ Weaknesses
   without timeouts and once with timeouts but without dispatch freezes and
   second-entry choices, so a timeout is not checked in the same run as a
   dispatch freeze.
+- ``make pnr`` fails (Synthesis and layout, Layout results). brg_e2e has
+  no routed layout. brg_host_tx_dispatch was killed twice for lack of memory
+  in detailed routing, once with 39 violations left in its fifth pass at
+  about 11 GB. brg_eject at ``RESULT_IDX_W 7 PF_DEPTH 1`` failed in global
+  routing with congestion, and the reduced layouts of brg_egress,
+  brg_ingress, brg_mctl, brg_mpost and brg_munexp were stopped or killed
+  before the end of detailed routing on a machine shared by several
+  layouts. Plain ``make pnr`` has not been run from start to end.
+- The logic of brg_host_tx's own module (the links to the next flit of each
+  flit buffer, the port decode onto the port write merges and the accept
+  gate, about 24,700 cells) is in no layout top.
+- The reduced layout tops cover every module of their units, but at the
+  reduced sizes, and none of the reduced configurations was simulated.
 - Detailed routing takes memory in proportion to the die area, about 0.2 MB
-  per um2 in its first pass and 1.5 times that over the whole route
-  (Synthesis and layout, Detailed routing memory of macro arrays). A unit
-  whose die is set by many macros, such as brg_ord_tbl (44), brg_e2e (100),
-  brg_mpost or brg_munexp, needs more memory than the 24 GB build machine
-  provides beside other work, so the number of macros is the cause. No halo
-  or channel setting helped, and at 40% utilization brg_ord_tbl and a
-  44-macro test array fail detailed placement after global routing
-  (DPL-0036).
+  per um2 in its first pass and more over the whole route, and a detailed
+  route of 21,000 to 33,000 cells took 9 to 11 GB. brg_ord_tbl routed within
+  7.6 GB once its die was sized for its 44 macros, placed in columns by a
+  script (Synthesis and layout, Macro placement). brg_e2e (100 macros) has no
+  such placement yet and needs it.
 - ``make model`` depends on the load of the machine. Its tracker run took
   135 s at a load average of 10 to 14, but did not finish within the
   target's five minutes at a load average of about 22, where it took 559 s

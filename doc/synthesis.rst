@@ -240,7 +240,7 @@ Each top is then laid out by ``make pnr_top`` with its parameters, in its own
 run folder and with its output in ``pnr_all.log`` there. A top and parameters
 that several lines share are laid out once. ``PNR_JOBS`` tops run at a time,
 one by default, because the detailed routing of a single top has taken more
-than 16 GB (Layout of brg_ord_tbl). ``NUM_CORES`` is passed to every run. A
+than 16 GB (Layout results). ``NUM_CORES`` is passed to every run. A
 top that fails does not stop the others.
 
 The target ends with one table, which is also written to
@@ -300,6 +300,9 @@ table does not list.
    * - ``CORE_UTILIZATION``
      - 40%, with the exceptions below
      - common setting
+   * - ``DIE_AREA``, ``CORE_AREA``, ``MACRO_PLACEMENT_TCL``
+     - for brg_ord_tbl and the flit buffer size of brg_ram_2p
+     - die and macro placement of two macro-heavy tops (Macro placement)
    * - ``PLACE_DENSITY``
      - 0.60
      - common setting
@@ -326,24 +329,53 @@ table does not list.
 Utilization
 ~~~~~~~~~~~
 
-Three tops are laid out at a lower core utilization than 40%. The die of a
-top with many pins must have a perimeter that holds them, and the die of a
-top with many macros must leave room between them for the buffers of the
-repairs.
+Two tops are laid out at a lower core utilization than 40%, because the die
+of a top with many pins must have a perimeter that holds them.
 
 ======================  ===========  ==========================================
 Top                     Utilization  Reason
 ======================  ===========  ==========================================
-brg_ord_tbl             30%          at 40% detailed placement found no legal
-                                     site among the 44 macros for a buffer of
-                                     the repair after global routing
-                                     (DPL-0036)
 brg_mctl_purge          12%          3,260 ports need a die perimeter of about
                                      313 um, and 40% gives 181 um
 brg_host_tx_engine      15%          1,207 ports for 1,296 cells, which did not
                                      fit at 40% (a perimeter of 85 um) or at
                                      20%
 ======================  ===========  ==========================================
+
+Macro placement
+~~~~~~~~~~~~~~~
+
+The core utilization counts the macro area, so a top whose area is mostly
+macros gets a die several times its macro area that is mostly empty, and the
+memory of detailed routing grows with the die (Detailed routing memory of
+macro arrays). Two tops therefore have a die of a given size and their macros
+placed by a script of their own (``MACRO_PLACEMENT_TCL``), and the flow's
+macro placer finds every macro fixed and skips. The pins of
+fakeregfile_128x64 are all on one long side, on M4, and the macro blocks M1
+to M4, so both scripts turn the pin sides of two macros toward each other
+across a channel of cell rows that holds their drivers.
+
+======================================  ==============  ========================
+Top                                     Die (um)        Script
+======================================  ==============  ========================
+brg_ord_tbl                             172.854 by      ``syn/ord_tbl_macros.tcl``
+                                        155.52
+brg_ram_2p, ``DEPTH 256 WIDTH 512``     133 by 91.8     ``syn/macro_place_2p.tcl``
+======================================  ==============  ========================
+
+brg_ord_tbl stands its 44 macros in columns of four, the tables and flag
+banks in groups of one or two columns, each pair sharing one channel, with
+the rows above and below the columns joining the channels. Its earlier die
+of 215 by 215 um at 30% utilization ran out of memory in detailed routing,
+and at 40% detailed placement found no site among the macros for a repair
+buffer (DPL-0036). The flit buffer size of brg_ram_2p places the two macros
+of each column face to face across a 10 um channel, in two tiers of four
+pairs with 10 um between them (``BRG_MACRO_CHANNEL``, ``BRG_MACRO_TIER_GAP``).
+Placed by the flow at 40%, its read mux gathered in one gap that most macros
+reached only across other macros, and global routing ended with an overflow
+of 178, mostly on M4 and M6. The setting is selected by the unit and the
+parameters written as ``DEPTH 256 WIDTH 512``, so other sizes keep the
+defaults.
 
 Hold repair
 ~~~~~~~~~~~
@@ -704,40 +736,29 @@ passes only with a ``TEST PASSED`` line and no failure in its log.
 Layout forms
 ------------
 
-brg_adapt, brg_csr, brg_e2e and brg_ord_tbl are below the cell limit of
-``make pnr`` and are laid out whole. brg_egress, brg_eject, brg_host_tx,
-brg_ingress and brg_match are above it and are laid out as sets of
-sub-modules, each a separate top with the common configuration and
-constraints. The port delays of such a top stand for its neighbors inside the
-unit. Its layout therefore checks the paths within the sub-module, and a path
+``syn/layout_tops.txt`` lists the layout tops of plain ``make pnr``.
+brg_adapt, brg_csr, brg_e2e and brg_ord_tbl are below the cell limit and are
+laid out whole at full size. brg_egress, brg_eject and brg_ingress are laid
+out whole at reduced sizes (Reduced sizes), which covers the logic of their
+own modules as well. brg_match is laid out as its three parts at reduced
+sizes, and brg_host_tx as its sub-modules at full size, because its four port
+write merges alone hold about 116,000 cells and no size parameter reaches
+them. Each top uses the common configuration and constraints, so the port
+delays of a sub-module stand for its neighbors inside the unit, and a path
 between two sub-modules is timed only in synthesis.
 
 ``UNIT`` names a module that has a file to itself. A library module
-(``brg_fifo``, ``brg_free_list``, ``brg_ram_2p``) is laid out with ``PARAMS``
-set to the size of its instance. A module with several instances of the same
-size is laid out once. The two instances of ``brg_host_tx_front`` differ only
-in the constant ``SOURCE``, and a layout with the default stands for both.
+(``brg_free_list``, ``brg_ram_2p``) is laid out with ``PARAMS`` set to the
+size of its instance, and a module with several instances of the same size is
+laid out once. The two instances of ``brg_host_tx_front`` differ only in the
+constant ``SOURCE``, and a layout with the default stands for both.
 
-A layout takes a module with everything it instantiates. The logic that a
-unit's own module holds beside its sub-modules, or that a sub-module above
-the limit holds beside its own, can therefore not be laid out alone, and the
-table lists it as not covered. The VC arbiter of brg_egress (17 cells) sits
-directly in such a module and is counted with it.
-
-The cells and macros of the sub-modules are from ``make synth_cells
-UNIT=<unit> NUM_CORES=1``. Each figure is the sum of the rows of one instance
-and of the modules below it, macros included. The target keeps all modules,
-so its counts are somewhat above those of the flat synthesis to which ``make
-pnr`` applies its limit. The rows of the units laid out whole give ``make
-synth UNIT=<unit>`` (Units and sub-modules). The outcome of each layout top is
-in Layout results.
-
-.. list-table:: Layout tops, with cells from ``make synth_cells UNIT=<unit> NUM_CORES=1`` or, for a unit laid out whole, ``make synth UNIT=<unit>``
+.. list-table:: Layout tops of ``syn/layout_tops.txt``, with cells from ``make synth UNIT=<top> PARAMS="..."``
    :header-rows: 1
 
    * - Unit
      - Form
-     - Layout top
+     - Layout top and parameters
      - Cells
      - Macros
    * - brg_adapt
@@ -761,241 +782,44 @@ in Layout results.
      - 11,126
      - 44
    * - brg_egress
-     - sub-modules
-     - brg_egress_buf
-     - 30,242
-     - 16
-   * -
-     -
-     - brg_fifo, ``PARAMS="WIDTH 518 DEPTH 4"`` (``u_out``)
-     - 10,714
-     - none
-   * -
-     -
-     - brg_fifo, ``PARAMS="WIDTH 152 DEPTH 8"`` (``u_ackq``)
-     - 5,978
-     - none
-   * -
-     -
-     - brg_egress itself, with ``u_vc_arb``
-     - 6,275
-     - none, not covered
+     - whole, reduced
+     - brg_egress, ``BUF_FLITS 32 RSP_RESERVE 8``
+     - 31,725
+     - 12
    * - brg_eject
-     - sub-modules
-     - brg_eject_engine, 2 instances
-     - 33,584 and 33,552
-     - none
-   * -
-     -
-     - brg_ram_2p, ``PARAMS="DEPTH 256 WIDTH 35"``, 8 instances (result
-       tables)
-     - 88 each
-     - 2 each
-   * -
-     -
-     - brg_eject itself
-     - 19,065
-     - none, not covered
+     - whole, reduced
+     - brg_eject, ``RESULT_IDX_W 7 PF_DEPTH 1``
+     - 32,555
+     - 8
+   * - brg_ingress
+     - whole, reduced
+     - brg_ingress, ``BUF_FLITS 50 VC_RESERVE 4``
+     - 33,527
+     - 21
    * - brg_host_tx
      - sub-modules
-     - brg_host_tx_queue, 2 instances
-     - 25,670 and 25,677
-     - 4 each
-   * -
-     -
-     - brg_host_tx_dispatch
-     - 21,313
-     - none
-   * -
-     -
-     - brg_host_tx_front, 2 instances
-     - 11,537 and 11,759
-     - none
-   * -
-     -
-     - brg_free_list, ``PARAMS="DEPTH 256"``, 2 instances
-     - 11,652 and 11,567
-     - none
-   * -
-     -
-     - brg_host_tx_events
-     - 3,343
-     - none
-   * -
-     -
-     - brg_ram_2p, ``PARAMS="DEPTH 256 WIDTH 512"``, 2 instances (flit
-       buffers)
-     - 1,162 each
-     - 16 each
-   * -
-     -
-     - brg_host_tx_engine, 2 instances
-     - 789 each
-     - none
-   * -
-     -
-     - brg_host_tx_merge, 4 instances
-     - 29,063 each, from ``make synth UNIT=brg_host_tx_merge``
-     - none
-   * -
-     -
-     - brg_host_tx itself
-     - 24,742, before the port write merges took its engine output select
-     - none, not covered
-   * - brg_ingress
-     - sub-modules, incomplete
-     - brg_ingress_parse
-     - 2,581
-     - none
-   * -
-     -
-     - brg_ingress_pkt
-     - 2,477
-     - 4
-   * -
-     -
-     - brg_ingress_link
-     - 1,313
-     - none
-   * -
-     -
-     - brg_ingress_evt
-     - 2,836
-     - none
-   * -
-     -
-     - brg_ingress_buf, split below
-     - 92,438
-     - 38
-   * -
-     -
-     - brg_ingress_slots
-     - 23,072
-     - none
-   * -
-     -
-     - brg_ingress_ack
-     - 3,828
-     - 6
-   * -
-     -
-     - brg_ram_2p, ``PARAMS="DEPTH 256 WIDTH 512"``, 2 instances (flit RAM
-       copies)
-     - 1,162 each
-     - 16 each
-   * -
-     -
-     - brg_ingress_buf itself
-     - 63,214
-     - none, not covered, above the limit alone
-   * -
-     -
-     - brg_ingress itself
-     - 14
-     - none, not covered
+     - brg_host_tx_front, brg_free_list ``DEPTH 256``, brg_ram_2p ``DEPTH 256
+       WIDTH 512``, brg_host_tx_queue, brg_host_tx_engine,
+       brg_host_tx_dispatch, brg_host_tx_events, brg_host_tx_merge
+     - 11,811, 11,793, 1,163, 26,443, 1,324, 33,149, 3,020 and 29,063
+     - 16 in brg_ram_2p, 4 in brg_host_tx_queue
    * - brg_match
-     - sub-modules
-     - brg_mpost
-     - 21,329
-     - 152
-   * -
-     -
-     - brg_munexp
-     - 11,863
-     - 158
-   * -
-     -
-     - brg_mctl, split below
-     - 71,053
-     - 3
-   * -
-     -
-     - brg_mctl_ctx
-     - 31,989
-     - 3
-   * -
-     -
-     - brg_mctl_issue
-     - 16,497
-     - none
-   * -
-     -
-     - brg_mctl_decide
-     - 8,671
-     - none
-   * -
-     -
-     - brg_mctl_purge
-     - 6,199
-     - none
-   * -
-     -
-     - brg_mctl_write
-     - 2,094
-     - none
-   * -
-     -
-     - brg_mctl itself
-     - 5,603
-     - none, not covered
+     - parts, reduced
+     - brg_mctl, ``NUM_CTX 16 POSTED_ENTRIES 128 UNEXP_ENTRIES 512
+       MATCH_BINS 256``; brg_mpost, ``POSTED_ENTRIES 128 MATCH_BINS 256``;
+       brg_munexp, ``NUM_CTX 16 UNEXP_ENTRIES 512 MATCH_BINS 256``
+     - 28,138, 18,782 and 7,866
+     - none, 32 and 34
 
-.. list-table:: Totals of ``make synth_cells UNIT=<unit> NUM_CORES=1``
-   :header-rows: 1
+The list does not cover brg_host_tx completely. Its own module keeps the
+link to the next flit of each flit buffer in flops (2 by 256 by 8 bits), the
+decode of the engines' port onto the four port write merges and the accept
+gate of the front ends, about 24,700 cells in ``make synth_cells
+UNIT=brg_host_tx NUM_CORES=1`` on earlier RTL, and no layout top holds them.
 
-   * - Unit
-     - Cells
-     - In layout tops
-     - Not covered
-     - Macros
-   * - brg_host_tx
-     - 151,162
-     - 126,420
-     - 24,742
-     - 40
-   * - brg_match
-     - 104,245
-     - 98,642
-     - 5,603
-     - 313
-   * - brg_ingress
-     - 101,659
-     - 38,431
-     - 63,228
-     - 42
-   * - brg_eject
-     - 86,905
-     - 67,840
-     - 19,065
-     - 16
-   * - brg_egress
-     - 53,209
-     - 46,934
-     - 6,275
-     - 16
-
-Every macro of these units is in a layout top, and no unit above the limit is
-covered completely. brg_ingress has no form that covers it, because
-brg_ingress_buf holds 63,214 cells (7,135 flops) beside its sub-modules,
-which is above the limit without them. That logic is the link table of the
-264 slots of the flit queues, the heads, tails and counts of the queues, and
-the write and bypass registers of the flit RAM. The other logic that is not
-covered is the following.
-
-* brg_host_tx itself keeps the link to the next flit of each flit buffer in
-  flops (2 by 256 by 8 bits, its 4,096 flops) and selects the flits of the
-  two engines onto the four egress write ports.
-* brg_eject itself holds the result valid bit of each of the 256 tickets of
-  every port (1,024 of its 1,040 flops), looks up the presence of a result
-  for each queue head and its successor, and forms the header beat of a
-  message on its way into the prefetch buffers.
-* brg_egress itself holds the link state, the credit counters, the issue
-  select and the read and CRC stages.
-* brg_mctl itself holds the stage registers of the matching frame and the
-  selects at the store ports (Cells of the matching control).
-
-brg_mctl_write is the combinational select of the store write ports. It has
-no flop from which the constraints can take the port clock, so it can only be
-laid out with brg_mctl, which is above the limit.
+brg_mctl_write, the combinational select of the store write ports, has no
+flop from which the constraints can take the port clock, so it is laid out
+only within brg_mctl.
 
 Results
 -------
@@ -1238,15 +1062,23 @@ Reduced sizes
 
 A unit above 40,000 cells may be laid out at reduced sizes, with every table,
 queue and buffer at a quarter of its depth or less and every data path at full
-width. The table gives the cells of ``make synth_cells UNIT=<unit>
-PARAMS="..." NUM_CORES=2``. brg_eject takes the index width of its result
-tables as the parameter ``RESULT_IDX_W`` (by default the ticket width) for
-this. A reduced configuration cannot carry a 65-flit packet where its buffer
-is smaller (brg_egress at 48 flits gives requests 32 flits, and brg_ingress
-at 64 flits holds less than one such packet), and brg_host_tx cannot go below
-128 flits, because its response reserve and slot width are constants of its
-package. The reduced configurations were linted with Verilator and slang, and
-the egress and ingress ones elaborated by Yosys, but none was simulated.
+width. A table of 4,096 bits or fewer is built from flops by the RAM
+wrappers, so the sizes below are the smallest that keep the large tables in
+macros. brg_eject takes the index width of its result tables as the parameter
+``RESULT_IDX_W`` (by default the ticket width) for this, and 7 bits gives
+tables of 4,480 bits. The match request queue of brg_ingress has 82 bits per
+flit, so 50 flits is the smallest buffer that keeps it in macros. No reduced
+context count keeps the count and sequence tables of brg_mctl in macros. A
+reduced configuration cannot carry a 65-flit packet where its buffer is
+smaller (egress requests get 24 flits at 32 and 8, and the ingress buffer
+holds 50 flits), and brg_host_tx cannot go below 128 flits, because its
+response reserve and slot width are constants of its package.
+
+The figures are those of ``make synth UNIT=<unit> PARAMS="..."
+NUM_CORES=1``, the count that ``make pnr_top`` checks. Each configuration
+passed slang with ``-Werror``. Verilator's lint of a unit top against the
+full file list reports the same unused package parameters with and without
+the parameters, and reports nothing else. None of them was simulated.
 
 .. list-table:: Reduced sizes
    :header-rows: 1
@@ -1256,71 +1088,50 @@ the egress and ingress ones elaborated by Yosys, but none was simulated.
      - Cells
      - Flops
      - Macros
-     - Layout
+     - Slack (ps)
    * - brg_egress
-     - ``BUF_FLITS 48 RSP_RESERVE 16``
-     - 33,247
-     - 6,017
-     - 8 fakeregfile_64x64
-     - ``make pnr UNIT=brg_egress PARAMS="BUF_FLITS 48 RSP_RESERVE 16"
-       NUM_CORES=3``: synthesis 33,802 cells and +157.20 ps after fanout
-       repair, after global routing setup +5.03 ps and hold +29.51 ps with
-       estimated parasitics. Detailed routing was stopped by hand to free
-       memory for a synthesis of the full design, once at 80% of the first
-       pass (4,979 violations, 11.3 GB) and once after a restart in the
-       second pass (5,201 violations, 12.1 GB). No routed result.
+     - ``BUF_FLITS 32 RSP_RESERVE 8``
+     - 31,725
+     - 5,720
+     - 12 fakeregfile_32x46
+     - +263.40
    * - brg_ingress
-     - ``BUF_FLITS 64 VC_RESERVE 4``
-     - 38,937
-     - 6,306
+     - ``BUF_FLITS 50 VC_RESERVE 4``
+     - 33,527
+     - 5,353
      - 21 fakeregfile_64x64
-     - not run
+     - +714.26
    * - brg_eject
-     - ``RESULT_IDX_W 6``
-     - 170,713
-     - 32,626
+     - ``RESULT_IDX_W 7 PF_DEPTH 1``
+     - 32,555
+     - 6,364
+     - 8 fakeregfile_128x64
+     - +408.94
+   * - brg_mctl
+     - ``NUM_CTX 16 POSTED_ENTRIES 128 UNEXP_ENTRIES 512 MATCH_BINS 256``
+     - 28,138
+     - 4,786
      - none
-     - above the limit. The eight result tables of 64 by 35 bits fall below
-       the macro size and take about 11,900 cells each, and the eight
-       prefetch queues 6,813 each.
-   * - brg_eject
-     - ``RESULT_IDX_W 6 PF_DEPTH 1``
-     - 129,828
-     - 24,292
-     - none
-     - above the limit
-   * - brg_eject
-     - ``PF_DEPTH 1``
-     - 46,014
-     - 6,868
-     - 16
-     - above the limit by 6,014; brg_eject itself holds 19,039 cells
-   * - brg_host_tx
-     - ``BUF_FLITS 128 CLASS_RESERVE 4``
-     - 111,800
-     - 15,492
-     - 20 fakeregfile_128x64
-     - above the limit. Dispatch 21,089, the two class queues 19,244 and
-       19,070, the two front ends 11,552 and 10,732, and brg_host_tx itself
-       14,015.
-   * - brg_match
-     - ``NUM_CTX 32 POSTED_ENTRIES 1024 UNEXP_ENTRIES 1024 MATCH_BINS 256``
-     - 164,643
-     - 28,415
-     - 90
-     - above the limit. The four next-pointer stores of brg_mpost (14,061
-       cells each) and its four free-list queues (about 11,100 each) fall
-       below the macro size.
-   * - brg_match
-     - ``NUM_CTX 16 POSTED_ENTRIES 256 UNEXP_ENTRIES 256 MATCH_BINS 64``
-     - 218,842
-     - 39,263
-     - 28
-     - above the limit
+     - +561.93
+   * - brg_mpost
+     - ``POSTED_ENTRIES 128 MATCH_BINS 256``
+     - 18,782
+     - 2,678
+     - 24 fakeram7_64x28, 8 fakeregfile_128x64
+     - +295.22
+   * - brg_munexp
+     - ``NUM_CTX 16 UNEXP_ENTRIES 512 MATCH_BINS 256``
+     - 7,866
+     - 1,142
+     - 8 fakeram7_128x64, 16 fakeram7_256x32, 10 fakeregfile_128x64
+     - +580.09
 
-The smaller tables of brg_eject and brg_match fall below the 4,096 bits that
-the RAM wrappers put in macros, so they are built from flops and the units
-grow. These three units are laid out by their sub-modules (Layout forms).
+Other sizes measured the same way: brg_egress ``BUF_FLITS 16 RSP_RESERVE 4``
+29,888 cells and ``BUF_FLITS 48 RSP_RESERVE 16`` 33,836, brg_ingress
+``BUF_FLITS 64 VC_RESERVE 4`` 37,234 and ``BUF_FLITS 32 VC_RESERVE 4`` 42,573
+(its match request queue in flops), brg_eject ``PF_DEPTH 1`` 41,102, and
+brg_mctl at 32 and 64 contexts 34,553 and 47,601. At full size brg_mpost has
+152 macros and brg_munexp 158.
 
 Cells of the matching control
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1459,15 +1270,14 @@ whole was not run on this netlist. Both passed.
 Layout results
 ~~~~~~~~~~~~~~
 
-The table lists the layout tops of Layout forms in the same order. Each was
-run alone with the target in its row, with the flop map, the constraints and
-the settings described above, on the RTL present when it was run. Slack is
-the worst over all path groups, in ps, from the routed design with extracted
+Each layout below was run alone with the target in its row, with the flop
+map, the constraints and the settings described above. Slack is the worst
+over all path groups, in ps, from the routed design with extracted
 parasitics. Cells and macros are those of the synthesis step of the same run.
-A layout top that has not been laid out has its state in the column of routed
-nets.
+Plain ``make pnr`` has not been run from start to end, and each of its tops
+that passes here was run with the single-top target that it calls.
 
-.. list-table:: ``make pnr UNIT=<top>``
+.. list-table:: ``make pnr UNIT=<top>``, layouts that pass
    :header-rows: 1
 
    * - Top
@@ -1503,105 +1313,50 @@ nets.
      - 670.65
      - 28.15
      - ``make pnr UNIT=brg_csr NUM_CORES=3``
-   * - brg_e2e
-     - full
-     -
-     -
-     - not laid out
-     -
-     -
-     -
-     -
-     -
-     -
    * - brg_ord_tbl
      - full
      - 11,126
      - 44
-     - no routed result (Layout of brg_ord_tbl)
-     -
-     -
-     -
-     -
-     -
+     - 18,284 of 18,284
+     - 0
+     - 295.73
+     - 37.86
+     - 1,051.13
+     - 29.84
      - ``make pnr UNIT=brg_ord_tbl NUM_CORES=2``
-   * - brg_egress_buf
-     - full
-     -
-     -
-     - not laid out
-     -
-     -
-     -
-     -
-     -
-     -
-   * - brg_fifo
-     - ``WIDTH 518 DEPTH 4``
-     -
-     -
-     - not laid out
-     -
-     -
-     -
-     -
-     -
-     -
-   * - brg_fifo
-     - ``WIDTH 152 DEPTH 8``
-     -
-     -
-     - not laid out
-     -
-     -
-     -
-     -
-     -
-     -
-   * - brg_eject_engine
-     - full
-     - 31,812
-     - none
-     - stopped by hand in the floorplan
-     -
-     -
-     -
-     -
-     -
-     - ``make pnr UNIT=brg_eject_engine NUM_CORES=2``
-   * - brg_ram_2p
-     - ``DEPTH 256 WIDTH 35``
-     -
-     -
-     - not laid out
-     -
-     -
-     -
-     -
-     -
-     -
    * - brg_host_tx_queue
      - full
-     -
-     -
-     - not laid out
-     -
-     -
-     -
-     -
-     -
-     -
-   * - brg_host_tx_dispatch
-     - full
-     -
-     -
-     - not laid out
-     -
-     -
-     -
-     -
-     -
-     -
+     - 26,443
+     - 4
+     - 26,727 of 26,727
+     - 0
+     - 34.21
+     - 70.68
+     - 734.52
+     - 39.29
+     - ``make pnr UNIT=brg_host_tx_queue NUM_CORES=2``
+   * - brg_free_list
+     - ``DEPTH 256``
+     - 11,793
+     - none
+     - 11,074 of 11,074
+     - 0
+     - 533.53
+     - 64.56
+     - 983.03
+     - 40.34
+     - ``make pnr UNIT=brg_free_list PARAMS="DEPTH 256" NUM_CORES=2``
+   * - brg_ram_2p
+     - ``DEPTH 256 WIDTH 512``
+     - 1,163
+     - 16
+     - 6,419 of 6,419
+     - 0
+     - 766.03
+     - 80.79
+     - 1,085.75
+     - 25.12
+     - ``make pnr UNIT=brg_ram_2p PARAMS="DEPTH 256 WIDTH 512" NUM_CORES=1``
    * - brg_host_tx_front
      - full
      - 11,811
@@ -1613,17 +1368,6 @@ nets.
      - 815.69
      - 27.49
      - ``make pnr UNIT=brg_host_tx_front NUM_CORES=2``
-   * - brg_free_list
-     - ``DEPTH 256``
-     -
-     -
-     - not laid out
-     -
-     -
-     -
-     -
-     -
-     -
    * - brg_host_tx_events
      - full
      - 3,020
@@ -1635,17 +1379,6 @@ nets.
      - 879.19
      - 34.05
      - ``make pnr UNIT=brg_host_tx_events NUM_CORES=3``
-   * - brg_ram_2p
-     - ``DEPTH 256 WIDTH 512``
-     -
-     -
-     - not laid out
-     -
-     -
-     -
-     -
-     -
-     -
    * - brg_host_tx_engine
      - full
      - 1,324
@@ -1668,212 +1401,50 @@ nets.
      - 627.69
      - 34.47
      - ``make pnr UNIT=brg_host_tx_merge NUM_CORES=2``
-   * - brg_ingress_parse
-     - full
-     - 2,837
-     - none
-     - 5,604 of 5,604
-     - 0
-     - 601.64
-     - 43.72
-     - 922.05
-     - 29.74
-     - ``make pnr UNIT=brg_ingress_parse NUM_CORES=2``
-   * - brg_ingress_pkt
-     - full
-     -
-     -
-     - not laid out
-     -
-     -
-     -
-     -
-     -
-     -
-   * - brg_ingress_link
-     - full
-     - 1,528
-     - none
-     - 1,564 of 1,564
-     - 0
-     - 661.76
-     - 56.38
-     - 937.13
-     - 36.96
-     - ``make pnr UNIT=brg_ingress_link NUM_CORES=2``
-   * - brg_ingress_evt
-     - full
-     - 891
-     - none
-     - 956 of 956
-     - 0
-     - 689.61
-     - 58.94
-     - 882.26
-     - 40.07
-     - ``make pnr UNIT=brg_ingress_evt NUM_CORES=3``
-   * - brg_ingress_slots
-     - full
-     -
-     -
-     - not laid out
-     -
-     -
-     -
-     -
-     -
-     -
-   * - brg_ingress_ack
-     - full
-     -
-     -
-     - not laid out
-     -
-     -
-     -
-     -
-     -
-     -
-   * - brg_mpost
-     - full
-     -
-     -
-     - not laid out
-     -
-     -
-     -
-     -
-     -
-     -
-   * - brg_munexp
-     - full
-     -
-     -
-     - not laid out
-     -
-     -
-     -
-     -
-     -
-     -
-   * - brg_mctl_ctx
-     - full
-     -
-     -
-     - not laid out
-     -
-     -
-     -
-     -
-     -
-     -
-   * - brg_mctl_issue
-     - full
-     -
-     -
-     - not laid out
-     -
-     -
-     -
-     -
-     -
-     -
-   * - brg_mctl_decide
-     - full
-     - 7,316
-     - none
-     - 9,441 of 9,441
-     - 0
-     - 460.04
-     - 44.32
-     - 789.25
-     - 29.30
-     - ``make pnr UNIT=brg_mctl_decide NUM_CORES=2``
-   * - brg_mctl_purge
-     - full
-     - 6,494
-     - none
-     - 10,838 of 10,838
-     - 0
-     - 435.27
-     - 53.80
-     - 763.48
-     - 31.96
-     - ``make pnr UNIT=brg_mctl_purge NUM_CORES=4``
-   * - brg_mctl_write
-     - full
-     -
-     -
-     - cannot be laid out alone, stopped in synthesis (Layout forms)
-     -
-     -
-     -
-     -
-     -
-     - ``make pnr UNIT=brg_mctl_write NUM_CORES=3``
 
-Eleven tops pass ``make pnr``: brg_adapt and brg_csr of the units laid out
-whole, and brg_host_tx_front, brg_host_tx_events, brg_host_tx_engine,
-brg_host_tx_merge, brg_ingress_parse, brg_ingress_link, brg_ingress_evt,
-brg_mctl_decide and brg_mctl_purge of the units laid out by sub-modules. The layout of
-brg_eject_engine was stopped in the floorplan, because a top of that size is
-not laid out beside another layout on a shared machine. brg_adapt,
-brg_host_tx_engine and brg_host_tx_merge were laid out on the current RTL, and
-brg_csr, brg_host_tx_front, brg_ingress_link and brg_ingress_parse on RTL that
-has not changed since. The RTL of the other four has not changed since their
-layouts. Detailed routing took
-63 minutes with three threads at up to 15.9 GB for brg_csr, 54 minutes at up
-to 3.2 GB for brg_mctl_decide, 17 minutes at up to 4.7 GB for
-brg_host_tx_front and 8.5 minutes at up to 6.1 GB for brg_mctl_purge.
+brg_ord_tbl, brg_host_tx_queue, brg_free_list and brg_ram_2p were laid out on
+the current RTL and settings. The RTL of the other six has not changed since
+their layouts. Detailed routing took 2 h 14 min at up to 7.6 GB for
+brg_ord_tbl, 2 h 25 min at up to 9.5 GB for brg_host_tx_queue, 43 min at up
+to 4.3 GB for brg_free_list and 58 min at up to 3.3 GB for brg_ram_2p, each
+with two threads (one for brg_ram_2p) on a machine shared with up to five
+other layouts. Earlier, brg_csr took 63 minutes at up to 15.9 GB.
 
-Layout of brg_ord_tbl
-~~~~~~~~~~~~~~~~~~~~~
+The tops below have no passing layout on the current RTL.
 
-``make pnr UNIT=brg_ord_tbl NUM_CORES=2`` has no routed result. With the
-present settings (30% utilization, a die of 215 by 215 um) the run went as
-follows.
+.. list-table:: Layout tops without a passing layout
+   :header-rows: 1
 
-====================================  ========================================
-Step                                  Result
-====================================  ========================================
-clock tree synthesis                  no setup violation (272 ps with
-                                      parasitics estimated from placement),
-                                      hold repaired on 1,019 endpoints with
-                                      1,392 buffers
-global routing                        19,585 nets, overflow cleared in 19
-                                      extra iterations
-hold repair after global routing      445 endpoints, ended 43 ps short of the
-                                      30 ps margin (RSZ-0064)
-flow's report after global routing,   32 ps of setup slack at the slow corner,
-parasitics from the global route      four hold violations, the worst -29 ps
-                                      at the fast corner on the write enable
-                                      of a ``u_ret_dec`` macro, a setup skew
-                                      of 420 ps
-detailed routing                      10% of the first pass after 17 minutes
-                                      with no violation, then growing from
-                                      8.7 to 9.8 GB in half a minute. Stopped
-                                      86 minutes after synthesis with 4 GB
-                                      left free on the machine.
-====================================  ========================================
+   * - Top
+     - State
+   * - brg_e2e
+     - no routed result. Its runs with packed macros were stopped before
+       detailed routing to leave memory to other layouts.
+   * - brg_egress, ``BUF_FLITS 32 RSP_RESERVE 8``
+     - stopped at the start of detailed routing to free memory
+   * - brg_eject, ``RESULT_IDX_W 7 PF_DEPTH 1``
+     - failed in global routing with congestion (GRT-0116)
+   * - brg_ingress, ``BUF_FLITS 50 VC_RESERVE 4``
+     - stopped at the start of detailed routing to free memory
+   * - brg_host_tx_dispatch
+     - killed by the system for lack of memory in detailed routing, twice.
+       The first run had come down to 39 violations in its fifth pass
+       (10,106, 1,750, 1,250 and 39 after the first four) at up to 11 GB.
+       The second, on the same module with the ``i_enable`` and
+       ``o_accept`` ports of a split of brg_host_tx that is not part of this
+       RTL, had 8,708 violations after its first pass.
+   * - brg_mctl, reduced
+     - killed by the system for lack of memory in its second pass of
+       detailed routing, 7,180 violations after the first, at up to 9.9 GB
+   * - brg_mpost, reduced
+     - stopped in detailed routing
+   * - brg_munexp, reduced
+     - stopped before detailed routing
 
-The clock tree serves the macro clock pins in clusters of up to four from one
-leaf buffer. One such leaf reaches the clock pins of ``u_ret_dec`` macros
-through 447 ps of wire with a slew of 1,062 ps when the parasitics are
-estimated from the global route, so the macros are clocked far later than the
-flops that drive their ports. The endpoints that the hold repair reported as
-worst were enable and address pins of those macros.
-
-Two more layouts of the same RTL did not finish either. At 40% utilization
-detailed placement found no site for a buffer of the repair after global
-routing (DPL-0036). With the earlier settings of this unit (22% utilization,
-signal routing up to M9 and one clock leaf per macro), the global route had
-no overflow, and the flow's report
-after it gave 112 ps of setup slack and 30 ps of hold slack at the slow corner
-with estimated parasitics, a clock skew of 244 ps, and six clock leaf buffers
-with input slews of 752 to 838 ps against the 320 ps limit. Its detailed
-routing was killed by the system for lack of memory at 16.2 GB at 20% of the
-first pass. The 44-macro test top of Clock tree and power grid grew in memory
-in the same way in detailed routing.
+Of the earlier sub-module layouts, brg_ingress_parse, brg_ingress_link,
+brg_ingress_evt, brg_mctl_decide and brg_mctl_purge also passed ``make pnr``
+on RTL that has not changed since. They are no longer in the list, because
+the reduced layouts of brg_ingress and brg_mctl cover them.
 
 Detailed routing memory of macro arrays
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

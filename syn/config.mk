@@ -79,10 +79,13 @@ export PLACE_DENSITY ?= 0.60
 # needs a larger die for the same macros.
 export MACRO_PLACE_HALO = 2 2
 
-# At 40% the repair after global routing of brg_ord_tbl put a buffer where detailed
-# placement found no legal site among its 44 macros, so the unit gets a larger die.
+# brg_ord_tbl has 44 macros in columns placed by syn/ord_tbl_macros.tcl, and its die
+# is sized for them.
 ifeq ($(UNIT),brg_ord_tbl)
-  export CORE_UTILIZATION = 30
+  export CORE_UTILIZATION =
+  export DIE_AREA = 0 0 172.854 155.52
+  export CORE_AREA = 1.08 1.08 171.774 154.44
+  export MACRO_PLACEMENT_TCL = $(BRG_SYN_DIR)/ord_tbl_macros.tcl
 endif
 
 # brg_mctl_purge has 3,260 ports, which need a die perimeter of about 313 um for the pins. At 40%
@@ -95,6 +98,20 @@ endif
 # 85 um, and the pins did not fit at 20% either.
 ifeq ($(UNIT),brg_host_tx_engine)
   export CORE_UTILIZATION = 15
+endif
+
+# The flit buffer size of brg_ram_2p has 16 macros with 212 pins each along one long
+# side. Placed by the flow, the read mux gathered in one gap that most macros reached
+# only across other macros, and global routing overflowed on M4 and M6.
+# syn/macro_place_2p.tcl places the two macros of each column face to face across a
+# channel of cell rows, in two tiers of four pairs.
+ifeq ($(UNIT) $(strip $(VERILOG_TOP_PARAMS)),brg_ram_2p DEPTH 256 WIDTH 512)
+  export CORE_UTILIZATION =
+  export DIE_AREA = 0 0 133 91.8
+  export CORE_AREA = 1.08 1.08 131.92 90.72
+  export MACRO_PLACEMENT_TCL = $(BRG_SYN_DIR)/macro_place_2p.tcl
+  export BRG_MACRO_CHANNEL = 10
+  export BRG_MACRO_TIER_GAP = 10
 endif
 
 # Hold is repaired with a margin, because the estimate used during repair differs from

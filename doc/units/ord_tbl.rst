@@ -182,8 +182,8 @@ fakeregfile_128x64 macros, 32 of them for the count tables. The worst slack
 is 719 ps before and after fanout repair, from the flow register of W1 to the
 word register of W2 in the flag banks. Against the 348 ps port delays, the
 worst path to an output has 1,121 ps of slack and the worst path from an input
-1,199 ps, into the read enable of a lookup copy. The layout is described in
-Synthesis and layout (Layout of brg_ord_tbl).
+1,199 ps, into the read enable of a lookup copy. The layout, with the macros placed in columns by a script, is described in
+Synthesis and layout (Macro placement and Layout results).
 
 Verification
 ------------

@@ -12,8 +12,9 @@ This is version 1.1 of the RTL, which adds tag ignore masks to the matching
 engine, with the class map rule that keeps ordered flows in order across a
 CLASS_VC write and its registers CLASS_BUSY and ORD_COUNT0..7. Its VERSION register reads 0x00010001, given as `BRG_VERSION_VALUE`
 in the register header. It is not a release: a release needs every unit to
-pass `make pnr`, and only brg_adapt and brg_csr do as a whole, with nine
-sub-modules of the larger units (Layout). Every unit is
+pass `make pnr`, and of its layout tops only brg_adapt, brg_csr and
+brg_ord_tbl pass as whole units, with seven sub-modules of brg_host_tx
+(Layout). Every unit is
 instantiated in `brg_top` and has its own unit tests, and the two-instance
 top-level testbench carries traffic end to end through a fabric model with
 sixteen remote nodes, with acks back to the sender. No data corruption or
@@ -118,35 +119,36 @@ the synthesis document, which are not part of CI.
 | cover points of the test plan | all hit | 118 of 118 | `make coverage` |
 | mutants, deliberate one-line test bugs | every row killed, at most two waived | 203 rows: 177 killed, 19 proved equivalent, 2 waived, 5 known survivors without a killing test or proof (missed) | `make mutants` |
 | worst setup slack of the full design at 575 MHz, slow corner, after synthesis | 0 ps or more | +13.14 ps after fanout repair, reset paths included (worst register-to-register +80.60 ps), no failing endpoint, 1,200,144 cells, with ideal clocks and no wires | `make synth` |
-| layout, routed, no DRC violation, setup and hold met at both corners | each unit | brg_adapt and brg_csr pass; brg_ord_tbl has no routed layout in three attempts, the furthest meeting setup after global routing (112 ps, estimated parasitics) before its detailed routing ran out of memory; of the sub-modules of the large units, brg_mctl_decide, brg_mctl_purge, brg_ingress_parse, brg_ingress_link, brg_ingress_evt, brg_host_tx_front, brg_host_tx_events, brg_host_tx_engine and brg_host_tx_merge pass (brg_adapt, brg_host_tx_engine and brg_host_tx_merge laid out on the current RTL; brg_csr at +6.40 ps of setup slack at the slow corner); the others not laid out (missed) | `make pnr UNIT=<unit>` |
+| layout, routed, no DRC violation, setup and hold met at both corners | each unit | `make pnr` fails: brg_adapt, brg_csr and brg_ord_tbl pass whole (brg_ord_tbl with its macros placed in columns, +295.73 ps WC setup, +29.84 ps BC hold); brg_host_tx_front, brg_free_list, brg_ram_2p (flit buffer), brg_host_tx_queue, brg_host_tx_engine, brg_host_tx_events and brg_host_tx_merge pass; brg_host_tx_dispatch was killed for lack of memory in detailed routing, brg_eject (reduced) failed in global routing, and brg_e2e and the reduced layouts of brg_egress, brg_ingress and the matching engine have no result (missed) | `make pnr`, `make pnr UNIT=<top>` |
 | gate-level check of the synthesized top | passes | on the netlist of the current RTL, `smoke` and `data_random` passed against an RTL peer, and from X every control output was known from reset through 6,000 idle cycles (`make gate_top` and `make gate_xcheck`, run side by side) | `make gate` |
 | proofs at the formal configuration | each passes at its stated depth | 6 of 6 pass, the ingress buffer by induction (unbounded) and the others bounded (depths in the verification document) | `make formal` |
 
 ## Layout
 
 A release needs every unit to pass `make pnr` (routed, no router DRC
-violation, setup and hold met at both corners) in the form below, taken from
-[Synthesis and layout](doc/synthesis.rst), sections Layout forms and Layout
-results, which give each layout top with its cells and its result. The target refuses a top of more
-than 40,000 cells, so five units are laid out by their sub-modules. At a
-quarter of their sizes brg_egress (`PARAMS="BUF_FLITS 48 RSP_RESERVE 16"`,
-33,247 cells) and brg_ingress (`PARAMS="BUF_FLITS 64 VC_RESERVE 4"`, 38,937
-cells) fall below the limit, and brg_eject, brg_host_tx and brg_match do not;
-neither reduced layout has been run to its end. The logic
-that such a unit's own module holds beside its sub-modules is in no layout
-top.
+violation, setup and hold met at both corners at 575 MHz). The whole design
+is far above the 40,000 cells that a layout run takes, so plain `make pnr`
+lays out the tops listed in `syn/layout_tops.txt` one after another, checks
+first that the list names every unit of `brg_top`, and fails if any top
+fails. Units below the limit are laid out whole. brg_egress, brg_eject and
+brg_ingress are laid out whole at reduced sizes, brg_match as its three parts
+at reduced sizes, and brg_host_tx as its sub-modules at full size.
+[Synthesis and layout](doc/synthesis.rst), sections Layout forms, Reduced
+sizes and Layout results, gives each top with its parameters, cells and
+result. Plain `make pnr` has not been run from start to end, and it fails
+today.
 
-| Unit | Form | Layout tops that pass `make pnr` |
+| Unit | Form | Layout tops that pass |
 |---|---|---|
 | brg_adapt | whole | 1 of 1 |
 | brg_csr | whole | 1 of 1 |
-| brg_e2e | whole | 0 of 1: not laid out |
-| brg_ord_tbl | whole | 0 of 1: no routed result in three layouts |
-| brg_egress | 3 sub-modules, 6,275 cells of its own not covered | 0 of 3: not laid out |
-| brg_eject | 2 sub-modules, 19,065 cells of its own not covered | 0 of 2: brg_eject_engine stopped in the floorplan |
-| brg_host_tx | 8 sub-modules, its own logic not covered | 4 of 8: brg_host_tx_front, brg_host_tx_events, brg_host_tx_engine, brg_host_tx_merge |
-| brg_ingress | 7 sub-modules; brg_ingress_buf holds 63,214 cells of its own, above the limit | 3 of 7: brg_ingress_parse, brg_ingress_link, brg_ingress_evt |
-| brg_match | 7 sub-modules, 5,603 cells of brg_mctl not covered | 2 of 7: brg_mctl_decide, brg_mctl_purge; brg_mctl_write has no flop and cannot be laid out alone |
+| brg_ord_tbl | whole | 1 of 1 |
+| brg_e2e | whole | 0 of 1: no routed result |
+| brg_egress | whole, reduced | 0 of 1: stopped before detailed routing |
+| brg_eject | whole, reduced | 0 of 1: congestion in global routing |
+| brg_ingress | whole, reduced | 0 of 1: stopped before detailed routing |
+| brg_host_tx | 8 sub-modules; its own module (about 24,700 cells) is in no layout top | 7 of 8: brg_host_tx_dispatch killed for lack of memory |
+| brg_match | 3 parts, reduced | 0 of 3 |
 
 ## Known issues
 
@@ -154,24 +156,16 @@ The main open points of this version are below. The full list, with the
 limits of each proof, the weaknesses found in review and the failing tests, is
 in [Known issues](doc/known_issues.rst).
 
-- Not a release. `make pnr` passes on the units brg_adapt and brg_csr
-  and on nine sub-modules, brg_mctl_decide and brg_mctl_purge of brg_match,
-  brg_ingress_parse, brg_ingress_link and brg_ingress_evt of brg_ingress, and
-  brg_host_tx_front, brg_host_tx_events, brg_host_tx_engine and
-  brg_host_tx_merge of brg_host_tx, and on nothing else.
-  brg_ord_tbl, which now writes its tables from registers with
-  four flows to a word (44 macros), has no routed layout in three attempts.
-  The furthest met setup after global routing (112 ps at the slow corner with
-  estimated parasitics) before its detailed routing ran out of memory. A
-  study on a test array of 11 and 22 macros shows the memory of detailed
-  routing growing with the die, which the macros set, so brg_ord_tbl,
-  brg_e2e (100 macros) and the matching stores need fewer macros or a larger
-  machine. brg_e2e has not been laid out. brg_egress, brg_host_tx, brg_ingress,
-  brg_eject and brg_match are above the 40,000 cells that the target takes
-  and have no layout as a whole. Of their other sub-modules,
-  brg_eject_engine was stopped before the end, brg_mctl_write has no flop
-  and cannot be laid out alone, and the rest have not been laid out. The synthesis figure of the full design has
-  no wire delay in it.
+- Not a release. `make pnr` fails. Of its layout tops, brg_adapt, brg_csr
+  and brg_ord_tbl pass whole, and brg_host_tx_front, brg_free_list,
+  brg_ram_2p, brg_host_tx_queue, brg_host_tx_engine, brg_host_tx_events and
+  brg_host_tx_merge pass. brg_host_tx_dispatch was killed twice for lack of
+  memory in detailed routing (39 violations left in its fifth pass),
+  brg_eject at reduced size failed in global routing, and brg_e2e and the
+  reduced layouts of brg_egress, brg_ingress, brg_mctl, brg_mpost and
+  brg_munexp have no result. The logic of brg_host_tx's own module is in no
+  layout top. The synthesis figure of the full design has no wire delay in
+  it.
 - The match rate misses one decision per 4 cycles when masked posts overflow
   the ANY_TAG bank: 0.2493 per cycle in the unit and 0.248 at the top, whose
   two `mask_overflow` tests are known failures. Walks of two indexes then
