@@ -6,7 +6,7 @@ PDK at one clock of 575 MHz (1,739 ps). The flow reads the same RTL as
 simulation, except that the two RAM wrappers are replaced by versions that
 place the PDK's memory macros. The full design is synthesized and timed as a
 whole. Layout takes one top at a time, a unit or, for a unit of more than
-40,000 cells, each of its sub-modules, because a layout run refuses a larger
+40,000 cells, the unit at reduced sizes or its sub-modules, because a layout run refuses a larger
 top and the full design has about a million cells. ``make pnr`` lays out
 every top of a committed list in turn. All runs use the same configuration
 and constraint file. Synthesis and layout run outside CI and need the flow
@@ -40,6 +40,9 @@ File                            Contents
 ``syn/pnr_report.tcl``          routed-net count and slack per corner after
                                 layout
 ``syn/repair_hold.tcl``         hold repair with a raised buffer limit
+``syn/ord_tbl_macros.tcl``      macro placement of brg_ord_tbl
+``syn/macro_place_2p.tcl``      macro placement of the flit buffer size of
+                                brg_ram_2p
 ``syn/ram/``                    synthesis RAM wrappers, macro selection
                                 package and macro shells
 ``syn/macros/``                 simulation models of the macros

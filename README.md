@@ -203,7 +203,7 @@ and the free pipeline (needs the Debian package rumur). `make synth` runs the
 OpenROAD flow's synthesis on ASAP7 for the whole design or one unit
 (`UNIT=<module>`). The whole design is far above the 40,000 cells a layout
 run takes, so `make pnr` lays it out as the layout tops of
-`syn/layout_tops.txt`, each unit whole or by its sub-modules, in runs of their
+`syn/layout_tops.txt`, each unit whole, at reduced sizes or by its sub-modules, in runs of their
 own, and prints a table of the results. `make pnr UNIT=<module>` lays out one
 top, and `make pnr_list` checks that the list covers every unit. None of these
 is part of CI. The targets, the test list, the pass rules and the CI times are
