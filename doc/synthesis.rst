@@ -400,14 +400,16 @@ Clock tree and power grid
 Clock tree synthesis runs with the flow's arguments, which serve the macro
 clock pins in clusters of up to four within 67.2 um from one leaf buffer.
 Clustering them two at a time within 5 um gives each 1R1W macro a leaf of its
-own. On a test top of 44 fakeregfile_128x64 written from one set of
-registers, with nearly the die of brg_ord_tbl, laid out with the flow's
+own. On a test top of 44 fakeregfile_128x64 written from one set of registers,
+with nearly the former 215 um die of brg_ord_tbl, laid out with the flow's
 ``make cts`` and ``make route`` on one thread and not kept in the repository,
-that cut the
-hold shortfall at the macro pins by 69 ps, but the latest macro was still
-clocked 135 ps after the latest flop, and the only layout of a project unit
-with it did not finish. ``syn/config.mk`` therefore leaves the arguments as
-the flow's, and the hold repair at the macro pins remains necessary.
+that cut the hold shortfall at the macro pins by 69 ps, but the latest macro
+was still clocked 135 ps after the latest flop, and the only layout of a
+project unit with it did not finish. ``syn/config.mk`` therefore leaves the
+arguments as the flow's, and the hold repair at the macro pins remains
+necessary. In the macro columns of brg_ord_tbl the flow's tree has a setup
+skew of 70.49 ps after routing at the slow corner, where the former die had
+420 ps after global routing.
 
 The power grid is the flow's. Its M1 and M2 followpin rails are joined by via
 arrays along their whole length, and the detailed router keeps each cut as a
@@ -1408,10 +1410,12 @@ that passes here was run with the single-top target that it calls.
 brg_ord_tbl, brg_host_tx_queue, brg_free_list and brg_ram_2p were laid out on
 the current RTL and settings. The RTL of the other six has not changed since
 their layouts. Detailed routing took 2 h 14 min at up to 7.6 GB for
-brg_ord_tbl, 2 h 25 min at up to 9.5 GB for brg_host_tx_queue, 43 min at up
-to 4.3 GB for brg_free_list and 58 min at up to 3.3 GB for brg_ram_2p, each
-with two threads (one for brg_ram_2p) on a machine shared with up to five
-other layouts. Earlier, brg_csr took 63 minutes at up to 15.9 GB.
+brg_ord_tbl, of which the router was held stopped for 48 min before its start
+until 10 GB were free and then ran for 1 h 23 min, 2 h 25 min at up to 9.5 GB
+for brg_host_tx_queue, 43 min at up to 4.3 GB for brg_free_list and 58 min at
+up to 3.3 GB for brg_ram_2p, each with two threads (one for brg_ram_2p) on a
+machine shared with up to five other layouts. Earlier, brg_csr took 63 minutes
+at up to 15.9 GB.
 
 The tops below have no passing layout on the current RTL.
 
@@ -1582,8 +1586,13 @@ By the scaling above, and not by a measurement, the 44-macro array at 30%
 (43,800 um2) would need about 9 GB in the first pass and about 13 GB for the
 whole route, brg_ord_tbl about 9 and 14 GB, and brg_e2e (30,631 um2 at 40%)
 about 15 and 22 GB. brg_mpost and brg_munexp need more than brg_e2e.
+brg_ord_tbl in its macro columns, with 5,578 um2 of rows on a die of
+26,882 um2, needed 6.3 GB in the first pass and 7.4 GB for the whole route
+by the router's count. On a die of 33,893 um2 with 11,708 um2 of rows and
+13 um channels, the same columns reached 8.8 GB at 80% of the first pass and
+were stopped.
 
-``make pnr UNIT=brg_ord_tbl NUM_CORES=4`` was started again on the present
+``make pnr UNIT=brg_ord_tbl NUM_CORES=4`` was also started on the former
 settings (30% utilization, a die of 215.1 by 215.1 um). Synthesis gave 11,126
 cells and 44 macros, and clock tree synthesis repaired hold on 1,019 endpoints
 with 1,392 buffers, as in the earlier run at 30%. The run was stopped by hand

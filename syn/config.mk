@@ -79,8 +79,10 @@ export PLACE_DENSITY ?= 0.60
 # needs a larger die for the same macros.
 export MACRO_PLACE_HALO = 2 2
 
-# brg_ord_tbl has 44 macros in columns placed by syn/ord_tbl_macros.tcl, and its die
-# is sized for them.
+# brg_ord_tbl places its 44 macros in columns with syn/ord_tbl_macros.tcl, on a die
+# with little room besides, because detailed routing on the die of 30% utilization ran
+# out of memory. The flow takes either a utilization or the areas, so the utilization
+# is cleared.
 ifeq ($(UNIT),brg_ord_tbl)
   export CORE_UTILIZATION =
   export DIE_AREA = 0 0 172.854 155.52
